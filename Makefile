@@ -1,0 +1,98 @@
+# Quince-PHY build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+TOPS := qph_gmii_top qph_axis_top
+TOP_LISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(TOPS))))
+UNIT_LIST := rtl/qph_units.f
+UNITS := $(shell sed -n 's/^\/\/ unit: //p' $(UNIT_LIST))
+RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
+
+VERILATOR ?= verilator
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -Irtl/common \
+  --build-jobs 2 -CFLAGS "-O1 -std=c11" -LDFLAGS "-lm"
+VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
+
+TB_LISTS := $(wildcard dv/tb/*/files.f)
+TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
+
+.PHONY: all lint test elab model clean $(addprefix tb-,$(TBS))
+
+all: lint elab test
+
+# Lint: every unit alone, then every shipped top
+lint:
+	@set -e; for unit in $(UNITS); do \
+	  echo "lint: verilator $$unit"; \
+	  $(VLINT) -f $(UNIT_LIST) --top-module $$unit; \
+	done; \
+	for list in $(TOP_LISTS); do \
+	  top=$$(basename $$list .f); \
+	  echo "lint: verilator $$top"; \
+	  $(VLINT) -f $$list --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  slang -q -Irtl/common -f $$list --top $$top -Wextra; \
+	done; \
+	echo "lint: slang units"; \
+	slang -q -Irtl/common -f $(UNIT_LIST) $(addprefix --top ,$(UNITS))
+
+# Elaboration check in Yosys
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for top in $(UNITS) $(basename $(notdir $(TOP_LISTS))); do \
+	  list=$(UNIT_LIST); [ -f rtl/$$top.f ] && list=rtl/$$top.f; \
+	  echo "elab: $$top"; \
+	  yosys -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/common -f $$list --top $$top; \
+	    proc; flatten; opt_clean; check -assert -noinit; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" > /dev/null \
+	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
+	done
+
+# Verilator models, one per testbench
+.SECONDEXPANSION:
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
+	@mkdir -p $(BUILD)/$*
+	@echo "build: $*"
+	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f --top-module tb_$* \
+	  '-DQPH_TB_BUILD_DIR="$(BUILD)/$*"' \
+	  -Mdir $(BUILD)/$* -o Vtb > $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+
+# Test vectors of the testbenches that have a generator
+VECTOR_TBS := $(patsubst dv/tb/%/gen_vectors.py,%,$(wildcard dv/tb/*/gen_vectors.py))
+
+$(BUILD)/%/vectors.done: dv/tb/%/gen_vectors.py
+	@mkdir -p $(BUILD)/$*
+	@echo "vectors: $*"
+	@python3 $< --out $(BUILD)/$* > $(BUILD)/$*/vectors.log 2>&1 \
+	  || { tail -20 $(BUILD)/$*/vectors.log; exit 1; }
+	@touch $@
+
+models: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(TBS))) \
+  $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
+
+# Reference model driver and library, outside Verilator
+MODEL_SRCS := $(filter-out %/qph_dpi.c %/qph_cli.c,$(wildcard dv/model/*.c)) dv/channel/qph_channel.c
+MODEL_DEPS := $(MODEL_SRCS) $(wildcard dv/model/*.h dv/channel/*.h)
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra
+
+model: $(BUILD)/model/qph_cli $(BUILD)/model/libqph_model.so
+
+$(BUILD)/model/qph_cli: $(MODEL_DEPS) dv/model/qph_cli.c
+	@mkdir -p $(@D)
+	@echo "build: model"
+	@gcc $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) dv/model/qph_cli.c -lm
+
+$(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
+	@mkdir -p $(@D)
+	@gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_SRCS) -lm
+
+test: models model
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,651 @@
+Quince-PHY specification
+========================
+
+Quince-PHY is a full-duplex 1 Gb/s transceiver DSP and PCS for plastic optical
+fiber. Two instances face each other over the fiber. Each one sends PAM16
+symbols at 325 MBd in a fixed transmit block, protects them with a two-level
+coset code and Tomlinson-Harashima precoding (THP), and recovers the partner's
+symbols with pilot-aided timing recovery and equalization. The line follows the
+reference document *1000BASE-RH PHY system simulations* closely, but this is a
+link of its own and claims no interoperability with 1000BASE-RH. Where the
+reference gives no encoding, this specification defines one and the C reference
+model in ``dv/model`` follows it.
+
+The constants, types and field layouts named here are mirrored in
+``rtl/pkg/qph_pkg.sv``. Ports and registers are in :doc:`interface`.
+
+Transmit block
+--------------
+
+A transmit block has 28 small sub-blocks of 160 symbols and 28 data
+sub-blocks. Small sub-block ``j`` comes directly ahead of data sub-block ``j``.
+Small sub-block 0 is S1, small sub-block ``2k+1`` is the header sub-block PHSk
+(``k`` = 0 to 13) and small sub-block ``2k+2`` is the pilot S2k (``k`` = 0 to
+12). Every small sub-block has 16 zero symbols at each end, so its 128 active
+symbols are symbols 16 to 143.
+
+A data sub-block holds ``CW_PER_SB`` codewords of 988 symbols, starting at its
+first symbol. ``CW_PER_SB`` is a parameter of ``qph_core`` and of the C model.
+It is 8 in every shipped top and file list, which gives the 225,792-symbol block
+of the reference document (224 codewords). Tests that measure no target may set
+it to 1, which gives a block of 32,144 symbols.
+
+.. list-table:: Block geometry
+   :header-rows: 1
+
+   * - Item
+     - ``CW_PER_SB`` = 8
+     - ``CW_PER_SB`` = 1
+   * - Data sub-block
+     - 7,904 symbols
+     - 988 symbols
+   * - Block
+     - 225,792 symbols
+     - 32,144 symbols
+   * - Payload bits per block
+     - 705,600
+     - 88,200
+   * - Advance of the 65-bit phase per block
+     - 25
+     - 60
+
+Sequence generators
+~~~~~~~~~~~~~~~~~~~
+
+Every pseudo-random sequence in the link comes from a Fibonacci register in the
+form the reference document uses for S1. For the polynomial
+``1 + x^a + x^L`` the register ``r[0..L-1]`` is loaded with the seed so that the
+seed's most significant bit lands in ``r[0]``. The output is ``r[0]``. Each step
+moves ``r[i]`` to ``r[i+1]`` and loads ``r[0]`` with ``r[a-1] XOR r[L-1]``.
+The first output bit is the seed's most significant bit.
+
+.. list-table:: Generators
+   :header-rows: 1
+
+   * - Sequence
+     - Polynomial
+     - Seed
+     - Restarts at
+     - Steps once per
+   * - S1
+     - ``1 + x^22 + x^25``
+     - ``0x0AC2B4B``
+     - every S1
+     - S1 active symbol
+   * - S2
+     - ``1 + x^3 + x^25``
+     - ``0x1D3C2A5``
+     - S2_0 of every block
+     - S2 active symbol (1,664 a block)
+   * - Binary scrambler
+     - ``1 + x^18 + x^23``
+     - ``0x2F4A1D``
+     - first payload bit of every block
+     - payload bit
+   * - Header scrambler
+     - ``1 + x^18 + x^23``
+     - ``0x51C3A7``
+     - PHS0 of every block
+     - header code bit (1,792 a block)
+   * - Symbol scrambler
+     - ``1 + x^9 + x^11``
+     - ``0x5A5``
+     - first data symbol of every block
+     - data symbol
+
+The first 32 bits of S1 are ``00100010001110101100111000011001``, and all 128
+bits read as one number, first bit most significant, are
+``0x223ACE19F65F6B225219186168EDB517``.
+
+Pilots and header symbols are PAM2. A bit ``b`` becomes the level ``1 - 2b``
+(0 gives +1, 1 gives -1), scaled by the stream's amplitude register.
+
+Power of each stream
+~~~~~~~~~~~~~~~~~~~~
+
+The DAC word is 9 bits, two's complement, in units of 1/16 symbol, so its range
+is exactly the THP modulo range [-16, 16). Pilot and header symbols are sent as
+plus or minus their amplitude register, in DAC codes (default 144, or 9.0 symbol
+units, close to the rms of a uniform THP output). Data symbols leave THP at unit
+scale and are then multiplied by the data scale register (unsigned, 8 fractional
+bits, 256 for unit scale), rounded half up and saturated to the DAC range. Guard
+symbols and every symbol of an idle stream are 0.
+
+Header
+------
+
+The header of a block is one message of 1,582 bits spread over its 14 PHS
+sub-blocks. PHSk carries message bits ``113k`` to ``113k+112`` as one
+codeword of the header code, so each header codeword can be decoded as soon as
+its PHS has arrived.
+
+Message fields
+~~~~~~~~~~~~~~
+
+Bit 0 of the message is sent first. Fields are unsigned and least significant
+bit first unless the table says otherwise. The layout is ``qph_pkg::hdr_msg_t``.
+
+.. list-table:: Header message
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``state``
+     - sender's startup state (1 Train, 2 Offer, 3 Data; S1-only sends no header)
+   * - 18:3
+     - ``blk_count``
+     - sender's block counter, incremented every block, wraps
+   * - 25:19
+     - ``phase65``
+     - 65-bit phase at the next block's first payload bit (0 to 64)
+   * - 29:26
+     - ``tx_set``
+     - THP set number in use at the sender's transmitter in this block
+   * - 33:30
+     - ``next_set``
+     - set number that goes live after the countdown
+   * - 37:34
+     - ``countdown``
+     - blocks until ``next_set`` goes live, 0 when no switch is pending
+   * - 41:38
+     - ``offer_set``
+     - number of the THP set offered to the partner
+   * - 265:42
+     - ``offer_taps``
+     - 16 taps of 14 bits in the THP tap format, tap b1 in bits 55:42
+   * - 273:266
+     - ``link_quality``
+     - sender's link-quality figure (0 worst, 255 best)
+   * - 274
+     - ``offer_valid``
+     - the offer fields hold a set the partner should load
+   * - 275
+     - ``fallback_req``
+     - the sender asks the partner to precode with its next offer
+   * - 281:276
+     - reserved
+     - sent as 0, ignored
+   * - 409:282
+     - reserved for remote register access
+     - sent as 0, ignored
+   * - 441:410
+     - reserved for low-power idle
+     - sent as 0, ignored
+   * - 1565:442
+     - spare
+     - sent as 0, ignored
+   * - 1581:1566
+     - ``crc``
+     - CRC-16 of bits 0 to 1565
+
+A header in block ``j`` with ``countdown`` = ``c`` > 0 announces that
+``next_set`` goes live at the first data symbol of block ``j + c``. The next
+block carries ``c - 1``. The header of block ``j + c`` carries ``tx_set`` equal
+to the new set and ``countdown`` 0. Because every header in the countdown names
+the same block, a receiver that loses some headers still acts on the right one.
+
+CRC-16
+~~~~~~
+
+The CRC uses the polynomial ``x^16 + x^12 + x^5 + 1`` with the register preset
+to ones. Message bits 0 to 1565 enter in order, most significant register bit
+first out, with no reflection and no final inversion. The register value ``R``
+after bit 1565 is sent as message bit ``1566 + i`` = ``R[15 - i]``. Run over
+all 1,582 bits, a good message leaves the register at zero.
+
+Header code
+~~~~~~~~~~~
+
+Each PHS carries a codeword of the binary BCH(127, 113, t=2) code over
+GF(2^7) with field polynomial ``x^7 + x^3 + 1`` and generator
+``x^14 + x^9 + x^8 + x^6 + x^5 + x^4 + x^2 + x + 1`` (``0x4377``), extended
+by an overall even parity bit to 128 bits. The code is systematic. The 113
+message bits are sent first (the first one is the coefficient of ``x^126``),
+then the 14 parity bits from ``x^13`` down to ``x^0``, then the overall
+parity bit, which makes the number of ones in all 128 bits even. The extended
+code corrects two errors and detects three.
+
+The 128 code bits of PHSk are XORed with header scrambler bits ``128k`` to
+``128k+127`` and sent as PAM2 on the 128 active symbols of PHSk, first bit
+first.
+
+A receiver decodes every PHS on its own. A PHS with a detected uncorrectable
+pattern marks the message bad. The message is accepted when no PHS failed and
+the CRC checks.
+
+Payload
+-------
+
+64B/65B code
+~~~~~~~~~~~~
+
+Client bytes are grouped eight at a time, lane 0 first, into 65-bit blocks in
+the manner of 10GBASE-T, with control codes of this link's own. Stream bit 0 of
+a block is the control flag. A block with flag 0 carries eight data bytes, lane
+0 in stream bits 1 to 8, each byte least significant bit first. A block with
+flag 1 carries a type byte in stream bits 1 to 8 and seven payload bytes
+``P0`` to ``P6`` in stream bits 9 to 64.
+
+.. list-table:: Control type byte (``qph_pkg::ctrl_type_t``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``lane``
+     - lane of the start or terminate character
+   * - 5:3
+     - ``kind``
+     - 0 idle, 1 start, 2 terminate, 3 error, others reserved
+   * - 6
+     - ``bad``
+     - the frame that this block belongs to is bad
+   * - 7
+     - ``parity``
+     - makes the number of ones in the type byte even
+
+.. list-table:: Control blocks
+   :header-rows: 1
+
+   * - Kind
+     - Lanes
+     - Payload
+   * - idle
+     - all eight lanes idle
+     - all zero
+   * - start, lane ``k``
+     - lanes below ``k`` idle, lane ``k`` starts the frame, lanes above ``k`` data
+     - the ``7 - k`` data bytes in ``P0`` upwards, the rest zero
+   * - terminate, lane ``k``
+     - lanes below ``k`` data, lane ``k`` is the first byte after the frame,
+       lanes above ``k`` idle
+     - the ``k`` data bytes in ``P0`` upwards, the rest zero
+   * - error
+     - all eight lanes carry an error
+     - all zero
+
+The start character stands for the first preamble byte (0x55), so the
+receiver delivers it as 0x55 with ``rx_dv`` asserted and the rest of the
+preamble and the SFD arrive as data. A start in any lane is allowed, so the
+encoder never adds bytes for alignment.
+
+An 8-byte group inside a frame that contains a byte with ``tx_er`` becomes an
+error block. If the group also holds the start or the terminate, the start or
+terminate block is sent with ``bad`` set instead. An error block or a block with
+``bad`` set makes the receiver assert ``rx_er`` for the frame. An error block
+outside a frame is shown to the client as false carrier (``rx_er`` with
+``rx_dv`` low and ``rxd`` = 0x0E) for its eight bytes.
+
+A terminate and a start never share a block, because a gap is never shorter
+than 8 bytes on the line. If a client sends a shorter gap, the transmitter adds
+idle bytes until the start falls into the next block.
+
+A receiver treats a type byte with bad parity, a reserved kind, data outside a
+frame and a start inside a frame as errors: inside a frame the frame is marked
+bad, and outside a frame the block is shown as false carrier. A start inside a
+frame also ends the current frame with ``rx_er`` and begins the new one.
+
+Bit stream, phase and scrambler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 65-bit blocks form one continuous bit stream across codewords and blocks.
+The additive binary scrambler XORs every payload bit with the next bit of its
+generator, which restarts at the first payload bit of every block, so a
+residual bit error never multiplies. The phase of a block is the position,
+within its 65-bit block, of the block's first payload bit (0 when a 65-bit
+block starts there). The phase advances by the figure in the geometry table
+every block. The header of block ``j`` carries the phase of block ``j + 1``.
+A receiver takes the phase from the first good header after it starts, and
+afterwards checks every good header against its own count. A mismatch is
+counted and the header's value is taken.
+
+MLCC
+----
+
+Level split
+~~~~~~~~~~~
+
+Each codeword carries 3,150 payload bits on 494 2D points. Point ``k`` takes
+its bits in stream order. For ``k`` below 417 these are four level-1 bits,
+which are the next four message bits of the BCH codeword, followed by three
+level-2 bits. For ``k`` of 417 and above the point takes three level-2 bits,
+and its level-1 bits are the next four parity bits. So level-1 bits of point
+``k`` are BCH stream bits ``4k`` to ``4k+3``, the BCH code sees the level-1 bits
+in exactly the order in which they are sent, and neither end needs a codeword
+buffer to reorder them.
+
+Level-1 code
+~~~~~~~~~~~~
+
+Level 1 is the shortened narrow-sense binary BCH(1976, 1668, t=28) from
+BCH(2047, 1739) over GF(2^11) with field polynomial ``x^11 + x^2 + 1`` and
+``alpha = x``. The generator ``g(x)`` is the least common multiple of the
+minimal polynomials of ``alpha^1``, ``alpha^3`` up to ``alpha^55``, degree 308
+(``qph_pkg::BCH_GEN``, generated by ``dv/model/gen_bch_tables.py``). A codeword
+is ``c(x) = sum of c_i x^i`` for ``i`` = 0 to 1975. Degrees 1976 to 2046 are
+the shortened positions and are always zero. The code is systematic: the first
+message bit in stream order is ``c_1975``, the last one is ``c_308``, and
+``c_307`` to ``c_0`` are the remainder of ``m(x) x^308`` modulo ``g(x)``, sent
+highest degree first. Stream bit ``p`` of the codeword (``p`` = 0 first) is
+the coefficient of ``x^(1975-p)``.
+
+A decoder fails when ``deg Lambda`` exceeds 28 or the number of roots found
+among the 1,976 real positions differs from ``deg Lambda``. A root that falls in
+a shortened position is therefore a failure. A failed codeword is released as
+received, with its failure flag.
+
+Constellation
+~~~~~~~~~~~~~
+
+A 2D point is the coset sum ``x = u + w`` of a level-1 point ``u`` and a
+level-2 point ``w``, taken coordinate by coordinate. Both coordinates of ``x``
+are odd integers in [-15, 15] (symbol units, the spacing of PAM16 levels is 2).
+The first coordinate is sent first.
+
+Level 1 is Gray 16-QAM. The four level-1 bits ``c0 c1 c2 c3`` (stream order)
+give the Gray pairs ``(c0, c1)`` for the first coordinate and ``(c2, c3)`` for
+the second. A Gray pair ``(g1, g0)`` gives the index ``i = 2 g1 + (g1 XOR g0)``
+and the coordinate ``u = 2i - 3``, one of -3, -1, 1, 3. Indices 3 and 0 are
+neighbours across the level-1 modulo boundary and differ in one bit.
+
+Level 2 is 8-QAM on the checkerboard lattice. The three level-2 bits
+``l0 l1 l2`` give the index pair ``(ax, ay)`` with ``ax = 2 l0 + (l0 XOR l1)``
+and ``ay = 2 l2 + (ax mod 2)``, so ``ax + ay`` is even, and the coordinates
+``w = 8a - 12``, each one of -12, -4, 4, 12.
+
+The level-1 lattice is 8 in each coordinate, shifted by 4, because every ``w``
+is 4 modulo 8. The level-2 lattice is the set of ``8(ax, ay)`` with
+``ax + ay`` even. The THP modulo lattice, 32 in each coordinate, lies inside
+the level-2 lattice, so the modulo never changes a label.
+
+Multi-stage detection
+~~~~~~~~~~~~~~~~~~~~~
+
+The receiver undoes the symbol scrambler (it negates the FFE output of a data
+symbol whose scrambler bit is 1), pairs the symbols of a point and reduces each
+coordinate ``y`` modulo 32 into [-16, 16), keeping 5 fractional bits. This value
+``q`` is the level-2 buffer's contents.
+
+Level 1 is detected per coordinate from ``r``, the value ``q - 4`` reduced
+modulo 8 into [-4, 4): the index is ``i = floor((r + 4) / 2)``, and its Gray
+pair is ``(g1, g0) = (i1, i1 XOR i0)``.
+
+Level 2 is detected after the BCH decoder has corrected the level-1 bits. The
+corrected bits give ``u``. For each coordinate ``t = (q - u + 12) / 8``. The
+nearest point of the checkerboard lattice is found by rounding both coordinates
+half up. If the sum of the rounded values is odd, the coordinate with the larger
+rounding error (the first coordinate on a tie) is moved one step towards its
+unrounded value (up when its error is zero or positive). The index pair is the
+result modulo 4, and the bits are ``l0 = ax1``, ``l1 = ax1 XOR ax0`` and
+``l2 = ay1``.
+
+Tomlinson-Harashima precoding
+-----------------------------
+
+The precoder works on the data symbols after the symbol scrambler. Its state is
+cleared at the first data symbol of every data sub-block, which matches the 16
+guard zeros that the line carries before it. With ``X`` the 9-bit output in
+units of 1/16 symbol (the DAC format), ``V`` the integer symbol and ``B_i`` the
+14-bit taps with 11 fractional bits (``i`` = 1 to 16)::
+
+   F[n] = (sum over i of B_i * X[n-i] + 2^10) >>> 11
+   X[n] = wrap9(16 * V[n] - F[n])
+
+``>>>`` is an arithmetic shift and ``wrap9`` keeps the 9 least significant bits
+as a two's-complement number, which is the modulo reduction into [-16, 16)
+symbol units. The sum is exact, so a transposed filter that carries the partial
+sum of taps 2 to 16 gives the same result. The data scale is applied after the
+loop. The active tap set changes only at the first data symbol of the block that
+the transmitter announced with its countdown.
+
+Receive numerics
+----------------
+
+.. list-table:: Fixed-point formats
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - Fractional bits
+     - Unit and rule
+   * - ADC word
+     - 9
+     - 0
+     - ADC code
+   * - DAC word, THP output
+     - 9
+     - 4
+     - symbol
+   * - PAM16 symbol
+     - 5
+     - 0
+     - odd integer
+   * - THP tap, feedback tap
+     - 14
+     - 11
+     - [-4, 4)
+   * - FFE tap
+     - 16
+     - 13
+     - symbol per ADC code, [-4, 4)
+   * - FFE output, feedback-filter output
+     - 14
+     - 7
+     - symbol, [-64, 64), saturated
+   * - Level-2 buffer coordinate
+     - 10
+     - 5
+     - symbol modulo 32
+   * - Data scale
+     - 10
+     - 8
+     - unsigned
+   * - Pilot and header amplitude
+     - 9
+     - 4
+     - unsigned, DAC codes
+   * - PGA gain word
+     - 8
+     - 0
+     - unsigned, 0.25 dB a step, 128 is 0 dB
+   * - PLL frequency word
+     - 24
+     - 0
+     - signed, 2^-32 of the nominal frequency a step
+
+The FFE output for the symbol at main-tap delay ``D`` is::
+
+   Z[n] = sat14((sum over i = 0 to 15 of C_i * A[n + D - i] + 2^5) >>> 6)
+
+with ``C_i`` the FFE taps and ``A`` the ADC words. At small sub-block positions
+the feedback filter subtracts the ISI of the known symbols::
+
+   H[n] = sat14(Z[n] - ((sum over i = 1 to 16 of B_i * S[n-i] + 2^7) >>> 8))
+
+where ``S`` is the symbol sent at that position in DAC codes (the pilot value,
+0 for guard symbols, and for header symbols the amplitude with the sign of the
+BPSK decision, ``H >= 0`` deciding bit 0). ``S`` is zero before the first symbol
+of the small sub-block.
+
+The level-2 coordinate is ``Q = wrap10((Z' + 2) >>> 2)``, where ``Z'`` is the
+FFE output after the sign descrambler, negated in 14 bits with wrap-around.
+Both the wrap of the negation and the reduction of ``Q`` are harmless because
+they are multiples of 32 symbols.
+
+The C model has a floating-point mode that uses the same structure without any
+rounding, saturation or fixed widths. Its fixed-point mode follows this table
+bit for bit.
+
+Unit interfaces
+---------------
+
+Every unit of the DSP moves one symbol per cycle with no backpressure. A
+stream carries a valid bit and, in the receiver, the position tag.
+
+Transmit data request
+~~~~~~~~~~~~~~~~~~~~~
+
+``qph_tx_framer`` owns the block schedule. For every data symbol it issues a
+request (``qph_pkg::tx_req_t``) exactly ``TX_DATA_LEAD`` cycles (14) ahead of
+the cycle in which the symbol is selected onto the DAC word. The request
+carries the symbol's codeword index, its symbol index in the codeword and the
+flags ``blk_first`` (first data symbol of the block), ``sb_first`` (first symbol
+of a data sub-block), ``cw_first`` and ``tap_switch`` (the block in which a new
+THP set goes live). ``qph_mlcc_enc`` answers with the symbol after exactly
+``ENC_LAT`` cycles (8), and ``qph_thp`` with the DAC word after exactly
+``THP_LAT`` cycles (6), each passing the request along.
+
+Payload bits
+~~~~~~~~~~~~
+
+``qph_mlcc_enc`` pulls the payload from ``qph_pcs_tx``. The PCS always shows
+the next seven scrambled stream bits (bit 0 first). In a cycle in which the
+encoder takes bits it asserts ``take`` with the count (7 or 3) and the flags of
+the point (first point of the block, first point of a data sub-block). When the
+point is the first of a block, the PCS restarts its scrambler before these bits
+and the bits shown already carry the restarted sequence. The PCS never runs dry,
+because it sends idle blocks when its client FIFO is empty.
+
+Receive position tag
+~~~~~~~~~~~~~~~~~~~~
+
+``qph_acq`` creates the tag (``qph_pkg::rx_tag_t``) when it finds S1, and each
+unit delays the tag with its data, so no other unit keeps a block counter. The
+tag gives the sub-block kind, the sub-block index (0 to 27 for data and for
+small sub-blocks), the small sub-block number within its kind (``k`` of PHSk or
+S2k), the symbol index in the sub-block, and in data the codeword and the
+symbol index in the codeword. ``blk_start`` marks symbol 0 of S1.
+
+Decoder streams
+~~~~~~~~~~~~~~~
+
+``qph_msd1`` sends four hard bits per point to ``qph_bch_dec`` (stream bit
+``4k`` in bit 0), with the first and last point of each codeword flagged, the
+codeword tag (``qph_pkg::cw_tag_t``: first codeword of a block, codeword number
+in the block) and the number of the level-2 buffer slot that holds the
+codeword's points. ``qph_bch_dec`` releases the corrected bits one point a cycle
+for 494 consecutive cycles, with the failure flag, the corrected-bit count, the
+tag and the slot on the first point. ``qph_msd2`` reads the level-2 point of
+each released point from the buffer in ``qph_msd1`` by slot and point index and
+gets it a fixed two cycles later.
+
+Link controller and startup
+---------------------------
+
+The startup machine lives in ``qph_link``. Its state is sent in every header,
+and its transmit-side actions reach the framer through a configuration
+handshake. The framer owns the switch countdown.
+
+.. list-table:: Startup states
+   :header-rows: 1
+
+   * - State
+     - Transmitter sends
+     - Receiver does
+     - Leaves when
+   * - S1-only
+     - S1 in every block, zeros elsewhere
+     - AGC, S1 search, coarse frequency, timing pull-in
+     - its own timing locks
+   * - Train
+     - S1, S2 and headers, zero data sub-blocks
+     - trains the FFE and the feedback filter on S2, decodes headers
+     - its own equalizer has converged and the partner's headers are good
+   * - Offer
+     - as Train, with the THP set offered in the header
+     - waits for the partner's offer
+     - the partner's offer is received, THP is loaded and the countdown started
+   * - Data
+     - THP-precoded codewords from the announced block
+     - switches to data mode at the block the partner named
+     - see fallback and relink
+
+The link is up when the state is Data, the partner reports Data, and a run of
+codewords without failure has been received. Before the link is up the
+transmitter discards client frames and counts them.
+
+Header failures and partner resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An end that is ahead in startup waits for its partner. Two rules keep the
+relink triggers from firing during normal startup, when the partner may still
+be in S1-only and send no header at all:
+
+* Header failures are counted towards relink only after the first good header
+  since the local machine left S1-only. Before that, a missing or bad header is
+  normal and changes nothing.
+* A partner reset is detected by comparing the partner's reported state with
+  its own previous report. A report of an earlier state than the partner's last
+  one (for example Data followed by Train) is a partner reset. A partner that
+  reports a state behind the local one is simply behind and is waited for.
+
+Fallback and relink
+~~~~~~~~~~~~~~~~~~~
+
+Fallback keeps timing and traffic. When the link-quality monitor, which sums
+BCH corrections and failures per block, crosses its threshold, the receiver
+retrains, offers a new set, and the partner switches at an announced block.
+``qph_eq`` keeps two banks of FFE and feedback taps for this. The live bank
+serves data and header symbols. The training bank is used and adapted only at
+S2 positions during fallback. Both switch at the block that the partner's
+countdown names, so live traffic never runs on a half-trained pair.
+
+Relink restarts from S1-only on loss of timing lock, on S1 missing for the
+configured number of blocks, on a run of header failures counted as above, or on
+a partner reset. S1 is sent in every state, so neither side waits for the other
+to relock.
+
+Coefficient sets under management
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ideal-sampling operation the management registers load the FFE, the
+feedback set and the THP set, and force the machine into Data with the timing
+loop held. A THP commit starts the countdown, and the set goes live at the
+announced block. An FFE commit names the partner THP set number that it belongs
+to. It only arms the new FFE and feedback sets, which ``qph_eq`` applies at the
+block where the partner's header countdown brings that set number live. A
+commit for a set the partner never announces stays armed. Immediate application
+at the next block start is a separate command, used when the partner does not
+change its set (for example to load the first sets after reset).
+
+Resets
+------
+
+Each clock domain has its own active-low reset input, asserted asynchronously
+and released through ``qph_reset_sync``. The transmit datapath reset is an
+exception: its assertion is also synchronized to ``clk_tx_i``, because the
+management registers share that clock with their own reset. An asynchronous
+assertion could clear a datapath event pulse just before a clock edge and leave
+a management counter or control bit half updated. With a synchronous assertion
+every flop that management samples changes only on a clock edge.
+
+.. list-table:: Reset of one domain alone
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_tx_n_i``
+     - The DAC word goes to zero, the framer restarts at its first state, the
+       client FIFO is flushed on both sides and its write port is not ready until
+       both sides are out of reset. Registers keep their values, and every
+       configuration handshake sends its word again when the domain leaves reset.
+   * - ``rst_rx_n_i``
+     - Acquisition restarts and the link goes down. The elastic buffer is flushed
+       on both sides, a frame cut by the flush leaves the client port with
+       ``rx_er``, and nothing already delivered is delivered again. The rx copies
+       of the configuration are sent again when the domain leaves reset, so the
+       link returns with the loaded taps without any MDIO write.
+   * - ``rst_client_n_i``
+     - Both client buffers are flushed. A frame in flight on the line ends with an
+       error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
+       variant) until both sides of each buffer are out of reset.
+   * - ``rst_mgmt_n_i``
+     - The registers and the MDIO interface return to their reset values. The
+       datapaths keep running, and the new register values reach them through the
+       configuration handshakes.
+
+The three domain resets never clear a register. The software reset bit resets
+the datapaths of all three domains but not the registers.

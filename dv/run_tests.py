@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Run the testbench cases listed in dv/tb/*/cases.txt."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+import zlib
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PASS_MARK = "TEST PASSED"
+
+
+def load_known():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def load_cases(tb):
+    cases = []
+    path = ROOT / "dv" / "tb" / tb / "cases.txt"
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        timeout = 600
+        args = []
+        for field in fields[1:]:
+            if field.startswith("timeout="):
+                timeout = int(field.split("=", 1)[1])
+            else:
+                args.append(field)
+        cases.append((f"{tb}/{fields[0]}", args, timeout))
+    return cases
+
+
+def run_case(build, case):
+    name, args, timeout = case
+    tb, case_name = name.split("/", 1)
+    model = build / tb / "Vtb"
+    log = build / tb / f"{case_name}.log"
+    seed = zlib.crc32(name.encode()) & 0x7FFFFFFF
+    cmd = [str(model), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + args
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, timeout=timeout, text=True)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(" ".join(cmd) + "\n" + output)
+    lines = output.splitlines()
+    passed = code == 0 and any(PASS_MARK in l for l in lines) \
+        and not any(l.startswith(("%Error", "%Fatal")) or "TEST FAILED" in l for l in lines)
+    return name, passed, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("tbs", nargs="+")
+    opts = parser.parse_args()
+    build = (ROOT / opts.build).resolve()
+    known = load_known()
+    cases = [c for tb in opts.tbs for c in load_cases(tb)
+             if not opts.only or opts.only in c[0]]
+    print(f"running {len(cases)} cases on {opts.jobs} jobs", flush=True)
+    results = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        for name, passed, secs, log in pool.map(lambda c: run_case(build, c), cases):
+            if name in known:
+                tag = "XPASS" if passed else "XFAIL"
+                results["xpass" if passed else "xfail"] += 1
+                note = f" (known issue: {known[name]})"
+            else:
+                tag = "PASS" if passed else "FAIL"
+                results["pass" if passed else "fail"] += 1
+                note = "" if passed else f" (log {log.relative_to(ROOT)})"
+            print(f"{tag:5} {name} {secs:6.1f}s{note}", flush=True)
+    if results["xfail"] or results["xpass"]:
+        print(f"known issues: {results['xfail']} still failing, "
+              f"{results['xpass']} now passing (see dv/known_failures.txt)")
+    total_pass = results["pass"] + results["xpass"]
+    print(f"{total_pass} passed, {results['fail']} failed")
+    return 1 if results["fail"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

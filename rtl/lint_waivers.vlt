@@ -1,0 +1,33 @@
+`verilator_config
+// The package holds constants for every unit; a unit linted alone uses few of them
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/qph_pkg.sv"
+// The package waiver above needs a pattern that also matches a relative path
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/qph_pkg.sv"
+// Assertions sample the asynchronous reset in disable iff
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_mlcc_enc.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_thp.sv" -match "*rst_ni*"
+// Low bits of the THP loop sum only carry into the output slice
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/qph_thp.sv" -match "*loop_sum*"
+// Assertions in the header units disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_tx_framer.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link.sv"
+// Only the field bits of the header layout are sampled; reserved bits and the CRC are fixed zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/qph_tx_framer.sv" -match "*hdr_fields*"
+// Assertions in the PCS transmit units disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_pcs_tx*.sv"
+// Each PCS transmit unit uses only part of its shared package
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/qph_pcs_tx_pkg.sv"
+// Assertions in the level-1 BCH decoder disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_bch_*.sv" -match "*rst_ni*"
+// Assertions in the equalizer and level-1 detector disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_eq*.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_msd1*.sv" -match "*rst_ni*"
+// Assertions in the CDC wrappers disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_cdc_*.sv" -match "*rst_*"
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_async_fifo.sv" -match "*rst_*"
+// The header receiver reads only the small sub-block fields of the position tag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_hdr_receiver.sv" -match "*eq_tag_i*"
+// Assertions in the level-2 detector and receive PCS disable on the asynchronous resets
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_msd2*.sv" -match "*rst_*"
+// The decoder package is compiled with every unit; the other units use none of it
+lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_bch_dec_pkg.sv"
