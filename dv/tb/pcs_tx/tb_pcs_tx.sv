@@ -1,0 +1,657 @@
+// PCS transmit unit testbench
+
+module tb_pcs_tx;
+  import qph_pkg::*;
+  import tb_pcs_tx_pkg::*;
+  import qph_pcs_tx_pkg::RD_RUN;
+
+  localparam real CLIENT_PERIOD_PS = 8000.0;
+  localparam real TX_PERIOD_PS = 1.0e6 / 325.0;
+  localparam int SMALL_CYCLES = 160;
+  localparam int POINT_CYCLES = 2;
+  localparam int INFO_POINT_COUNT = 417;
+  localparam int POINT_COUNT = 494;
+
+  // Case settings
+  int unsigned seed;
+  int blocks;
+  int cw_per_sb;
+  real client_ppm;
+  real tx_ppm;
+  string traffic;
+  int gap_min;
+  int gap_max;
+  int er_pct;
+  int gap_er_pct;
+  int runt_pct;
+  int link_plan;
+  longint client_reset_at;
+  longint tx_reset_at;
+  int reset_len;
+  longint stall_at;
+  int stall_len;
+  string tx_reset_mode;
+  bit fill_check;
+  bit verbose;
+  int fill_low_limit;
+  int fill_high_limit;
+
+  // Clocks and resets
+  logic clk_client = 1'b0;
+  logic clk_tx = 1'b0;
+  logic rst_client_n = 1'b0;
+  logic rst_tx_n = 1'b0;
+  real client_half_ps;
+  real tx_half_ps;
+
+  // Client port
+  logic [7:0] gmii_txd = '0;
+  logic gmii_tx_en = 1'b0;
+  logic gmii_tx_er = 1'b0;
+  logic link_up = 1'b0;
+  logic client_frame_drop;
+  logic client_frame_cut;
+
+  // Line port
+  logic [6:0] pay_bits;
+  logic pay_take = 1'b0;
+  logic pay_take7 = 1'b0;
+  logic pay_blk_first = 1'b0;
+  logic pay_sb_first = 1'b0;
+  logic tx_idle_insert;
+  logic tx_idle_delete;
+  logic tx_frame_cut;
+  logic tx_fill_valid;
+  logic [5:0] tx_fill;
+
+  // Models
+  line_decoder decoder;
+  scoreboard board;
+
+  // Run state
+  longint client_cycle;
+  longint tx_cycle;
+  longint max_tx_cycles;
+  longint traffic_end;
+  int blocks_done;
+  int errors;
+  int drops;
+  int client_cuts;
+  int inserts;
+  int deletes;
+  int line_cuts;
+  int samples;
+  int sample_min;
+  int sample_max;
+  int rd_fill_min;
+  int rd_fill_max;
+  int wr_fill_max;
+  bit steady;
+  longint words_written;
+  int link_cut_expected;
+  int link_lost_expected;
+  longint reset_client_cycle;
+  longint release_client_cycle;
+  int drops_after_release;
+  bit tx_reset_done;
+  bit tx_released;
+  bit tx_reset_active;
+  longint whole_until;
+  longint may_until;
+  bit client_reset_done;
+
+  qph_pcs_tx u_dut (
+      .clk_client_i       (clk_client),
+      .rst_client_ni      (rst_client_n),
+      .gmii_txd_i         (gmii_txd),
+      .gmii_tx_en_i       (gmii_tx_en),
+      .gmii_tx_er_i       (gmii_tx_er),
+      .link_up_i          (link_up),
+      .client_frame_drop_o(client_frame_drop),
+      .client_frame_cut_o (client_frame_cut),
+      .clk_tx_i           (clk_tx),
+      .rst_tx_ni          (rst_tx_n),
+      .pay_bits_o         (pay_bits),
+      .pay_take_i         (pay_take),
+      .pay_take7_i        (pay_take7),
+      .pay_blk_first_i    (pay_blk_first),
+      .pay_sb_first_i     (pay_sb_first),
+      .tx_idle_insert_o   (tx_idle_insert),
+      .tx_idle_delete_o   (tx_idle_delete),
+      .tx_frame_cut_o     (tx_frame_cut),
+      .tx_fill_valid_o    (tx_fill_valid),
+      .tx_fill_o          (tx_fill)
+  );
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[tb] error: %s", msg);
+  endfunction
+
+  // Read the case
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 2;
+    if (!$value$plusargs("cw_per_sb=%d", cw_per_sb)) cw_per_sb = CW_PER_SB_FULL;
+    if (!$value$plusargs("client_ppm=%f", client_ppm)) client_ppm = 0.0;
+    if (!$value$plusargs("tx_ppm=%f", tx_ppm)) tx_ppm = 0.0;
+    if (!$value$plusargs("traffic=%s", traffic)) traffic = "b2b64";
+    if (!$value$plusargs("gap_min=%d", gap_min)) gap_min = 12;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 12;
+    if (!$value$plusargs("er_pct=%d", er_pct)) er_pct = 0;
+    if (!$value$plusargs("gap_er_pct=%d", gap_er_pct)) gap_er_pct = 0;
+    if (!$value$plusargs("runt_pct=%d", runt_pct)) runt_pct = 0;
+    if (!$value$plusargs("link_plan=%d", link_plan)) link_plan = 0;
+    if (!$value$plusargs("client_reset_at=%d", client_reset_at)) client_reset_at = 0;
+    if (!$value$plusargs("tx_reset_at=%d", tx_reset_at)) tx_reset_at = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 20;
+    if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = 0;
+    if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
+    if (!$value$plusargs("tx_reset_mode=%s", tx_reset_mode)) tx_reset_mode = "restart";
+    fill_check = $test$plusargs("fill_check");
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("fill_low=%d", fill_low_limit)) fill_low_limit = 2;
+    if (!$value$plusargs("fill_high=%d", fill_high_limit)) fill_high_limit = 30;
+    void'($urandom(seed));
+
+    client_half_ps = CLIENT_PERIOD_PS / (1.0 + client_ppm * 1.0e-6) / 2.0;
+    tx_half_ps = TX_PERIOD_PS / (1.0 + tx_ppm * 1.0e-6) / 2.0;
+    max_tx_cycles = longint'(blocks) * block_len(cw_per_sb) + 20000 + stall_len;
+    traffic_end = longint'(real'(max_tx_cycles - 20000) * 125.0 / 325.0) - 2000;
+
+    decoder = new();
+    board = new();
+    sample_min = 1 << 30;
+    rd_fill_min = 1 << 30;
+
+    $display("[tb] case: traffic %s, client %0.1f ppm, tx %0.1f ppm, %0d blocks of %0d cycles",
+             traffic, client_ppm, tx_ppm, blocks, block_len(cw_per_sb));
+    check_generator();
+  end
+
+  // Check the generator model against the S1 sequence of the specification
+  function automatic void check_generator();
+    lfsr_ref s1;
+    logic [127:0] bits;
+    s1 = new(S1_LFSR_LEN, S1_LFSR_TAP, 64'(S1_LFSR_SEED));
+    for (int i = 0; i < 128; i++) bits[127-i] = s1.next();
+    if (bits !== 128'h223ACE19F65F6B225219186168EDB517) begin
+      fail($sformatf("generator model gives S1 0x%032x", bits));
+    end else begin
+      $display("[tb] generator model matches the S1 sequence");
+    end
+  endfunction
+
+  // Clocks
+  initial begin
+    #1;
+    forever #(client_half_ps) clk_client = ~clk_client;
+  end
+
+  initial begin
+    #1;
+    forever #(tx_half_ps) clk_tx = ~clk_tx;
+  end
+
+  initial begin
+    #(35ns);
+    rst_tx_n = 1'b1;
+    #(52ns);
+    rst_client_n = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client
+
+  tx_frame cur_frame;
+  int byte_index;
+  int gap_left;
+  int frame_sel;
+  bit client_hold;
+  bit start_now;
+  longint link_down_until;
+  longint link_next_event = 10000;
+  int link_step;
+
+  // Build the next frame: preamble, SFD, frame number and random bytes
+  function automatic tx_frame new_frame();
+    tx_frame frame;
+    int len;
+    frame = new();
+    frame.id = board.sent.size();
+    frame.expect_kind = EXP_GOOD;
+    if (runt_pct > 0 && $urandom_range(99) < runt_pct) begin
+      len = $urandom_range(1, 7);
+      frame.runt = 1;
+      frame.expect_kind = EXP_ARRIVE;
+      for (int i = 0; i < len; i++) frame.data.push_back(8'h55);
+      board.sent.push_back(frame);
+      return frame;
+    end
+    case (traffic)
+      "b2b1522": len = 1522;
+      "mix": begin
+        len = frame_sel % 2 == 1 ? 1522 : 64;
+        frame_sel++;
+      end
+      "random":  len = $urandom_range(64, 1522);
+      default:   len = 64;
+    endcase
+    for (int i = 0; i < 7; i++) frame.data.push_back(8'h55);
+    frame.data.push_back(8'hD5);
+    for (int i = 0; i < 4; i++) frame.data.push_back(8'(frame.id >> (8 * i)));
+    for (int i = 12; i < len + 8; i++) frame.data.push_back(8'($urandom));
+    board.sent.push_back(frame);
+    return frame;
+  endfunction
+
+  function automatic int next_gap();
+    return $urandom_range(gap_min, gap_max);
+  endfunction
+
+  // Pick the byte that carries tx_er, favouring the start and the end
+  function automatic int er_position(int len);
+    int span;
+    int choice;
+    span   = len < 8 ? len - 1 : 7;
+    choice = $urandom_range(3);
+    if (choice == 0) return $urandom_range(0, span);
+    if (choice == 1) return len - 1 - $urandom_range(0, span);
+    return $urandom_range(0, len - 1);
+  endfunction
+
+  int er_at;
+
+  // Mark frames that overlap a reset as free to be lost or cut
+  function automatic void excuse_recent(longint from_cycle);
+    for (int i = board.sent.size() - 1; i >= 0; i--) begin
+      if (board.sent[i].last_cycle != 0 && board.sent[i].last_cycle < from_cycle) break;
+      if (board.sent[i].expect_kind != EXP_LOST) board.sent[i].expect_kind = EXP_MAY;
+    end
+  endfunction
+
+  // Planned link changes
+  function automatic bit link_wanted();
+    case (link_plan)
+      0: return 1'b1;
+      default: begin
+        if (client_cycle < 3000) return 1'b0;
+        return client_cycle >= link_down_until;
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk_client) begin
+    bit drive_en;
+    bit drive_er;
+    logic [7:0] drive_data;
+    bit link_now;
+    client_cycle++;
+
+    // Plan link drops in the middle of frames
+    if (link_plan != 0 && cur_frame != null && byte_index == 20 && client_cycle >= link_next_event
+        && link_step < 3) begin
+      link_down_until = client_cycle + (link_step == 1 ? 2 : 2500);
+      link_next_event = client_cycle + 15000;
+      link_step++;
+    end
+    link_now = link_wanted();
+
+    // Assert the client reset in the middle of a frame on both sides
+    if (client_reset_at != 0 && !client_reset_done && client_cycle >= client_reset_at
+        && cur_frame != null && byte_index > 16 && decoder.in_frame) begin
+      client_reset_done  = 1'b1;
+      reset_client_cycle = client_cycle;
+      rst_client_n <= #(2345ps) 1'b0;
+      client_hold = 1'b1;
+      excuse_recent(client_cycle - 400);
+      $display("[tb] client reset at client cycle %0d, frame %0d byte %0d", client_cycle,
+               cur_frame.id, byte_index);
+    end else if (client_hold && client_reset_done && client_cycle == reset_client_cycle + reset_len)
+    begin
+      rst_client_n <= 1'b1;
+      client_hold = 1'b0;
+      start_now = 1'b1;
+      release_client_cycle = client_cycle;
+      whole_until = client_cycle + 64;
+      $display("[tb] client reset released, new frame in the first cycle");
+    end
+
+    // Follow a transmit reset
+    if (tx_reset_active && tx_reset_mode == "restart" && !client_hold) begin
+      client_hold = 1'b1;
+    end
+    if (tx_released) begin
+      tx_released = 1'b0;
+      tx_reset_active = 1'b0;
+      release_client_cycle = client_cycle;
+      whole_until = client_cycle + 64;
+      if (client_hold) begin
+        client_hold = 1'b0;
+        start_now   = 1'b1;
+        $display("[tb] tx reset released, new frame in the first client cycle");
+      end
+    end
+
+    drive_en   = 1'b0;
+    drive_er   = 1'b0;
+    drive_data = 8'h00;
+    if (client_hold) begin
+      if (cur_frame != null) begin
+        cur_frame.last_cycle = client_cycle;
+        cur_frame = null;
+      end
+      gap_left = next_gap();
+    end else if (client_cycle < 200 || client_cycle > traffic_end) begin
+      if (cur_frame != null) begin
+        drive_en = 1'b1;
+      end
+    end else begin
+      if (start_now) begin
+        gap_left = 0;
+      end
+      if (cur_frame == null && gap_left == 0) begin
+        cur_frame = new_frame();
+        cur_frame.first_cycle = client_cycle;
+        byte_index = 0;
+        er_at = -1;
+        if (er_pct > 0 && $urandom_range(99) < er_pct) er_at = er_position(cur_frame.data.size());
+        if (start_now || tx_reset_active || client_cycle <= whole_until) begin
+          cur_frame.expect_kind = EXP_WHOLE;
+        end
+        if (client_cycle <= may_until && cur_frame.expect_kind == EXP_GOOD) begin
+          cur_frame.expect_kind = EXP_MAY;
+        end
+        start_now = 1'b0;
+      end
+      if (cur_frame != null) begin
+        drive_en = 1'b1;
+      end else begin
+        gap_left--;
+        drive_er   = gap_er_pct > 0 && $urandom_range(99) < gap_er_pct;
+        drive_data = drive_er ? 8'h0F : 8'h07;
+      end
+    end
+
+    // Drive the frame byte and note what the writer will see with it
+    if (drive_en) begin
+      drive_data = cur_frame.data[byte_index];
+      drive_er   = byte_index == er_at;
+      if (drive_er) begin
+        cur_frame.has_er = 1'b1;
+        if (cur_frame.expect_kind == EXP_GOOD) cur_frame.expect_kind = EXP_BAD;
+      end
+      if (!link_now) begin
+        if (byte_index == 0) begin
+          cur_frame.expect_kind = EXP_LOST;
+          link_lost_expected++;
+        end else if (!cur_frame.cut_by_link && cur_frame.expect_kind != EXP_LOST) begin
+          cur_frame.cut_by_link = 1'b1;
+          cur_frame.expect_kind = EXP_BAD;
+          link_cut_expected++;
+        end
+      end
+      byte_index++;
+      if (byte_index == cur_frame.data.size()) begin
+        cur_frame.last_cycle = client_cycle;
+        cur_frame = null;
+        gap_left = next_gap();
+      end
+    end
+    gmii_tx_en <= drive_en;
+    gmii_tx_er <= drive_er;
+    gmii_txd   <= drive_data;
+    link_up    <= link_now;
+  end
+
+  // Client counters and FIFO level
+  always @(posedge clk_client) begin
+    if (rst_client_n) begin
+      if (client_frame_drop) begin
+        drops++;
+        if (release_client_cycle != 0) drops_after_release++;
+      end
+      if (client_frame_cut) client_cuts++;
+      if (u_dut.wr_valid) words_written++;
+      if (!u_dut.u_writer.down_q && !u_dut.wr_flush && steady
+          && int'(u_dut.wr_fill) > wr_fill_max) begin
+        wr_fill_max = int'(u_dut.wr_fill);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Encoder
+
+  int sb_index;
+  bit in_small;
+  int sched_cycle;
+  int data_cycles;
+  bit take_q;
+  bit stalled;
+  bit take7_q;
+  bit blk_first_q;
+  longint reset_tx_cycle;
+  int reset_len_count;
+
+  // Present the pull of the next cycle and capture the bits of this one
+  always @(posedge clk_tx or negedge rst_tx_n) begin
+    if (!rst_tx_n) begin
+      pay_take <= 1'b0;
+      pay_take7 <= 1'b0;
+      pay_blk_first <= 1'b0;
+      pay_sb_first <= 1'b0;
+      take_q = 1'b0;
+      sb_index = 0;
+      in_small = 1'b1;
+      sched_cycle = 0;
+      if (decoder != null) decoder.restart();
+    end else begin
+      bit take_next;
+      int point;
+      tx_cycle++;
+      data_cycles = cw_per_sb * CW_SYMS;
+      if (take_q) begin
+        decoder.take(pay_bits, take7_q ? 7 : 3, blk_first_q);
+      end
+
+      // Stop pulling for a while to overflow the FIFO
+      stalled = stall_len != 0 && tx_cycle >= stall_at && tx_cycle < stall_at + stall_len;
+      if (stall_len != 0 && tx_cycle == stall_at) begin
+        excuse_recent(client_cycle - 400);
+        may_until = client_cycle + longint'(real'(stall_len) * 125.0 / 325.0) + 16000;
+        $display("[tb] encoder stops pulling for %0d cycles at tx cycle %0d", stall_len, tx_cycle);
+      end
+
+      take_next = 1'b0;
+      if (stalled) begin
+        pay_sb_first <= 1'b0;
+      end else if (!in_small && sched_cycle % POINT_CYCLES == 0) begin
+        point = (sched_cycle / POINT_CYCLES) % POINT_COUNT;
+        take_next = 1'b1;
+        take7_q = point < INFO_POINT_COUNT;
+        blk_first_q = sched_cycle == 0 && sb_index == 0;
+        pay_sb_first <= sched_cycle == 0;
+      end else begin
+        pay_sb_first <= 1'b0;
+      end
+      take_q = take_next;
+      pay_take <= take_next;
+      pay_take7 <= take_next && take7_q;
+      pay_blk_first <= take_next && blk_first_q;
+
+      // Step through the block
+      if (!stalled) sched_cycle++;
+      if (in_small && sched_cycle == SMALL_CYCLES) begin
+        in_small = 1'b0;
+        sched_cycle = 0;
+      end else if (!in_small && sched_cycle == data_cycles) begin
+        in_small = 1'b1;
+        sched_cycle = 0;
+        sb_index++;
+        if (sb_index == NUM_SUBBLOCKS) begin
+          sb_index = 0;
+          blocks_done++;
+        end
+        if (sb_index % 7 == 0) report_progress();
+      end
+    end
+  end
+
+  // Assert the transmit reset in the middle of a frame on both sides
+  always @(posedge clk_tx) begin
+    if (tx_reset_at != 0 && !tx_reset_done && tx_cycle >= tx_reset_at && decoder.in_frame
+        && cur_frame != null && byte_index > 16) begin
+      tx_reset_done   = 1'b1;
+      tx_reset_active = 1'b1;
+      reset_tx_cycle  = tx_cycle;
+
+      // The schedule starts again, so the run grows by the block cut short
+      max_tx_cycles += tx_cycle;
+      traffic_end += longint'(real'(tx_cycle) * 125.0 / 325.0);
+      rst_tx_n <= #(1111ps) 1'b0;
+      excuse_recent(client_cycle - 400);
+      $display("[tb] tx reset at tx cycle %0d, client frame %0d byte %0d", tx_cycle, cur_frame.id,
+               byte_index);
+    end else if (tx_reset_done && !rst_tx_n && reset_tx_cycle != 0) begin
+      reset_len_count++;
+      if (reset_len_count == reset_len) begin
+        rst_tx_n <= 1'b1;
+        reset_tx_cycle = 0;
+        tx_released = 1'b1;
+        $display("[tb] tx reset released at tx cycle %0d", tx_cycle);
+      end
+    end
+  end
+
+  // Transmit counters, fill samples and decoded frames
+  always @(posedge clk_tx) begin
+    if (rst_tx_n) begin
+      if (tx_idle_insert) inserts++;
+      if (tx_idle_delete) deletes++;
+      if (tx_frame_cut) line_cuts++;
+      if (tx_fill_valid) begin
+        samples++;
+        if (verbose) begin
+          $display("[tb] tx cycle %0d: fill sample %0d, mode %0d, insert %0d, delete %0d",
+                   tx_cycle, tx_fill, u_dut.u_adapter.mode_q, inserts, deletes);
+        end
+        if (u_dut.u_adapter.mode_q == RD_RUN && samples > 1) begin
+          steady = 1'b1;
+          if (int'(tx_fill) < sample_min) sample_min = int'(tx_fill);
+          if (int'(tx_fill) > sample_max) sample_max = int'(tx_fill);
+        end
+      end
+      if (steady && u_dut.u_adapter.mode_q == RD_RUN && !u_dut.rd_flush) begin
+        if (int'(u_dut.rd_fill) < rd_fill_min) rd_fill_min = int'(u_dut.rd_fill);
+        if (int'(u_dut.rd_fill) > rd_fill_max) rd_fill_max = int'(u_dut.rd_fill);
+      end
+      while (decoder.done_q.size() > 0) begin
+        board.check(decoder.done_q.pop_front());
+      end
+    end
+  end
+
+  // FIFO level assertions for the rate cases
+  always @(posedge clk_tx) begin
+    if (fill_check && steady && rst_tx_n && u_dut.u_adapter.mode_q == RD_RUN
+        && int'(u_dut.rd_fill) < fill_low_limit) begin
+      fail($sformatf("FIFO fill %0d entries at the reader", u_dut.rd_fill));
+    end
+  end
+
+  always @(posedge clk_client) begin
+    if (fill_check && steady && rst_client_n && !u_dut.u_writer.down_q && !u_dut.wr_flush
+        && int'(u_dut.wr_fill) > fill_high_limit) begin
+      fail($sformatf("FIFO fill %0d entries at the writer", u_dut.wr_fill));
+    end
+  end
+
+  function automatic void report_progress();
+    $display(
+        "[tb] block %0d.%0d: %0d frames sent, %0d received (%0d bad, %0d lost), samples %0d..%0d, fill %0d..%0d, insert %0d, delete %0d",
+        blocks_done, sb_index / 7 * 25, board.sent.size(), board.received, board.received_bad,
+        board.lost, sample_min, sample_max, rd_fill_min, rd_fill_max, inserts, deletes);
+  endfunction
+
+  // Watchdog
+  always @(posedge clk_tx) begin
+    if (tx_cycle > max_tx_cycles) begin
+      $display("[tb] watchdog: %0d tx cycles", tx_cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+    if (errors + decoder.errors + board.errors > 20) begin
+      finish_test();
+    end
+  end
+
+  // End of the case
+  initial begin
+    wait (blocks_done == blocks);
+    finish_test();
+  end
+
+  function automatic void finish_test();
+    longint balance;
+    board.finish();
+    $display("[tb] frames: %0d sent, %0d received, %0d bad, %0d lost, %0d lost whole",
+             board.sent.size(), board.received, board.received_bad, board.lost, board.lost_whole);
+    $display("[tb] line: %0d blocks, smallest gap %0d bytes", decoder.blocks, decoder.min_gap);
+    $display("[tb] counters: drop %0d, client cut %0d, insert %0d, delete %0d, line cut %0d",
+             drops, client_cuts, inserts, deletes, line_cuts);
+    $display("[tb] fill samples %0d..%0d, reader fill %0d..%0d, writer fill max %0d (entries)",
+             sample_min, sample_max, rd_fill_min, rd_fill_max, wr_fill_max);
+
+    if (board.received == 0) fail("no frame arrived");
+    if (board.sent.size() < 10) fail("too few frames sent");
+    if (!steady) fail("the rate adapter never settled");
+
+    // Counters against what the testbench knows
+    if (link_plan != 0) begin
+      if (drops != link_lost_expected) begin
+        fail($sformatf(
+             "%0d frames dropped, %0d started with the link down", drops, link_lost_expected));
+      end
+      if (client_cuts != link_cut_expected) begin
+        fail($sformatf("%0d frames cut, %0d lost the link", client_cuts, link_cut_expected));
+      end
+    end
+    if (client_reset_at == 0 && tx_reset_at == 0) begin
+      if (stall_len == 0 && line_cuts != 0)
+        fail($sformatf("%0d frames cut on the line", line_cuts));
+      if (stall_len == 0 && link_plan == 0 && drops != 0)
+        fail($sformatf("%0d frames dropped", drops));
+
+      // Bytes in equal bytes out plus inserts minus deletes, within what the
+      // pipeline holds
+      balance = words_written * 8 - longint'(u_dut.rd_fill) * 8 - decoder.line_bytes
+          - longint'(deletes) + longint'(inserts);
+      $display("[tb] byte balance %0d (written %0d, line %0d)", balance, words_written * 8,
+               decoder.line_bytes);
+      if (balance < -8 || balance > 80) fail("insert and delete counts do not balance");
+    end else begin
+      if (board.lost_whole > drops_after_release) begin
+        fail($sformatf(
+             "%0d frames lost after the reset, %0d drops counted",
+             board.lost_whole,
+             drops_after_release
+             ));
+      end
+    end
+    if (fill_check) begin
+      if (client_ppm > 0 && deletes == 0) fail("no idle byte deleted with a faster client");
+      if (client_ppm < 0 && inserts == 0) fail("no idle byte inserted with a slower client");
+    end
+
+    errors += decoder.errors + board.errors;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  endfunction
+
+endmodule
