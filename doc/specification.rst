@@ -145,7 +145,8 @@ bit first unless the table says otherwise. The layout is ``qph_pkg::hdr_msg_t``.
      - THP set number in use at the sender's transmitter in this block
    * - 33:30
      - ``next_set``
-     - set number that goes live after the countdown
+     - set number that goes live after the countdown, equal to ``tx_set``
+       when no switch is pending
    * - 37:34
      - ``countdown``
      - blocks until ``next_set`` goes live, 0 when no switch is pending
@@ -178,13 +179,15 @@ bit first unless the table says otherwise. The layout is ``qph_pkg::hdr_msg_t``.
      - sent as 0, ignored
    * - 1581:1566
      - ``crc``
-     - CRC-16 of bits 0 to 1565
+     - CRC-16 of bits 0 to 1565, register bit 15 first (see below)
 
 A header in block ``j`` with ``countdown`` = ``c`` > 0 announces that
 ``next_set`` goes live at the first data symbol of block ``j + c``. The next
 block carries ``c - 1``. The header of block ``j + c`` carries ``tx_set`` equal
 to the new set and ``countdown`` 0. Because every header in the countdown names
 the same block, a receiver that loses some headers still acts on the right one.
+A countdown length of 0 is taken as 1. A good header with ``countdown`` 0
+cancels a switch that the receiver was still expecting.
 
 CRC-16
 ~~~~~~
@@ -212,8 +215,10 @@ The 128 code bits of PHSk are XORed with header scrambler bits ``128k`` to
 first.
 
 A receiver decodes every PHS on its own. A PHS with a detected uncorrectable
-pattern marks the message bad. The message is accepted when no PHS failed and
-the CRC checks.
+pattern marks the message bad, and so does a PHS that is missing or out of
+place because block timing was lost. The message is accepted when no PHS
+failed and the CRC checks. Every attempt ends in exactly one accepted or one
+failed message.
 
 Payload
 -------

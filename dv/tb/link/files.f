@@ -1,0 +1,8 @@
+rtl/pkg/qph_pkg.sv
+rtl/tx/qph_pilot_gen.sv
+rtl/tx/qph_hdr_builder.sv
+rtl/tx/qph_tx_framer.sv
+rtl/rx/qph_hdr_bch_dec.sv
+rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link.sv
+dv/tb/link/tb_link.sv

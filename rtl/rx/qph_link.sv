@@ -1,0 +1,164 @@
+// Link controller
+
+`include "qph_assert.svh"
+
+module qph_link #(
+    parameter int unsigned CW_PER_SB = qph_pkg::CW_PER_SB_FULL
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Equalizer output at small sub-block positions
+    input logic              eq_valid_i,
+    input qph_pkg::ffe_out_t eq_i,
+    input qph_pkg::rx_tag_t  eq_tag_i,
+    input logic              locked_i,
+
+    // Management
+    input logic force_data_i,
+
+    // Partner header
+    output logic                       hdr_valid_o,
+    output qph_pkg::hdr_msg_t          hdr_msg_o,
+    output logic                       hdr_fail_o,
+    output logic                       psw_pending_o,
+    output logic                       psw_next_o,
+    output logic                 [3:0] psw_set_o,
+    output logic                       phase_valid_o,
+    output logic                 [6:0] phase65_o,
+    output qph_pkg::link_state_e       partner_state_o,
+    output logic                 [3:0] partner_tx_set_o,
+
+    // Local state
+    output qph_pkg::link_state_e state_o,
+    output logic                 link_up_o,
+
+    // Counters
+    output logic [31:0] hdr_fail_count_o,
+    output logic [31:0] hdr_good_count_o,
+    output logic [31:0] hdr_corrected_count_o
+);
+
+  import qph_pkg::*;
+
+  localparam logic [6:0] PhaseLimit = 7'd65;
+
+  if (CW_PER_SB < 1 || CW_PER_SB > 8) begin : g_cw_check
+    $error("CW_PER_SB must be 1 to 8");
+  end
+
+  logic hdr_valid;
+  hdr_msg_t hdr_msg;
+  logic hdr_fail;
+  logic phs_done;
+  logic [1:0] phs_corrected;
+  logic blk_start;
+
+  logic [3:0] psw_count_q;
+  logic [3:0] psw_count_base;
+  logic [3:0] psw_set_q;
+  logic [3:0] psw_set_base;
+  link_state_e partner_state_q;
+  logic [3:0] partner_tx_set_q;
+  link_state_e state_q;
+  logic link_up_q;
+  logic [31:0] fail_count_q;
+  logic [31:0] good_count_q;
+  logic [31:0] corrected_count_q;
+
+  qph_hdr_receiver u_hdr_receiver (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .eq_valid_i     (eq_valid_i),
+      .eq_i           (eq_i),
+      .eq_tag_i       (eq_tag_i),
+      .locked_i       (locked_i),
+      .hdr_valid_o    (hdr_valid),
+      .hdr_msg_o      (hdr_msg),
+      .hdr_fail_o     (hdr_fail),
+      .phs_done_o     (phs_done),
+      .phs_corrected_o(phs_corrected)
+  );
+
+  assign blk_start = eq_valid_i && eq_tag_i.blk_start;
+
+  // Follow the partner countdown on block starts, refreshed by every good header
+  assign psw_count_base = hdr_valid ? hdr_msg.countdown : psw_count_q;
+  assign psw_set_base = (hdr_valid && hdr_msg.countdown != '0) ? hdr_msg.next_set : psw_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psw_count_q      <= '0;
+      psw_set_q        <= '0;
+      partner_state_q  <= LS_S1_ONLY;
+      partner_tx_set_q <= '0;
+    end else begin
+      psw_set_q <= psw_set_base;
+      if (!locked_i) begin
+        psw_count_q <= '0;
+      end else if (blk_start && psw_count_base != '0) begin
+        psw_count_q <= psw_count_base - 1'b1;
+      end else begin
+        psw_count_q <= psw_count_base;
+      end
+      if (hdr_valid) begin
+        partner_state_q <= hdr_msg.state;
+      end
+      if (locked_i && blk_start && psw_count_base == 4'd1) begin
+        partner_tx_set_q <= psw_set_base;
+      end else if (hdr_valid) begin
+        partner_tx_set_q <= hdr_msg.tx_set;
+      end
+    end
+  end
+
+  // Take the local state from management
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= LS_S1_ONLY;
+      link_up_q <= 1'b0;
+    end else begin
+      state_q   <= force_data_i ? LS_DATA : LS_S1_ONLY;
+      link_up_q <= force_data_i && locked_i && partner_state_q == LS_DATA;
+    end
+  end
+
+  // Count header outcomes and corrections
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_count_q      <= '0;
+      good_count_q      <= '0;
+      corrected_count_q <= '0;
+    end else begin
+      if (hdr_fail) begin
+        fail_count_q <= fail_count_q + 1'b1;
+      end
+      if (hdr_valid) begin
+        good_count_q <= good_count_q + 1'b1;
+      end
+      if (phs_done) begin
+        corrected_count_q <= corrected_count_q + 32'(phs_corrected);
+      end
+    end
+  end
+
+  assign hdr_valid_o = hdr_valid;
+  assign hdr_msg_o = hdr_msg;
+  assign hdr_fail_o = hdr_fail;
+  assign psw_pending_o = psw_count_q != '0;
+  assign psw_next_o = psw_count_q == 4'd1;
+  assign psw_set_o = psw_set_q;
+  assign phase_valid_o = hdr_valid && hdr_msg.phase65 < PhaseLimit;
+  assign phase65_o = hdr_msg.phase65;
+  assign partner_state_o = partner_state_q;
+  assign partner_tx_set_o = partner_tx_set_q;
+  assign state_o = state_q;
+  assign link_up_o = link_up_q;
+  assign hdr_fail_count_o = fail_count_q;
+  assign hdr_good_count_o = good_count_q;
+  assign hdr_corrected_count_o = corrected_count_q;
+
+  `QPH_ASSERT_KNOWN(TagKnown, clk_i, rst_ni, eq_valid_i ? eq_tag_i : '0)
+  `QPH_ASSERT_KNOWN(CountdownKnown, clk_i, rst_ni, psw_count_q)
+
+endmodule
