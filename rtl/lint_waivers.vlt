@@ -9,8 +9,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_thp.sv" -match "*rst_ni*"
 // Low bits of the THP loop sum only carry into the output slice
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/qph_thp.sv" -match "*loop_sum*"
 // Assertions in the header units disable on the asynchronous reset
-lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_tx_framer.sv"
-lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_tx_framer.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link.sv" -match "*rst_ni*"
 // Only the field bits of the header layout are sampled; reserved bits and the CRC are fixed zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/qph_tx_framer.sv" -match "*hdr_fields*"
 // Assertions in the PCS transmit units disable on the asynchronous reset
@@ -31,3 +31,22 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_hdr_receiver.sv" -match "*eq_tag_
 lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_msd2*.sv" -match "*rst_*"
 // The decoder package is compiled with every unit; the other units use none of it
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_bch_dec_pkg.sv"
+// The management unit takes only the configuration and fill types of the equalizer and level-2 packages
+lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_eq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_msd2_pkg.sv"
+// Each management module uses only part of the generated address table
+lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_regs_pkg.sv"
+// Only the low bits of a running total are needed to find its increment
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/qph_*_stats.sv" -match "*count_i*"
+// Assertions in the management unit disable on its asynchronous resets
+lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_*.sv" -match "*rst_*"
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*qph_mgmt.u_*_stats_rst*"
+// A receive or client counter block linted alone uses few of the management constants
+lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_mgmt_pkg.sv"
+// Assertions in the acquisition and timing units disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_acq*.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_timing*.sv" -match "*rst_ni*"
+// The acquisition package serves both units, and each uses only part of it
+lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_acq_pkg.sv"
+// The timing detector reads only the small sub-block fields of the position tag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_timing_ted.sv" -match "*smp_tag_i*"

@@ -1,0 +1,18 @@
+--timescale 1ps/1ps
+-Wno-ZERODLY
++define+QPH_SIM_CDC_JITTER=2500
+-Irtl/common
+rtl/common/qph_sync.sv
+rtl/common/qph_reset_sync.sv
+rtl/common/qph_cdc_link.sv
+rtl/common/qph_cdc_handshake.sv
+rtl/common/qph_async_fifo.sv
+rtl/common/qph_ram_1p.sv
+rtl/common/qph_ram_1r1w.sv
+dv/tb/common/tb_common_pkg.sv
+dv/tb/common/tb_fifo_env.sv
+dv/tb/common/tb_hs_env.sv
+dv/tb/common/tb_rsync_env.sv
+dv/tb/common/tb_sync_env.sv
+dv/tb/common/tb_ram_env.sv
+dv/tb/common/tb_common.sv

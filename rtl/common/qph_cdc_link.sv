@@ -1,0 +1,61 @@
+// Reset rendezvous of a crossing
+
+`include "qph_assert.svh"
+
+module qph_cdc_link #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic [1:0] peer_state_i,  // peer's state_o, peer clock
+    input  logic [1:0] peer_seen_i,   // peer's seen_o, peer clock
+    output logic [1:0] state_o,
+    output logic [1:0] seen_o,
+    output logic       up_o,
+    output logic       clr_o
+);
+
+  // Gray sequence, so the peer never sees a false READY in a transition
+  localparam logic [1:0] StReset = 2'b00;
+  localparam logic [1:0] StArmed = 2'b01;
+  localparam logic [1:0] StReady = 2'b11;
+
+  logic [1:0] state_q, seen, echo;
+
+  // seen: the peer's state; echo: the peer's view of our state. The echo
+  // resets to READY so that after a reset only a fresh sample can advance us.
+  for (genvar i = 0; i < 2; i++) begin : g_sync
+    qph_sync #(
+        .STAGES     (STAGES),
+        .RESET_VALUE(1'b0)
+    ) u_seen (
+        .clk_i,
+        .rst_ni,
+        .d_i(peer_state_i[i]),
+        .q_o(seen[i])
+    );
+    qph_sync #(
+        .STAGES     (STAGES),
+        .RESET_VALUE(1'b1)
+    ) u_echo (
+        .clk_i,
+        .rst_ni,
+        .d_i(peer_seen_i[i]),
+        .q_o(echo[i])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= StReset;
+    else if (state_q == StReset && echo == StReset) state_q <= StArmed;
+    else if (state_q == StArmed && echo == StArmed) state_q <= StReady;
+  end
+
+  assign state_o = state_q;
+  assign seen_o  = seen;
+  assign up_o    = state_q == StReady && seen == StReady && echo == StReady;
+  assign clr_o   = state_q == StArmed || (state_q == StReady && !up_o);
+
+  `QPH_ASSERT(state_legal, clk_i, rst_ni, state_q != 2'b10)
+
+endmodule
