@@ -97,7 +97,7 @@ The first 32 bits of S1 are ``00100010001110101100111000011001``, and all 128
 bits read as one number, first bit most significant, are
 ``0x223ACE19F65F6B225219186168EDB517``.
 
-Pilots and header symbols are PAM2. A bit ``b`` becomes the level ``1 - 2b``
+Pilot and header symbols are PAM2. A bit ``b`` becomes the level ``1 - 2b``
 (0 gives +1, 1 gives -1), scaled by the stream's amplitude register.
 
 Power of each stream
@@ -106,7 +106,8 @@ Power of each stream
 The DAC word is 9 bits, two's complement, in units of 1/16 symbol, so its range
 is exactly the THP modulo range [-16, 16). Pilot and header symbols are sent as
 plus or minus their amplitude register, in DAC codes (default 144, or 9.0 symbol
-units, close to the rms of a uniform THP output). Data symbols leave THP at unit
+units, close to the rms of a uniform THP output). An amplitude above the DAC
+range saturates to +255 and -256. Data symbols leave THP at unit
 scale and are then multiplied by the data scale register (unsigned, 8 fractional
 bits, 256 for unit scale), rounded half up and saturated to the DAC range. Guard
 symbols and every symbol of an idle stream are 0.
@@ -214,8 +215,10 @@ The 128 code bits of PHSk are XORed with header scrambler bits ``128k`` to
 ``128k+127`` and sent as PAM2 on the 128 active symbols of PHSk, first bit
 first.
 
-A receiver decodes every PHS on its own. A PHS with a detected uncorrectable
-pattern marks the message bad, and so does a PHS that is missing or out of
+A receiver decodes every PHS on its own. A PHS is uncorrectable when the BCH
+decoder fails or when it finds two errors while the overall parity is odd. One
+error with even overall parity is taken as one error in the body and one in the
+parity bit, and both are corrected. An uncorrectable PHS marks the message bad, and so does a PHS that is missing or out of
 place because block timing was lost. The message is accepted when no PHS
 failed and the CRC checks. Every attempt ends in exactly one accepted or one
 failed message.
@@ -291,7 +294,15 @@ idle bytes until the start falls into the next block.
 A receiver treats a type byte with bad parity, a reserved kind, data outside a
 frame and a start inside a frame as errors: inside a frame the frame is marked
 bad, and outside a frame the block is shown as false carrier. A start inside a
-frame also ends the current frame with ``rx_er`` and begins the new one.
+frame also ends the current frame with ``rx_er`` and begins the new one. Every
+65-bit block that overlaps a failed codeword is decoded as an error block, so
+the frame around it leaves with ``rx_er`` and an error between frames shows as
+false carrier.
+
+A frame shorter than 8 bytes that would start and end in one block cannot be
+coded. The transmitter sends it as a start block with ``bad`` set followed by a
+terminate in lane 0 of the next block, and holds the next start back by one
+block. Frames of Ethernet size never meet this case.
 
 Bit stream, phase and scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,10 +348,12 @@ message bit in stream order is ``c_1975``, the last one is ``c_308``, and
 highest degree first. Stream bit ``p`` of the codeword (``p`` = 0 first) is
 the coefficient of ``x^(1975-p)``.
 
-A decoder fails when ``deg Lambda`` exceeds 28 or the number of roots found
-among the 1,976 real positions differs from ``deg Lambda``. A root that falls in
-a shortened position is therefore a failure. A failed codeword is released as
-received, with its failure flag.
+A decoder fails when the length ``L`` of the Berlekamp-Massey register exceeds
+28 or the number of roots found among the 1,976 real positions differs from
+``L``. Because ``deg Lambda`` never exceeds ``L``, a locator whose degree falls
+short of ``L`` also fails, and a root that falls in a shortened position is a
+failure too. A failed codeword is released as received, with its failure flag
+and a corrected-bit count of 0.
 
 Constellation
 ~~~~~~~~~~~~~
@@ -479,6 +492,19 @@ The level-2 coordinate is ``Q = wrap10((Z' + 2) >>> 2)``, where ``Z'`` is the
 FFE output after the sign descrambler, negated in 14 bits with wrap-around.
 Both the wrap of the negation and the reduction of ``Q`` are harmless because
 they are multiples of 32 symbols.
+
+Signal-to-noise ratio
+~~~~~~~~~~~~~~~~~~~~~
+
+SNR figures in this project follow the reference document's convention. SNR
+is the power of the THP output (256/3 in symbol units squared) over ``N0``, and
+the noise at the slicer of the floating-point model has a variance of ``N0/2``.
+At 25.01 dB this gives a level-1 bit error rate of about 3.2e-3 before BCH
+decoding, close to the reference document's figure.
+
+The PLL frequency word raises the receive clock when it is positive. A word
+``f`` sets the receive clock to ``(1 + f * 2^-32)`` times its nominal
+frequency.
 
 The C model has a floating-point mode that uses the same structure without any
 rounding, saturation or fixed widths. Its fixed-point mode follows this table

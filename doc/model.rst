@@ -1,0 +1,512 @@
+Reference and channel models
+============================
+
+The C reference model in ``dv/model`` implements both directions of the line at
+transaction level, from client bytes to DAC words and from ADC words back to
+client bytes. The C channel model in ``dv/channel`` sits between two of them,
+or between the RTL and the model, in place of the DAC, LED, fiber, photodiode,
+PGA and ADC. Both are written in C11 with no library beyond libc and libm, build
+stand-alone with ``gcc``, and are reached from SystemVerilog through DPI.
+
+The model has a fixed-point mode and a floating-point mode with the same
+structure. The fixed-point mode follows the format table and the formulas of the
+specification bit for bit, so it is what the RTL is compared against at every
+unit boundary: DAC words, THP output, encoder symbols, FFE output, level-2
+coordinates, hard bits, corrected bits, 65-bit blocks and client bytes. The
+floating-point mode drops every rounding, saturation and width: THP reduces
+modulo 32 in real arithmetic, the FFE runs in double and the level-2 coordinate
+stays real. It serves as the reference for the fixed-point loss.
+
+Reference model
+---------------
+
+.. list-table:: Files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``qph_model.h``
+     - constants, types and every entry point
+   * - ``qph_util.c``
+     - block geometry, position in the block, fixed-point helpers, generators
+   * - ``qph_bch.c``
+     - GF(2^11) and GF(2^7), level-1 BCH encoder and decoder, header code
+   * - ``qph_header.c``
+     - header message fields, CRC-16, header scrambler, PHS symbols
+   * - ``qph_mlcc.c``
+     - level split, Gray 16-QAM, 8-QAM, coset sum, slicers, two-stage decoder
+   * - ``qph_pcs.c``
+     - 64B/65B encoder and decoder
+   * - ``qph_thp.c``
+     - precoder and data scale
+   * - ``qph_tx.c``
+     - streaming transmitter
+   * - ``qph_rx.c``
+     - FFE, feedback filter, level-2 coordinate, streaming receiver
+   * - ``qph_coef.c``
+     - MMSE-DFE design of FFE and THP sets
+   * - ``qph_dpi.c``, ``qph_model_dpi.sv``
+     - DPI layer and its import package
+   * - ``qph_cli.c``
+     - failure rate against SNR
+   * - ``gen_bch_tables.py``
+     - generator polynomials of ``qph_pkg``
+   * - ``check_bch_galois.py``
+     - BCH check against galois
+
+Transmitter
+~~~~~~~~~~~
+
+``qph_tx_create`` takes the codewords per data sub-block (``CW_PER_SB``, 8 for
+the shipped size and 1 for short tests), the mode, the pilot and header
+amplitudes, the data scale, the 65-bit phase of the first block and the THP set.
+Each call of ``qph_tx_pull`` returns the next DAC word and, if you ask for it,
+the position in the block, the encoder symbol before the sign scrambler, the
+scrambler bit and the THP output. Symbols are made when they are pulled, so the
+model takes client bytes at the same point of the schedule as the encoder,
+seven or three payload bits a point.
+
+Client bytes enter with ``qph_tx_push_byte`` (data, enable, error) and are
+coded eight at a time. When fewer than eight bytes wait between frames, an idle
+block is sent. A frame is never cut short by the model, so you must push a frame
+whole and follow it by at least one idle byte. Instead of bytes you can push
+65-bit blocks with ``qph_tx_push_block``. The transmitter then sends exactly
+those blocks, which is how a DAC stream decoded from the RTL is re-encoded.
+
+``qph_tx_announce`` arms a new THP set with a countdown. The next block that
+starts carries the countdown in its header, and the set goes live at the first
+data symbol of the block it names.
+
+Receiver
+~~~~~~~~
+
+``qph_rx_create`` takes the same geometry and mode, the FFE set with its main-tap
+delay ``D``, the feedback set (the partner's THP set), the number of ADC words
+ahead of symbol 0 of the first block, and the 65-bit phase of that block. A
+phase of -1 makes the receiver wait for the first good header. Sampling is
+ideal, so ADC word ``n`` plus the start offset belongs to symbol ``n``. Push ADC
+words with ``qph_rx_push``. Every symbol is processed as soon as its FFE span is
+in, and the results wait in FIFOs that you pull.
+
+.. list-table:: Receiver outputs
+   :header-rows: 1
+
+   * - Pull
+     - Record
+     - Enabled by
+   * - ``qph_rx_pull_byte``
+     - client byte: data, ``rx_dv``, ``rx_er``
+     - always
+   * - ``qph_rx_pull_cw``
+     - block, codeword number in the block, fail flag, corrected bits
+     - always
+   * - ``qph_rx_pull_sym``
+     - block, index, kind, ``Z``, ``H`` (small sub-blocks), ``Q`` (data)
+     - ``QPH_TRACE_SYM``
+   * - ``qph_rx_pull_point``
+     - hard bits, corrected bits, level-2 bits (stream bit ``4k`` in bit 0)
+     - ``QPH_TRACE_POINT``
+   * - ``qph_rx_pull_blk``
+     - 65-bit block after error marking, error flag
+     - ``QPH_TRACE_BLK``
+   * - ``qph_rx_pull_hdr``
+     - decoded header fields, CRC and PHS status
+     - ``QPH_TRACE_HDR``
+
+``qph_rx_arm`` loads a new FFE and feedback set. It goes live at symbol 0 of the
+block that the partner's header names for its next THP set, or at the next block
+start when no switch is pending.
+
+Decisions where the specification is open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model settles the following points, and the RTL must agree for bit-exact
+comparison.
+
+* A failed codeword is released with a corrected-bit count of 0.
+* Every 65-bit block that holds at least one bit of a failed codeword is decoded
+  as an error block.
+* The header code corrects up to two errors, one of which may be the overall
+  parity bit. Two BCH errors with odd overall parity, or a BCH decoding failure,
+  mark the PHS failed. Its 113 bits are then used as received.
+* The transmitter keeps at least 8 idle bytes between two frames on the line
+  (``MIN_GAP_BYTES``). A frame shorter than 8 bytes that starts and ends in one
+  group is sent as an error block. ``tx_er`` outside a frame is ignored.
+* While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
+  is 0.
+
+.. list-table:: Receive side of the 64B/65B code
+   :header-rows: 1
+
+   * - Block
+     - Outside a frame
+     - Inside a frame
+   * - data
+     - 8 bytes of false carrier
+     - 8 data bytes
+   * - error, bad parity, reserved kind
+     - 8 bytes of false carrier
+     - 8 bytes with ``rx_dv`` and ``rx_er``, data 0, frame goes on
+   * - idle
+     - 8 idle bytes
+     - lane 0 with ``rx_dv`` and ``rx_er``, lanes 1 to 7 idle, frame ends
+   * - start in lane ``k``
+     - idle below ``k``, 0x55 and data from ``k``, ``rx_er`` on them if ``bad``
+     - ``rx_dv`` and ``rx_er`` below ``k``, the new frame's bytes follow with
+       ``rx_er``, so both frames arrive as one bad frame
+   * - terminate in lane ``k``
+     - 8 bytes of false carrier
+     - data below ``k`` (``rx_er`` if ``bad``), idle from ``k``, frame ends
+
+Idle bytes are data 0 with ``rx_dv`` and ``rx_er`` low. False carrier is 0x0E
+with ``rx_er`` high and ``rx_dv`` low.
+
+Equalizer and precoder design
+-----------------------------
+
+``qph_coef_design`` takes a symbol-spaced channel response and an SNR and
+designs a finite-length MMSE-DFE with a 16-tap FFE and a 16-tap feedback
+filter. It tries every main-tap delay from 0 to 15, keeps the one with the
+lowest error, removes the MMSE bias so that the main cursor is one, and takes
+the feedback taps from the post-cursors of the equalized response. The channel
+noise for the design is set so that the FFE output meets the requested slicer
+SNR, which takes a few iterations.
+
+.. list-table:: Design outputs
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``delay``
+     - main-tap delay ``D`` of the FFE
+   * - ``ffe``, ``fb``
+     - float sets, FFE in symbols per channel-output symbol
+   * - ``ffe_adc``
+     - float FFE in symbols per ADC code, used by the float receiver
+   * - ``ffe_fixed``
+     - FFE taps in the 16-bit FFE format
+   * - ``fb_fixed``
+     - THP and feedback taps in the 14-bit tap format
+   * - ``adc_gain``
+     - ADC codes per DAC code at a PGA word of 128
+   * - ``noise_gain``, ``residual_isi``
+     - sum of squared FFE taps, and ISI power left outside the feedback span
+
+The ADC gain is one over the sum of the absolute channel taps, so a data symbol
+never clips the ADC without noise. These are the sets that you load over MDIO in
+an ideal-sampling run, and ``qph_chan_coef`` returns them for a channel profile.
+
+Channel model
+-------------
+
+``gen_channels.py`` builds the 15 m and 50 m profiles from a one-symbol DAC
+hold, a first-order LED, a Gaussian modal spread with an exponential modal tail
+and a first-order receiver, tuned to the plots of the estimated-channel slides
+of *1000BASE-RH PHY system simulations*. Its header comment states the
+assumptions. It writes ``qph_channels.h`` with each pulse at 64 points a
+symbol. The symbol-spaced taps are the table values at the phase with the
+largest main cursor, and every profile sums to one. Run it again only if you
+change a profile.
+
+.. list-table:: Profiles
+   :header-rows: 1
+
+   * - Profile
+     - Taps
+     - Main cursor
+     - Response at Nyquist
+   * - ``ideal``
+     - 5 (pure delay of 2)
+     - 1.0
+     - 0 dB
+   * - ``15m``
+     - 25
+     - 0.40 at tap 2
+     - -15.9 dB
+   * - ``50m``
+     - 36
+     - 0.32 at tap 3
+     - -21.8 dB
+
+Every receive clock the channel sums the pulse over the past DAC words at the
+current sampling instant, adds Gaussian noise, applies the PGA and the ADC
+gain, and rounds to a 9-bit ADC word with saturation. The pulse is interpolated
+linearly between its table points. At an integer instant this is exactly the
+symbol-spaced FIR, so a start phase of 0 with no frequency offset gives ideal
+sampling.
+
+The sampling instant is counted in transmit symbol periods. It starts at the
+start phase and advances every receive clock by
+``(1 + ppm * 1e-6) / (1 + f * 2^-32)``, where ``ppm`` is the transmitter's
+offset from the nominal rate and ``f`` the signed 24-bit PLL frequency word. A
+positive word raises the receive clock, so ``f = ppm * 1e-6 * 2^32`` locks the
+receiver to the transmitter. The PGA word gives ``0.25 dB`` a step around 128.
+
+SNR is the THP output power (256/3 symbol squared) over ``N0`` at the slicer of
+the float model, with a slicer noise variance of ``N0/2``. This is the
+convention of the performance analysis in *1000BASE-RH PHY system
+simulations*, under which 25.01 dB gives a level-1 input bit error rate of
+3.3e-3. The model measures 3.2e-3 at that point. ``qph_channel_noise_sigma``
+returns the noise standard deviation in DAC codes at the channel output for a
+target SNR, from the ADC gain and the FFE in symbols per ADC code.
+
+DPI
+---
+
+Each import package holds the functions below. Instances are small integer
+handles, and 0 means that creation failed. Arrays of bits or symbols are
+``int`` arrays in stream order. A 65-bit block is ``{payload[31:0],
+payload[63:32], ctrl}``. A header is 26 ints: ``state``, ``blk_count``,
+``phase65``, ``tx_set``, ``next_set``, ``countdown``, ``offer_set``, the 16
+offered taps, ``link_quality``, ``offer_valid`` and ``fallback_req``. The DPI
+streams run in fixed-point mode.
+
+.. list-table:: ``qph_model_dpi``
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``qph_dpi_lfsr(len, tap, seed, bits[])``, ``qph_dpi_s1(bits[128])``,
+       ``qph_dpi_s2(bits[1664])``
+     - sequence generators
+   * - ``qph_dpi_bch_encode(msg[1668], cw[1976])``
+     - level-1 codeword
+   * - ``qph_dpi_bch_decode(rx[1976], out[1976], fail, count)``
+     - corrected word, fail flag and count, returns ``deg Lambda``
+   * - ``qph_dpi_mlcc_encode(payload[3150], sym[988])``
+     - one codeword of PAM16 symbols
+   * - ``qph_dpi_mlcc_decode(q[988], payload[3150], hard[1976], corrected[1976], count)``
+     - both levels from ``Q``, returns the fail flag
+   * - ``qph_dpi_l1_slice(q)``, ``qph_dpi_l2_detect(q0, q1, u0, u1)``
+     - level-1 Gray pair, level-2 bits of one point
+   * - ``qph_dpi_thp(v[], taps[16], x[])``
+     - precoder output of a symbol sequence from a cleared state
+   * - ``qph_dpi_data_scale(x, scale)``, ``qph_dpi_ffe(taps[16], window[16])``,
+       ``qph_dpi_fbf(z, taps[16], past[16])``, ``qph_dpi_l2_coord(z, flip)``
+     - one DAC word, ``Z``, ``H`` or ``Q`` (``window[i]`` is ``A[n+D-i]``,
+       ``past[i]`` is ``S[n-1-i]``)
+   * - ``qph_dpi_coef_design(h[], snr_db, delay, ffe[16], fb[16], adc_gain)``
+     - fixed-point sets for any symbol-spaced channel
+   * - ``qph_dpi_crc16(bits[])``, ``qph_dpi_hdr_cw_encode(msg[113], cw[128])``,
+       ``qph_dpi_hdr_cw_decode(rx[128], out[128], count)``
+     - CRC register, one header codeword, returns the fail flag
+   * - ``qph_dpi_hdr_encode(fields[26], amp, msg[1582], sym[1792])``,
+       ``qph_dpi_hdr_decode(sym[1792], fields[26], msg[1582], fail_mask, corrected)``
+     - header message to the 14 x 128 PHS symbols and back, returns valid
+   * - ``qph_dpi_enc65_create``, ``_push(h, data, en, er)``, ``_queued(h)``,
+       ``_next(h, blk[3])``, ``_free(h)``
+     - 64B/65B encoder
+   * - ``qph_dpi_dec65_create``, ``_block(h, blk[3], error, bytes[24])``, ``_free(h)``
+     - 64B/65B decoder, 8 x (data, ``rx_dv``, ``rx_er``)
+   * - ``qph_dpi_tx_create(cw_per_sb, pilot_amp, hdr_amp, data_scale, phase65, tx_set, taps[16])``
+     - streaming transmitter
+   * - ``qph_dpi_tx_push_byte(h, data, en, er)``, ``_push_block(h, blk[3])``,
+       ``_queued(h)``
+     - client input
+   * - ``qph_dpi_tx_pull(h, info[8])``
+     - DAC word, with block, index, kind, sub-block, symbol in sub-block,
+       encoder symbol, scrambler bit and THP output
+   * - ``qph_dpi_tx_announce(h, next_set, taps[16], countdown)``,
+       ``_header(h, fields[26])``, ``_trace_blocks(h, on)``, ``_pull_block(h, blk[3])``
+     - THP switch, header fields, 65-bit blocks sent
+   * - ``qph_dpi_rx_create(cw_per_sb, pilot_amp, hdr_amp, start_offset, phase65, delay, ffe[16], fb[16])``
+     - streaming receiver
+   * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, delay, ffe[16], fb[16])``,
+       ``_trace(h, mask)``
+     - ADC input, set switch, traces
+   * - ``qph_dpi_rx_pull_byte(h, data, dv, er)``,
+       ``_pull_cw(h, block, cw_num, fail, count)``, ``_pull_sym(h, rec[6])``,
+       ``_pull_point(h, rec[7])``, ``_pull_blk(h, blk[3], error)``,
+       ``_pull_hdr(h, block, valid, fields[26])``, ``_stats(h, stats[9])``
+     - receiver outputs, each returns 1 when a record was pulled
+
+.. list-table:: ``qph_channel_dpi``
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``qph_chan_create(profile, snr_db, seed, start_phase, ppm)``
+     - channel with the designed ADC gain and the noise for the SNR, none at
+       200 dB or more
+   * - ``qph_chan_create_raw(profile, adc_gain, noise_sigma, seed, start_phase, ppm)``
+     - channel with explicit gain and noise (DAC codes)
+   * - ``qph_chan_push(h, dac)``, ``qph_chan_pull(h, freq_word, gain_word)``
+     - one DAC word a transmit clock, one ADC word a receive clock
+   * - ``qph_chan_instant(h)``, ``qph_chan_stats(h, stats[4])``, ``qph_chan_free(h)``
+     - sampling instant, words pushed, pulled, late and clipped
+   * - ``qph_chan_taps(profile, taps[64])``
+     - symbol-spaced taps, returns their number
+   * - ``qph_chan_coef(profile, snr_db, delay, ffe[16], fb[16], adc_gain)``
+     - the fixed-point sets to load over MDIO
+   * - ``qph_chan_noise_sigma(profile, snr_db)``
+     - noise in DAC codes for the SNR
+
+A testbench lists the C files of both models in its ``files.f``, as
+``dv/tb/model/files.f`` does, and imports ``qph_model_dpi`` and
+``qph_channel_dpi``. Pull a sample only after the DAC word of the same instant
+has been pushed, or the channel counts it as late.
+
+Failure rate against SNR
+------------------------
+
+``make model`` builds ``$(BUILD)/model/qph_cli`` and the shared library
+``libqph_model.so`` that the galois check loads. The driver runs the streaming
+transmitter, the channel and the streaming receiver in both modes at every SNR
+point, with idle payload, on the ideal, 15 m and 50 m profiles and the sets that
+``qph_coef_design`` computes for each point. Both modes see the same noise.
+
+.. list-table:: Options
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - none
+     - short run: 23.0, 24.0 and 25.01 dB, two blocks a point, a few seconds
+   * - ``--full``
+     - 23.25 to 24.5 dB in steps of 0.25 dB, up to 60,000 codewords or 200
+       failures a point, and the SNR at a failure rate of 1e-3
+   * - ``--profile NAME``
+     - one profile, may be repeated
+   * - ``--snr FROM:TO:STEP``, ``--codewords N``, ``--failures N``
+     - grid and run length
+   * - ``--cw-per-sb N``, ``--seed N``, ``--verbose``
+     - geometry, noise seed, designed sets
+
+For every point the table gives the slicer SNR measured in the float run, the
+failed codewords of both modes, the level-1 input bit error rate of both modes
+counted against the symbols sent, and the fixed-point loss that this error rate
+amounts to. The run fails on an undetected block error, a measured SNR more
+than 0.3 dB off, a level-1 loss above 0.5 dB, a failed codeword at 25.01 dB, or
+(with ``--full``) a gap above 0.5 dB at a failure rate of 1e-3.
+
+The results below were measured with ``make model`` followed by
+``build/model/qph_cli --full`` (``CW_PER_SB`` = 8).
+
+.. list-table:: SNR at a codeword failure rate of 1e-3
+   :header-rows: 1
+
+   * - Channel
+     - Float
+     - Fixed
+     - Gap
+   * - ideal
+     - 23.98 dB
+     - 23.94 dB
+     - -0.04 dB
+   * - 15 m
+     - 23.99 dB
+     - 24.06 dB
+     - 0.07 dB
+   * - 50 m
+     - 23.99 dB
+     - 24.14 dB
+     - 0.16 dB
+
+.. list-table:: Failed codewords, full run
+   :header-rows: 1
+
+   * - SNR
+     - ideal float
+     - ideal fixed
+     - 15 m float
+     - 15 m fixed
+     - 50 m float
+     - 50 m fixed
+   * - 23.25 dB
+     - 200/671
+     - 215/895
+     - 202/671
+     - 257/671
+     - 216/671
+     - 220/447
+   * - 23.50 dB
+     - 212/2,911
+     - 202/3,583
+     - 209/2,687
+     - 212/1,567
+     - 216/2,463
+     - 203/1,119
+   * - 23.75 dB
+     - 200/17,471
+     - 201/26,879
+     - 200/15,903
+     - 202/8,063
+     - 206/15,455
+     - 203/4,927
+   * - 24.00 dB
+     - 50/60,031
+     - 34/60,031
+     - 55/60,031
+     - 155/60,031
+     - 52/60,031
+     - 201/41,439
+   * - 24.25 dB
+     - 2/60,031
+     - 1/60,031
+     - 2/60,031
+     - 4/60,031
+     - 0/60,031
+     - 19/60,031
+   * - 24.50 dB
+     - 0/60,031
+     - 0/60,031
+     - 0/60,031
+     - 0/60,031
+     - 0/60,031
+     - 0/60,031
+
+The fixed-point loss comes mostly from the ADC, whose quantization noise grows
+against the channel noise as the FFE gain rises with the fiber length. No run
+showed an undetected error. The full run takes about a quarter of an hour.
+
+Self-tests
+----------
+
+``make test`` runs the cases of ``dv/tb/model/cases.txt`` on ``tb_model``,
+which calls both models through DPI, so every case also exercises the DPI layer.
+Expected values come from the specification's formulas written again in
+SystemVerilog, from the constants of ``qph_pkg``, or from galois.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``seq``
+     - S1 against the specification's 128 bits, every generator against the
+       register description
+   * - ``bch``
+     - codewords divisible by ``qph_pkg::BCH_GEN``, 0 to 28 errors corrected, 29
+       to 31 errors and errors in shortened positions flagged with the word
+       unchanged
+   * - ``hdr``
+     - field layout against ``qph_pkg::hdr_msg_t``, CRC, header codewords and
+       scrambler, two errors a PHS corrected, three detected
+   * - ``pcs``
+     - control block format, frames intact or marked bad, 8-byte gaps, with and
+       without corrupted blocks
+   * - ``mlcc``
+     - symbols against the level maps, slicers against the rounding rules,
+       codewords with noise and level-1 errors
+   * - ``thp``
+     - THP, data scale, FFE, feedback filter and level-2 coordinate against the
+       formulas
+   * - ``chan``
+     - FIR, PGA, ADC saturation, one-symbol phase, DC gain at fractional
+       phases, sampling instants, noise level
+   * - ``link_ideal``
+     - whole link, noise-free ideal channel, ``CW_PER_SB`` = 1
+   * - ``link_15m``
+     - 15 m at 25.01 dB, three full blocks, THP switch at block 1
+   * - ``link_50m``
+     - 50 m at 25.01 dB, three full blocks
+   * - ``link_phase``
+     - 15 m, phase taken from the header, block start after 5 samples
+   * - ``galois``
+     - runs ``check_bch_galois.py``: generators, encoders and decoders of both
+       codes against galois, including 29 errors and shortened positions
+   * - ``snr_short``
+     - runs the short ``qph_cli`` table
+
+The link cases pass when every frame arrives intact, no codeword fails, and
+every header is valid with the expected fields.

@@ -1,0 +1,177 @@
+/* Fiber channel, noise and sampling */
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "qph_channel.h"
+#include "qph_channels.h"
+
+#define HISTORY 128
+#define SIGNAL_POWER (256.0 / 3.0)
+
+struct qph_channel {
+  qph_channel_config_t cfg;
+  const double *pulse;
+  int taps;
+  double dac[HISTORY];
+  int64_t pushed;
+  int64_t instant;
+  double fraction;
+  uint64_t rng[4];
+  int gain_word;
+  double gain;
+  qph_channel_stats_t stats;
+};
+
+static uint64_t splitmix(uint64_t *x) {
+  uint64_t z = (*x += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+void qph_rng_seed(uint64_t state[4], uint64_t seed) {
+  int i;
+  for (i = 0; i < 4; i++) state[i] = splitmix(&seed);
+}
+
+static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+
+uint64_t qph_rng_next(uint64_t s[4]) {
+  uint64_t result = rotl(s[1] * 5, 7) * 9;
+  uint64_t t = s[1] << 17;
+  s[2] ^= s[0];
+  s[3] ^= s[1];
+  s[1] ^= s[2];
+  s[0] ^= s[3];
+  s[2] ^= t;
+  s[3] = rotl(s[3], 45);
+  return result;
+}
+
+static double uniform(uint64_t s[4]) { return ((qph_rng_next(s) >> 11) + 0.5) * (1.0 / 9007199254740992.0); }
+
+/* Draw a normal sample by Box-Muller, dropping the spare so that every call takes two draws */
+double qph_gauss(uint64_t s[4]) {
+  double u1 = uniform(s);
+  double u2 = uniform(s);
+  return sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+}
+
+int qph_channel_profile(const char *name) {
+  int i;
+  for (i = 0; i < QPH_CHANNEL_PROFILES; i++)
+    if (!strcmp(name, qph_channel_names[i])) return i;
+  return -1;
+}
+
+const char *qph_channel_name(int profile) {
+  if (profile < 0 || profile >= QPH_CHANNEL_PROFILES) return "";
+  return qph_channel_names[profile];
+}
+
+int qph_channel_symbol_taps(int profile, double *taps, int max) {
+  int count, k;
+  if (profile < 0 || profile >= QPH_CHANNEL_PROFILES) return 0;
+  count = qph_channel_taps[profile];
+  if (count > max) count = max;
+  for (k = 0; k < count; k++) taps[k] = qph_channel_pulses[profile][k * QPH_CHANNEL_OVERSAMPLE];
+  return count;
+}
+
+double qph_channel_pulse(int profile, double t) {
+  const double *table = qph_channel_pulses[profile];
+  double position = t * QPH_CHANNEL_OVERSAMPLE;
+  double base = floor(position);
+  double frac = position - base;
+  int index = (int)base;
+  int last = qph_channel_taps[profile] * QPH_CHANNEL_OVERSAMPLE;
+
+  if (index < 0 || index >= last) return 0.0;
+  if (frac == 0.0) return table[index];
+  return table[index] * (1.0 - frac) + table[index + 1] * frac;
+}
+
+double qph_channel_noise_sigma(const double *ffe, int count, double adc_gain, double snr_db) {
+  double energy = 0.0;
+  double slicer;
+  int i;
+
+  for (i = 0; i < count; i++) energy += ffe[i] * ffe[i];
+  slicer = SIGNAL_POWER / (2.0 * pow(10.0, snr_db / 10.0));
+  return sqrt(slicer / energy) / adc_gain;
+}
+
+qph_channel_t *qph_channel_create(const qph_channel_config_t *cfg) {
+  qph_channel_t *chan;
+
+  if (cfg->profile < 0 || cfg->profile >= QPH_CHANNEL_PROFILES) return NULL;
+  chan = (qph_channel_t *)calloc(1, sizeof(qph_channel_t));
+  if (!chan) abort();
+  chan->cfg = *cfg;
+  chan->pulse = qph_channel_pulses[cfg->profile];
+  chan->taps = qph_channel_taps[cfg->profile];
+  chan->instant = (int64_t)floor(cfg->start_phase);
+  chan->fraction = cfg->start_phase - floor(cfg->start_phase);
+  qph_rng_seed(chan->rng, cfg->seed);
+  chan->gain_word = QPH_PGA_UNITY;
+  chan->gain = cfg->adc_gain;
+  return chan;
+}
+
+void qph_channel_free(qph_channel_t *chan) { free(chan); }
+
+void qph_channel_push(qph_channel_t *chan, double dac) {
+  chan->dac[chan->pushed & (HISTORY - 1)] = dac;
+  chan->pushed++;
+  chan->stats.pushed++;
+}
+
+double qph_channel_instant(const qph_channel_t *chan) { return (double)chan->instant + chan->fraction; }
+
+void qph_channel_stats(const qph_channel_t *chan, qph_channel_stats_t *stats) { *stats = chan->stats; }
+
+double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
+  double signal = 0.0;
+  double sample, step;
+  int k;
+
+  /* Sum the pulse over past DAC words */
+  if (chan->instant >= chan->pushed) chan->stats.late++;
+  for (k = 0; k < chan->taps && k < HISTORY; k++) {
+    int64_t index = chan->instant - k;
+    double weight;
+    if (index < 0) break;
+    if (index >= chan->pushed || index <= chan->pushed - HISTORY) continue;
+    weight = chan->fraction == 0.0 ? chan->pulse[k * QPH_CHANNEL_OVERSAMPLE]
+                                   : qph_channel_pulse(chan->cfg.profile, k + chan->fraction);
+    signal += weight * chan->dac[index & (HISTORY - 1)];
+  }
+  if (chan->cfg.noise_sigma > 0.0) signal += chan->cfg.noise_sigma * qph_gauss(chan->rng);
+
+  /* Apply PGA and ADC */
+  if (gain_word != chan->gain_word) {
+    chan->gain_word = gain_word;
+    chan->gain = chan->cfg.adc_gain * pow(10.0, (gain_word - QPH_PGA_UNITY) * 0.25 / 20.0);
+  }
+  sample = signal * chan->gain;
+  if (chan->cfg.fixed) {
+    sample = floor(sample + 0.5);
+    if (sample > 255.0 || sample < -256.0) chan->stats.clipped++;
+    if (sample > 255.0) sample = 255.0;
+    if (sample < -256.0) sample = -256.0;
+  }
+
+  /* Advance one receive clock in transmit periods */
+  step = (1.0 + chan->cfg.ppm * 1e-6) / (1.0 + freq_word * ldexp(1.0, -32));
+  chan->instant++;
+  chan->fraction += step - 1.0;
+  {
+    double whole = floor(chan->fraction);
+    chan->instant += (int64_t)whole;
+    chan->fraction -= whole;
+  }
+  chan->stats.pulled++;
+  return sample;
+}

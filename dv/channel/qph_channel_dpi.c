@@ -1,0 +1,114 @@
+/* DPI layer of the channel model */
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "qph_channel.h"
+#include "../model/qph_model.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_CHANNELS 16
+#define MAX_TAPS 64
+
+/* Channels asked for this SNR or more add no noise */
+#define NOISELESS_DB 200.0
+
+static qph_channel_t *channels[MAX_CHANNELS];
+
+static qph_channel_t *lookup(int handle) {
+  if (handle <= 0 || handle >= MAX_CHANNELS) return NULL;
+  return channels[handle];
+}
+
+static int design(int profile, double snr_db, qph_coef_t *coef) {
+  double taps[MAX_TAPS];
+  int count = qph_channel_symbol_taps(profile, taps, MAX_TAPS);
+  if (!count) return -1;
+  return qph_coef_design(taps, count, snr_db < NOISELESS_DB ? snr_db : 40.0, coef);
+}
+
+int qph_chan_create_raw(int profile, double adc_gain, double noise_sigma, int seed, double start_phase, double ppm) {
+  qph_channel_config_t cfg;
+  int slot;
+
+  for (slot = 1; slot < MAX_CHANNELS && channels[slot]; slot++) {
+  }
+  if (slot == MAX_CHANNELS) return 0;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.profile = profile;
+  cfg.fixed = 1;
+  cfg.adc_gain = adc_gain;
+  cfg.noise_sigma = noise_sigma;
+  cfg.seed = (uint64_t)(uint32_t)seed;
+  cfg.start_phase = start_phase;
+  cfg.ppm = ppm;
+  channels[slot] = qph_channel_create(&cfg);
+  return channels[slot] ? slot : 0;
+}
+
+double qph_chan_noise_sigma(int profile, double snr_db) {
+  qph_coef_t coef;
+  if (snr_db >= NOISELESS_DB || design(profile, snr_db, &coef) < 0) return 0.0;
+  return qph_channel_noise_sigma(coef.ffe_adc, QPH_NUM_TAPS, coef.adc_gain, snr_db);
+}
+
+int qph_chan_create(int profile, double snr_db, int seed, double start_phase, double ppm) {
+  qph_coef_t coef;
+  if (design(profile, snr_db, &coef) < 0) return 0;
+  return qph_chan_create_raw(profile, coef.adc_gain, qph_chan_noise_sigma(profile, snr_db), seed, start_phase,
+                             ppm);
+}
+
+void qph_chan_free(int handle) {
+  qph_channel_t *chan = lookup(handle);
+  if (!chan) return;
+  qph_channel_free(chan);
+  channels[handle] = NULL;
+}
+
+void qph_chan_push(int handle, int dac) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_push(chan, dac);
+}
+
+int qph_chan_pull(int handle, int freq_word, int gain_word) {
+  qph_channel_t *chan = lookup(handle);
+  return chan ? (int)qph_channel_pull(chan, freq_word, gain_word) : 0;
+}
+
+double qph_chan_instant(int handle) {
+  qph_channel_t *chan = lookup(handle);
+  return chan ? qph_channel_instant(chan) : 0.0;
+}
+
+void qph_chan_stats(int handle, int *stats) {
+  qph_channel_t *chan = lookup(handle);
+  qph_channel_stats_t st;
+  if (!chan) return;
+  qph_channel_stats(chan, &st);
+  stats[0] = (int)st.pushed;
+  stats[1] = (int)st.pulled;
+  stats[2] = (int)st.late;
+  stats[3] = (int)st.clipped;
+}
+
+int qph_chan_taps(int profile, double *taps) { return qph_channel_symbol_taps(profile, taps, MAX_TAPS); }
+
+int qph_chan_coef(int profile, double snr_db, int *delay, int *ffe, int *fb, double *adc_gain) {
+  qph_coef_t coef;
+  int status = design(profile, snr_db, &coef);
+  if (status < 0) return status;
+  *delay = coef.delay;
+  memcpy(ffe, coef.ffe_fixed, sizeof(coef.ffe_fixed));
+  memcpy(fb, coef.fb_fixed, sizeof(coef.fb_fixed));
+  *adc_gain = coef.adc_gain;
+  return status;
+}
+
+#ifdef __cplusplus
+}
+#endif

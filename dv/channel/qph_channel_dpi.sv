@@ -1,0 +1,25 @@
+// Channel model imports
+
+package qph_channel_dpi;
+
+  localparam int PROFILE_IDEAL = 0;
+  localparam int PROFILE_15M = 1;
+  localparam int PROFILE_50M = 2;
+  localparam int PGA_UNITY = 128;
+
+  import "DPI-C" function int qph_chan_create(input int profile, input real snr_db, input int seed,
+                                              input real start_phase, input real ppm);
+  import "DPI-C" function int qph_chan_create_raw(input int profile, input real adc_gain,
+                                                  input real noise_sigma, input int seed,
+                                                  input real start_phase, input real ppm);
+  import "DPI-C" function void qph_chan_free(input int handle);
+  import "DPI-C" function void qph_chan_push(input int handle, input int dac);
+  import "DPI-C" function int qph_chan_pull(input int handle, input int freq_word, input int gain_word);
+  import "DPI-C" function real qph_chan_instant(input int handle);
+  import "DPI-C" function void qph_chan_stats(input int handle, output int stats[4]);
+  import "DPI-C" function int qph_chan_taps(input int profile, output real taps[64]);
+  import "DPI-C" function int qph_chan_coef(input int profile, input real snr_db, output int delay,
+                                            output int ffe[16], output int fb[16], output real adc_gain);
+  import "DPI-C" function real qph_chan_noise_sigma(input int profile, input real snr_db);
+
+endpackage

@@ -1,0 +1,324 @@
+/* Codeword failure rate against SNR */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../channel/qph_channel.h"
+#include "qph_model.h"
+
+#define MAX_POINTS 64
+#define MAX_PROFILES 3
+
+typedef struct {
+  int full;
+  int cw_per_sb;
+  int min_blocks;
+  int64_t max_codewords;
+  int64_t target_failures;
+  double snr[MAX_POINTS];
+  int points;
+  int profiles[MAX_PROFILES];
+  int profile_count;
+  uint64_t seed;
+  int verbose;
+} options_t;
+
+typedef struct {
+  int64_t codewords;
+  int64_t failed;
+  int64_t hard_errors;
+  int64_t hard_bits;
+  int64_t marked;
+  int64_t undetected;
+  double noise_energy;
+  int64_t noise_count;
+} result_t;
+
+static void usage(void) {
+  printf("usage: qph_cli [--full] [--profile ideal|15m|50m]... [--snr FROM:TO:STEP]\n"
+         "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n");
+}
+
+static int parse(int argc, char **argv, options_t *opt) {
+  int i;
+
+  memset(opt, 0, sizeof(*opt));
+  opt->cw_per_sb = QPH_CW_PER_SB_FULL;
+  opt->seed = 1;
+  for (i = 1; i < argc; i++) {
+    const char *arg = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!strcmp(arg, "--full")) {
+      opt->full = 1;
+    } else if (!strcmp(arg, "--verbose")) {
+      opt->verbose = 1;
+    } else if (!strcmp(arg, "--profile") && value) {
+      int profile = qph_channel_profile(value);
+      if (profile < 0 || opt->profile_count == MAX_PROFILES) return -1;
+      opt->profiles[opt->profile_count++] = profile;
+      i++;
+    } else if (!strcmp(arg, "--snr") && value) {
+      double from, to, step, snr;
+      if (sscanf(value, "%lf:%lf:%lf", &from, &to, &step) != 3 || step <= 0.0) return -1;
+      opt->points = 0;
+      for (snr = from; snr <= to + 1e-9 && opt->points < MAX_POINTS; snr += step) opt->snr[opt->points++] = snr;
+      i++;
+    } else if (!strcmp(arg, "--codewords") && value) {
+      opt->max_codewords = atoll(value);
+      i++;
+    } else if (!strcmp(arg, "--failures") && value) {
+      opt->target_failures = atoll(value);
+      i++;
+    } else if (!strcmp(arg, "--cw-per-sb") && value) {
+      opt->cw_per_sb = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--seed") && value) {
+      opt->seed = strtoull(value, NULL, 0);
+      i++;
+    } else {
+      return -1;
+    }
+  }
+
+  /* Pick the short or the full grid */
+  if (!opt->profile_count) {
+    opt->profile_count = 3;
+    opt->profiles[0] = QPH_PROFILE_IDEAL;
+    opt->profiles[1] = QPH_PROFILE_15M;
+    opt->profiles[2] = QPH_PROFILE_50M;
+  }
+  if (!opt->points) {
+    if (opt->full) {
+      for (i = 0; i < 6; i++) opt->snr[i] = 23.25 + 0.25 * i;
+      opt->points = 6;
+    } else {
+      opt->snr[0] = 23.0;
+      opt->snr[1] = 24.0;
+      opt->snr[2] = 25.01;
+      opt->points = 3;
+    }
+  }
+  if (!opt->max_codewords) opt->max_codewords = opt->full ? 60000 : 400;
+  if (!opt->target_failures) opt->target_failures = opt->full ? 200 : opt->max_codewords;
+  opt->min_blocks = 1;
+  return 0;
+}
+
+/* Run transmitter, channel and receiver in one mode at one SNR */
+static void run(const options_t *opt, int profile, double snr, int fixed, result_t *res) {
+  double h[64];
+  int len = qph_channel_symbol_taps(profile, h, 64);
+  qph_coef_t coef;
+  qph_tx_config_t tx_cfg;
+  qph_rx_config_t rx_cfg;
+  qph_channel_config_t ch_cfg;
+  qph_tx_t *tx;
+  qph_rx_t *rx;
+  qph_channel_t *chan;
+  qph_fifo_t sent;
+  qph_fifo_t level1;
+  int block_len = qph_block_len(opt->cw_per_sb);
+  int64_t blocks = 0;
+
+  memset(res, 0, sizeof(*res));
+  qph_coef_design(h, len, snr, &coef);
+  if (opt->verbose) {
+    int i;
+    printf("  %s at %.2f dB: delay %d, FFE noise gain %.2f, residual ISI %.1f dB below signal\n",
+           qph_channel_name(profile), snr, coef.delay, coef.noise_gain,
+           10.0 * log10(QPH_SIGNAL_POWER / (coef.residual_isi + 1e-30)));
+    printf("  THP taps:");
+    for (i = 0; i < QPH_NUM_TAPS; i++) printf(" %d", coef.fb_fixed[i]);
+    printf("\n  FFE taps:");
+    for (i = 0; i < QPH_NUM_TAPS; i++) printf(" %d", coef.ffe_fixed[i]);
+    printf("\n");
+  }
+
+  qph_tx_default_config(&tx_cfg, opt->cw_per_sb, fixed);
+  memcpy(tx_cfg.thp_taps, coef.fb_fixed, sizeof(tx_cfg.thp_taps));
+  memcpy(tx_cfg.thp_taps_float, coef.fb, sizeof(tx_cfg.thp_taps_float));
+  qph_rx_default_config(&rx_cfg, opt->cw_per_sb, fixed);
+  rx_cfg.ffe_delay = coef.delay;
+  memcpy(rx_cfg.ffe_taps, coef.ffe_fixed, sizeof(rx_cfg.ffe_taps));
+  memcpy(rx_cfg.fb_taps, coef.fb_fixed, sizeof(rx_cfg.fb_taps));
+  memcpy(rx_cfg.ffe_taps_float, coef.ffe_adc, sizeof(rx_cfg.ffe_taps_float));
+  memcpy(rx_cfg.fb_taps_float, coef.fb, sizeof(rx_cfg.fb_taps_float));
+  memset(&ch_cfg, 0, sizeof(ch_cfg));
+  ch_cfg.profile = profile;
+  ch_cfg.fixed = fixed;
+  ch_cfg.adc_gain = coef.adc_gain;
+  ch_cfg.noise_sigma = qph_channel_noise_sigma(coef.ffe_adc, QPH_NUM_TAPS, coef.adc_gain, snr);
+  ch_cfg.seed = opt->seed;
+
+  tx = qph_tx_create(&tx_cfg);
+  rx = qph_rx_create(&rx_cfg);
+  chan = qph_channel_create(&ch_cfg);
+  qph_rx_trace(rx, QPH_TRACE_BLK | QPH_TRACE_POINT | (fixed ? 0 : QPH_TRACE_SYM));
+  qph_fifo_init(&sent, sizeof(int));
+  qph_fifo_init(&level1, sizeof(int));
+
+  /* Send idle blocks only, so any other decoded block is an undetected error */
+  while (blocks < opt->min_blocks ||
+         (res->codewords < opt->max_codewords && res->failed < opt->target_failures)) {
+    int n;
+    for (n = 0; n < block_len; n++) {
+      qph_tx_sym_t info;
+      qph_rx_cw_t cw;
+      qph_rx_blk_t blk;
+      qph_rx_sym_t sym;
+      qph_rx_point_t point;
+      double dac = qph_tx_pull(tx, &info);
+
+      if (info.pos.kind == QPH_SB_DATA) {
+        qph_fifo_push(&level1, &info.enc_sym);
+        if (!fixed) qph_fifo_push(&sent, &info.enc_sym);
+      }
+      qph_channel_push(chan, dac);
+      qph_rx_push(rx, qph_channel_pull(chan, 0, QPH_PGA_UNITY));
+      while (qph_rx_pull_cw(rx, &cw)) {
+        res->codewords++;
+        res->failed += cw.fail;
+      }
+
+      /* Count hard-decision errors of level 1 against the symbols sent */
+      while (qph_rx_pull_point(rx, &point)) {
+        int first, second, pair0, pair1, diff;
+        qph_fifo_pop(&level1, &first);
+        qph_fifo_pop(&level1, &second);
+        pair0 = qph_l1_slice_fixed(32 * first);
+        pair1 = qph_l1_slice_fixed(32 * second);
+        diff = point.hard ^ ((pair0 >> 1) | (pair0 & 1) << 1 | (pair1 >> 1) << 2 | (pair1 & 1) << 3);
+        for (; diff; diff >>= 1) res->hard_errors += diff & 1;
+        res->hard_bits += 4;
+      }
+      while (qph_rx_pull_blk(rx, &blk)) {
+        if (blk.error)
+          res->marked++;
+        else if (!qph_blk65_is_idle(&blk.blk))
+          res->undetected++;
+      }
+      while (qph_rx_pull_sym(rx, &sym)) {
+        int v;
+        if (sym.kind != QPH_SB_DATA) continue;
+        qph_fifo_pop(&sent, &v);
+        res->noise_energy += pow(qph_mod32(sym.q_float - v), 2);
+        res->noise_count++;
+      }
+    }
+    blocks++;
+  }
+
+  qph_fifo_free(&sent);
+  qph_fifo_free(&level1);
+  qph_tx_free(tx);
+  qph_rx_free(rx);
+  qph_channel_free(chan);
+}
+
+/* Invert Q(x) = erfc(x / sqrt(2)) / 2 by bisection */
+static double q_inverse(double p) {
+  double low = 0.0, high = 10.0;
+  int i;
+  for (i = 0; i < 60; i++) {
+    double mid = 0.5 * (low + high);
+    if (0.5 * erfc(mid / sqrt(2.0)) > p)
+      low = mid;
+    else
+      high = mid;
+  }
+  return 0.5 * (low + high);
+}
+
+static double rate(const result_t *res) { return res->codewords ? (double)res->failed / res->codewords : 0.0; }
+
+/* Interpolate the SNR at a failure rate of 1e-3 */
+static double crossing(const options_t *opt, const result_t *res) {
+  int i;
+  for (i = 0; i + 1 < opt->points; i++) {
+    double a = rate(&res[i]), b = rate(&res[i + 1]);
+    if (a >= 1e-3 && b < 1e-3) {
+      double la = log10(a), lb;
+      if (!res[i + 1].failed) return NAN;
+      lb = log10(b);
+      return opt->snr[i] + (opt->snr[i + 1] - opt->snr[i]) * (la + 3.0) / (la - lb);
+    }
+  }
+  return NAN;
+}
+
+int main(int argc, char **argv) {
+  options_t opt;
+  result_t results[2][MAX_POINTS];
+  int failures = 0;
+  int p, i, mode;
+
+  if (parse(argc, argv, &opt)) {
+    usage();
+    return 2;
+  }
+  printf("codeword failure rate against SNR, %d codewords a data sub-block, %s run\n", opt.cw_per_sb,
+         opt.full ? "full" : "short");
+  printf("SNR is the THP output power over N0 at the slicer of the float model (noise variance N0/2)\n");
+
+  for (p = 0; p < opt.profile_count; p++) {
+    int profile = opt.profiles[p];
+    double at[2];
+
+    printf("\nchannel %s\n", qph_channel_name(profile));
+    printf("%7s %9s %20s %20s %11s %11s %8s %8s\n", "SNR dB", "meas. dB", "float fail/codewords",
+           "fixed fail/codewords", "float L1 BER", "fixed L1 BER", "loss dB", "undetect");
+    for (i = 0; i < opt.points; i++) {
+      double measured, loss, ber[2];
+      for (mode = 0; mode < 2; mode++) {
+        result_t *res = &results[mode][i];
+        run(&opt, profile, opt.snr[i], mode, res);
+        ber[mode] = (double)res->hard_errors / (double)res->hard_bits;
+      }
+      /* Express the fixed-point level-1 error rate as an SNR loss, taking BER = Q(1 / sigma) */
+      measured = 10.0 * log10(QPH_SIGNAL_POWER /
+                              (2.0 * results[0][i].noise_energy / (double)results[0][i].noise_count));
+      loss = 20.0 * log10(q_inverse(ber[0]) / q_inverse(ber[1]));
+      printf("%7.2f %9.2f %9lld/%-10lld %9lld/%-10lld %11.3e %11.3e %8.2f %8lld\n", opt.snr[i], measured,
+             (long long)results[0][i].failed, (long long)results[0][i].codewords, (long long)results[1][i].failed,
+             (long long)results[1][i].codewords, ber[0], ber[1], loss,
+             (long long)(results[0][i].undetected + results[1][i].undetected));
+      fflush(stdout);
+
+      /* Check what holds for any run length */
+      if (results[0][i].undetected || results[1][i].undetected) {
+        printf("  FAIL: undetected block errors\n");
+        failures++;
+      }
+      if (fabs(measured - opt.snr[i]) > 0.3) {
+        printf("  FAIL: measured slicer SNR is off the target\n");
+        failures++;
+      }
+      if (!(loss <= 0.5)) {
+        printf("  FAIL: fixed-point level-1 errors more than 0.5 dB worse than float\n");
+        failures++;
+      }
+      if (opt.snr[i] >= 25.0 && (results[0][i].failed || results[1][i].failed)) {
+        printf("  FAIL: codeword failures at the reference operating point\n");
+        failures++;
+      }
+    }
+
+    if (!opt.full) continue;
+    for (mode = 0; mode < 2; mode++) at[mode] = crossing(&opt, results[mode]);
+    if (!isnan(at[0]) && !isnan(at[1])) {
+      printf("failure rate 1e-3 at %.2f dB (float) and %.2f dB (fixed), gap %.2f dB\n", at[0], at[1], at[1] - at[0]);
+      if (at[1] - at[0] > 0.5) {
+        printf("  FAIL: fixed point more than 0.5 dB behind float\n");
+        failures++;
+      }
+    } else {
+      printf("  FAIL: the SNR range does not bracket a failure rate of 1e-3\n");
+      failures++;
+    }
+  }
+
+  printf("\n%s\n", failures ? "TEST FAILED" : "TEST PASSED");
+  return failures ? 1 : 0;
+}

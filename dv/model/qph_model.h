@@ -1,0 +1,453 @@
+/* Quince-PHY reference model */
+
+#ifndef QPH_MODEL_H
+#define QPH_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Line geometry */
+#define QPH_SMALL_LEN 160
+#define QPH_GUARD_LEN 16
+#define QPH_PILOT_LEN 128
+#define QPH_NUM_SUBBLOCKS 28
+#define QPH_NUM_PHS 14
+#define QPH_NUM_S2 13
+#define QPH_CW_SYMS 988
+#define QPH_CW_POINTS 494
+#define QPH_CW_PER_SB_FULL 8
+#define QPH_CW_PAYLOAD_BITS 3150
+#define QPH_INFO_POINTS 417
+#define QPH_NUM_TAPS 16
+#define QPH_S2_BITS (QPH_NUM_S2 * QPH_PILOT_LEN)
+
+/* Sub-block kinds, as qph_pkg::sb_kind_e */
+#define QPH_SB_S1 0
+#define QPH_SB_PHS 1
+#define QPH_SB_S2 2
+#define QPH_SB_DATA 3
+
+/* Level-1 code */
+#define QPH_GF_M 11
+#define QPH_GF_POLY 0x805
+#define QPH_BCH_N_FULL 2047
+#define QPH_BCH_N 1976
+#define QPH_BCH_K 1668
+#define QPH_BCH_T 28
+#define QPH_BCH_PARITY 308
+
+/* Header code and message */
+#define QPH_HDR_GF_M 7
+#define QPH_HDR_GF_POLY 0x89
+#define QPH_HDR_BCH_GEN 0x4377
+#define QPH_HDR_BCH_N 127
+#define QPH_HDR_BCH_T 2
+#define QPH_HDR_CW_BITS 128
+#define QPH_HDR_INFO_BITS 113
+#define QPH_HDR_MSG_BITS 1582
+#define QPH_HDR_CRC_LSB 1566
+#define QPH_HDR_SYMS (QPH_NUM_PHS * QPH_PILOT_LEN)
+#define QPH_CRC16_POLY 0x1021
+#define QPH_CRC16_INIT 0xFFFF
+
+/* Generators: polynomial 1 + x^TAP + x^LEN */
+#define QPH_S1_LEN 25
+#define QPH_S1_TAP 22
+#define QPH_S1_SEED 0x0AC2B4Bu
+#define QPH_S2_LEN 25
+#define QPH_S2_TAP 3
+#define QPH_S2_SEED 0x1D3C2A5u
+#define QPH_BSCR_LEN 23
+#define QPH_BSCR_TAP 18
+#define QPH_BSCR_SEED 0x2F4A1Du
+#define QPH_HSCR_LEN 23
+#define QPH_HSCR_TAP 18
+#define QPH_HSCR_SEED 0x51C3A7u
+#define QPH_SSCR_LEN 11
+#define QPH_SSCR_TAP 9
+#define QPH_SSCR_SEED 0x5A5u
+
+/* Fixed-point formats */
+#define QPH_ADC_W 9
+#define QPH_DAC_W 9
+#define QPH_DAC_F 4
+#define QPH_THP_TAP_W 14
+#define QPH_THP_TAP_F 11
+#define QPH_FFE_TAP_W 16
+#define QPH_FFE_TAP_F 13
+#define QPH_FFE_OUT_W 14
+#define QPH_FFE_OUT_F 7
+#define QPH_L2_COORD_W 10
+#define QPH_L2_COORD_F 5
+#define QPH_SCALE_F 8
+#define QPH_GAIN_W 8
+#define QPH_FREQ_W 24
+
+/* Defaults */
+#define QPH_DATA_SCALE_UNIT 256
+#define QPH_PILOT_AMP_DEFAULT 144
+#define QPH_HDR_AMP_DEFAULT 144
+
+/* 64B/65B */
+#define QPH_CK_IDLE 0
+#define QPH_CK_START 1
+#define QPH_CK_TERM 2
+#define QPH_CK_ERROR 3
+#define QPH_GMII_PREAMBLE 0x55
+#define QPH_GMII_FALSE_CARRIER 0x0E
+#define QPH_MIN_GAP_BYTES 8
+
+/* Startup state in the header */
+#define QPH_LS_S1_ONLY 0
+#define QPH_LS_TRAIN 1
+#define QPH_LS_OFFER 2
+#define QPH_LS_DATA 3
+
+/* Signal power of the THP output at the slicer, in symbol units squared */
+#define QPH_SIGNAL_POWER (256.0 / 3.0)
+
+/* Geometry */
+int qph_data_sb_len(int cw_per_sb);
+int qph_block_len(int cw_per_sb);
+int qph_block_payload_bits(int cw_per_sb);
+int qph_phase65_step(int cw_per_sb);
+
+typedef struct {
+  int kind;
+  int sb_index;
+  int small_index;
+  int sym;
+  int cw;
+  int cw_sym;
+} qph_pos_t;
+
+void qph_position(int cw_per_sb, int n, qph_pos_t *pos);
+
+/* Fixed-point helpers */
+int qph_sat(int64_t x, int width);
+int qph_wrap(int64_t x, int width);
+int64_t qph_asr(int64_t x, int shift);
+int qph_quantize(double x, int frac, int width);
+
+/* Record FIFO */
+typedef struct {
+  unsigned char *data;
+  size_t rec;
+  size_t cap;
+  size_t head;
+  size_t count;
+} qph_fifo_t;
+
+void qph_fifo_init(qph_fifo_t *fifo, size_t rec);
+void qph_fifo_free(qph_fifo_t *fifo);
+void qph_fifo_clear(qph_fifo_t *fifo);
+void qph_fifo_push(qph_fifo_t *fifo, const void *rec);
+int qph_fifo_pop(qph_fifo_t *fifo, void *rec);
+size_t qph_fifo_count(const qph_fifo_t *fifo);
+
+/* Sequence generators */
+typedef struct {
+  uint32_t reg;
+  int len;
+  int tap;
+} qph_lfsr_t;
+
+void qph_lfsr_init(qph_lfsr_t *lfsr, int len, int tap, uint32_t seed);
+int qph_lfsr_next(qph_lfsr_t *lfsr);
+void qph_s1_bits(uint8_t bits[QPH_PILOT_LEN]);
+void qph_s2_bits(uint8_t bits[QPH_S2_BITS]);
+void qph_bscr_init(qph_lfsr_t *lfsr);
+void qph_hscr_init(qph_lfsr_t *lfsr);
+void qph_sscr_init(qph_lfsr_t *lfsr);
+
+/* Level-1 and header BCH codes */
+typedef struct {
+  int fail;
+  int count;
+  int degree;
+} qph_bch_result_t;
+
+void qph_bch_init(void);
+void qph_bch_generator(uint8_t gen[QPH_BCH_PARITY + 1]);
+void qph_bch_encode(const uint8_t msg[QPH_BCH_K], uint8_t cw[QPH_BCH_N]);
+void qph_bch_decode(const uint8_t rx[QPH_BCH_N], uint8_t out[QPH_BCH_N], qph_bch_result_t *res);
+
+typedef struct {
+  uint64_t reg[5];
+} qph_bch_enc_t;
+
+void qph_bch_enc_reset(qph_bch_enc_t *enc);
+void qph_bch_enc_bit(qph_bch_enc_t *enc, int bit);
+int qph_bch_enc_parity(const qph_bch_enc_t *enc, int index);
+
+int qph_hdr_bch_generator(void);
+void qph_hdr_cw_encode(const uint8_t msg[QPH_HDR_INFO_BITS], uint8_t cw[QPH_HDR_CW_BITS]);
+void qph_hdr_cw_decode(const uint8_t rx[QPH_HDR_CW_BITS], uint8_t out[QPH_HDR_CW_BITS], qph_bch_result_t *res);
+
+/* Header message */
+typedef struct {
+  int state;
+  int blk_count;
+  int phase65;
+  int tx_set;
+  int next_set;
+  int countdown;
+  int offer_set;
+  int offer_taps[QPH_NUM_TAPS];
+  int link_quality;
+  int offer_valid;
+  int fallback_req;
+} qph_hdr_fields_t;
+
+typedef struct {
+  int valid;
+  int crc_ok;
+  int fail_mask;
+  int corrected;
+} qph_hdr_status_t;
+
+uint16_t qph_crc16(const uint8_t *bits, int count);
+void qph_hdr_pack(const qph_hdr_fields_t *fields, uint8_t msg[QPH_HDR_MSG_BITS]);
+int qph_hdr_unpack(const uint8_t msg[QPH_HDR_MSG_BITS], qph_hdr_fields_t *fields);
+void qph_hdr_phs_bits(int k, const uint8_t msg[QPH_HDR_MSG_BITS], uint8_t line[QPH_HDR_CW_BITS]);
+void qph_hdr_encode(const uint8_t msg[QPH_HDR_MSG_BITS], int amp, int sym[QPH_HDR_SYMS]);
+void qph_hdr_decode_phs(int k, const uint8_t line[QPH_HDR_CW_BITS], uint8_t msg[QPH_HDR_MSG_BITS],
+                        qph_bch_result_t *res);
+void qph_hdr_decode(const int sym[QPH_HDR_SYMS], uint8_t msg[QPH_HDR_MSG_BITS], qph_hdr_status_t *status);
+
+/* MLCC */
+void qph_l1_map(int c0, int c1, int c2, int c3, int u[2]);
+void qph_l2_map(int l0, int l1, int l2, int w[2]);
+int qph_l1_slice_fixed(int q);
+int qph_l1_slice_float(double q);
+int qph_l2_detect_fixed(const int q[2], const int u[2]);
+int qph_l2_detect_float(const double q[2], const int u[2]);
+void qph_mlcc_point(qph_bch_enc_t *enc, int k, int (*next_bit)(void *), void *source, int sym[2], int level1[4]);
+void qph_mlcc_encode(const uint8_t payload[QPH_CW_PAYLOAD_BITS], int sym[QPH_CW_SYMS],
+                     uint8_t cw_bits[QPH_BCH_N]);
+
+typedef struct {
+  int fail;
+  int count;
+  uint8_t hard[QPH_BCH_N];
+  uint8_t corrected[QPH_BCH_N];
+  uint8_t level2[QPH_CW_POINTS * 3];
+} qph_cw_decode_t;
+
+void qph_mlcc_decode_fixed(const int q[QPH_CW_SYMS], uint8_t payload[QPH_CW_PAYLOAD_BITS],
+                           qph_cw_decode_t *dec);
+void qph_mlcc_decode_float(const double q[QPH_CW_SYMS], uint8_t payload[QPH_CW_PAYLOAD_BITS],
+                           qph_cw_decode_t *dec);
+
+/* Precoder and transmit numerics */
+int qph_thp_step_fixed(const int taps[QPH_NUM_TAPS], int hist[QPH_NUM_TAPS], int v);
+double qph_thp_step_float(const double taps[QPH_NUM_TAPS], double hist[QPH_NUM_TAPS], int v);
+void qph_thp_run_fixed(const int *v, int count, const int taps[QPH_NUM_TAPS], int *x);
+void qph_thp_run_float(const int *v, int count, const double taps[QPH_NUM_TAPS], double *x);
+int qph_data_scale(int x, int scale);
+double qph_mod32(double x);
+
+/* Receive numerics */
+int qph_ffe_fixed(const int taps[QPH_NUM_TAPS], const int window[QPH_NUM_TAPS]);
+double qph_ffe_float(const double taps[QPH_NUM_TAPS], const double window[QPH_NUM_TAPS]);
+int qph_fbf_fixed(int z, const int taps[QPH_NUM_TAPS], const int past[QPH_NUM_TAPS]);
+double qph_fbf_float(double z, const double taps[QPH_NUM_TAPS], const double past[QPH_NUM_TAPS]);
+int qph_l2_coord_fixed(int z, int flip);
+double qph_l2_coord_float(double z, int flip);
+
+/* 64B/65B */
+typedef struct {
+  uint64_t payload;
+  int ctrl;
+} qph_blk65_t;
+
+typedef struct {
+  int data;
+  int en;
+  int er;
+} qph_gmii_t;
+
+typedef struct {
+  qph_fifo_t queue;
+  int prev_en;
+  int gap;
+  int blocks;
+  int underruns;
+  int short_frames;
+} qph_enc65_t;
+
+typedef struct {
+  int in_frame;
+  int blocks;
+  int errors;
+} qph_dec65_t;
+
+int qph_type_byte(int kind, int lane, int bad);
+void qph_enc65_init(qph_enc65_t *enc);
+void qph_enc65_free(qph_enc65_t *enc);
+void qph_enc65_push(qph_enc65_t *enc, int data, int en, int er);
+size_t qph_enc65_queued(const qph_enc65_t *enc);
+void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk);
+void qph_dec65_init(qph_dec65_t *dec);
+void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gmii_t out[8]);
+int qph_blk65_bit(const qph_blk65_t *blk, int index);
+void qph_blk65_set_bit(qph_blk65_t *blk, int index, int bit);
+int qph_blk65_is_idle(const qph_blk65_t *blk);
+
+/* Streaming transmitter */
+typedef struct {
+  int cw_per_sb;
+  int fixed;
+  int pilot_amp;
+  int hdr_amp;
+  int data_scale;
+  int phase65;
+  int blk_count;
+  int tx_set;
+  int thp_taps[QPH_NUM_TAPS];
+  double thp_taps_float[QPH_NUM_TAPS];
+  qph_hdr_fields_t header;
+} qph_tx_config_t;
+
+typedef struct {
+  int64_t block;
+  int index;
+  qph_pos_t pos;
+  double dac;
+  int enc_sym;
+  int scr_bit;
+  int thp_x;
+  double thp_x_float;
+} qph_tx_sym_t;
+
+typedef struct qph_tx qph_tx_t;
+
+void qph_tx_default_config(qph_tx_config_t *cfg, int cw_per_sb, int fixed);
+qph_tx_t *qph_tx_create(const qph_tx_config_t *cfg);
+void qph_tx_free(qph_tx_t *tx);
+void qph_tx_push_byte(qph_tx_t *tx, int data, int en, int er);
+void qph_tx_push_block(qph_tx_t *tx, const qph_blk65_t *blk);
+size_t qph_tx_queued(const qph_tx_t *tx);
+double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info);
+void qph_tx_announce(qph_tx_t *tx, int next_set, const int taps[QPH_NUM_TAPS],
+                     const double *taps_float, int countdown);
+void qph_tx_set_header(qph_tx_t *tx, const qph_hdr_fields_t *fields);
+void qph_tx_trace_blocks(qph_tx_t *tx, int enable);
+int qph_tx_pull_block(qph_tx_t *tx, qph_blk65_t *blk);
+int64_t qph_tx_block_index(const qph_tx_t *tx);
+
+/* Streaming receiver */
+typedef struct {
+  int cw_per_sb;
+  int fixed;
+  int pilot_amp;
+  int hdr_amp;
+  int start_offset;
+  int phase65;
+  int ffe_delay;
+  int ffe_taps[QPH_NUM_TAPS];
+  int fb_taps[QPH_NUM_TAPS];
+  double ffe_taps_float[QPH_NUM_TAPS];
+  double fb_taps_float[QPH_NUM_TAPS];
+} qph_rx_config_t;
+
+typedef struct {
+  int64_t block;
+  int cw_num;
+  int fail;
+  int count;
+} qph_rx_cw_t;
+
+typedef struct {
+  int64_t block;
+  int index;
+  int kind;
+  int z;
+  int h;
+  int q;
+  double z_float;
+  double h_float;
+  double q_float;
+} qph_rx_sym_t;
+
+typedef struct {
+  int64_t block;
+  int cw_num;
+  int point;
+  int hard;
+  int corrected;
+  int level2;
+  int fail;
+} qph_rx_point_t;
+
+typedef struct {
+  qph_blk65_t blk;
+  int error;
+} qph_rx_blk_t;
+
+typedef struct {
+  int64_t block;
+  qph_hdr_status_t status;
+  qph_hdr_fields_t fields;
+} qph_rx_hdr_t;
+
+typedef struct {
+  int64_t codewords;
+  int64_t failed;
+  int64_t corrected_bits;
+  int64_t headers_good;
+  int64_t headers_bad;
+  int64_t phase_mismatch;
+  int64_t blocks_decoded;
+  int64_t blocks_marked;
+  int64_t switches;
+} qph_rx_stats_t;
+
+#define QPH_TRACE_SYM 1
+#define QPH_TRACE_POINT 2
+#define QPH_TRACE_BLK 4
+#define QPH_TRACE_HDR 8
+
+typedef struct qph_rx qph_rx_t;
+
+void qph_rx_default_config(qph_rx_config_t *cfg, int cw_per_sb, int fixed);
+qph_rx_t *qph_rx_create(const qph_rx_config_t *cfg);
+void qph_rx_free(qph_rx_t *rx);
+void qph_rx_push(qph_rx_t *rx, double adc);
+void qph_rx_arm(qph_rx_t *rx, int ffe_delay, const int ffe_taps[QPH_NUM_TAPS], const int fb_taps[QPH_NUM_TAPS],
+                const double *ffe_taps_float, const double *fb_taps_float);
+void qph_rx_trace(qph_rx_t *rx, int mask);
+int qph_rx_pull_byte(qph_rx_t *rx, qph_gmii_t *byte);
+int qph_rx_pull_cw(qph_rx_t *rx, qph_rx_cw_t *cw);
+int qph_rx_pull_sym(qph_rx_t *rx, qph_rx_sym_t *sym);
+int qph_rx_pull_point(qph_rx_t *rx, qph_rx_point_t *point);
+int qph_rx_pull_blk(qph_rx_t *rx, qph_rx_blk_t *blk);
+int qph_rx_pull_hdr(qph_rx_t *rx, qph_rx_hdr_t *hdr);
+void qph_rx_stats(const qph_rx_t *rx, qph_rx_stats_t *stats);
+
+/* Equalizer and precoder design */
+typedef struct {
+  int delay;
+  double ffe[QPH_NUM_TAPS];
+  double fb[QPH_NUM_TAPS];
+  double ffe_adc[QPH_NUM_TAPS];
+  int ffe_fixed[QPH_NUM_TAPS];
+  int fb_fixed[QPH_NUM_TAPS];
+  double adc_gain;
+  double mse;
+  double residual_isi;
+  double noise_gain;
+  int saturated;
+} qph_coef_t;
+
+int qph_coef_design(const double *h, int len, double snr_db, qph_coef_t *coef);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

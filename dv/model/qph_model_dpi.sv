@@ -1,0 +1,101 @@
+// Reference model imports
+
+package qph_model_dpi;
+
+  localparam int HDR_FIELDS = 26;
+  localparam int TX_INFO = 8;
+  localparam int RX_SYM_REC = 6;
+  localparam int RX_POINT_REC = 7;
+  localparam int RX_STATS = 9;
+
+  // Receive trace selection for qph_dpi_rx_trace
+  localparam int TRACE_SYM = 1;
+  localparam int TRACE_POINT = 2;
+  localparam int TRACE_BLK = 4;
+  localparam int TRACE_HDR = 8;
+
+  // Sequences
+  import "DPI-C" function void qph_dpi_lfsr(input int len, input int tap, input int seed, output int bits[]);
+  import "DPI-C" function void qph_dpi_s1(output int bits[128]);
+  import "DPI-C" function void qph_dpi_s2(output int bits[1664]);
+
+  // Level-1 code and MLCC
+  import "DPI-C" function void qph_dpi_bch_encode(input int msg[1668], output int cw[1976]);
+  import "DPI-C" function int qph_dpi_bch_decode(input int rx[1976], output int out[1976], output int fail,
+                                                 output int count);
+  import "DPI-C" function void qph_dpi_mlcc_encode(input int payload[3150], output int sym[988]);
+  import "DPI-C" function int qph_dpi_mlcc_decode(input int q[988], output int payload[3150],
+                                                  output int hard[1976], output int corrected[1976],
+                                                  output int count);
+  import "DPI-C" function int qph_dpi_l1_slice(input int q);
+  import "DPI-C" function int qph_dpi_l2_detect(input int q0, input int q1, input int u0, input int u1);
+
+  // Precoder and receive numerics
+  import "DPI-C" function void qph_dpi_thp(input int v[], input int taps[16], output int x[]);
+  import "DPI-C" function int qph_dpi_data_scale(input int x, input int scale);
+  import "DPI-C" function int qph_dpi_ffe(input int taps[16], input int window[16]);
+  import "DPI-C" function int qph_dpi_fbf(input int z, input int taps[16], input int past[16]);
+  import "DPI-C" function int qph_dpi_l2_coord(input int z, input int flip);
+
+  // Sets for a symbol-spaced channel: 0 good, 1 a tap saturated, negative no solution
+  import "DPI-C" function int qph_dpi_coef_design(input real h[], input real snr_db, output int delay,
+                                                  output int ffe[16], output int fb[16], output real adc_gain);
+
+  // Header
+  import "DPI-C" function int qph_dpi_crc16(input int bits[]);
+  import "DPI-C" function void qph_dpi_hdr_cw_encode(input int msg[113], output int cw[128]);
+  import "DPI-C" function int qph_dpi_hdr_cw_decode(input int rx[128], output int out[128], output int count);
+  import "DPI-C" function void qph_dpi_hdr_encode(input int fields[HDR_FIELDS], input int amp,
+                                                  output int msg[1582], output int sym[1792]);
+  import "DPI-C" function int qph_dpi_hdr_decode(input int sym[1792], output int fields[HDR_FIELDS],
+                                                 output int msg[1582], output int fail_mask,
+                                                 output int corrected);
+
+  // 64B/65B, a block is {payload[31:0], payload[63:32], ctrl}
+  import "DPI-C" function int qph_dpi_enc65_create();
+  import "DPI-C" function void qph_dpi_enc65_free(input int handle);
+  import "DPI-C" function void qph_dpi_enc65_push(input int handle, input int data, input int en, input int er);
+  import "DPI-C" function int qph_dpi_enc65_queued(input int handle);
+  import "DPI-C" function void qph_dpi_enc65_next(input int handle, output int blk[3]);
+  import "DPI-C" function int qph_dpi_dec65_create();
+  import "DPI-C" function void qph_dpi_dec65_free(input int handle);
+  import "DPI-C" function void qph_dpi_dec65_block(input int handle, input int blk[3], input int error,
+                                                   output int bytes[24]);
+
+  // Streaming transmitter
+  import "DPI-C" function int qph_dpi_tx_create(input int cw_per_sb, input int pilot_amp, input int hdr_amp,
+                                                input int data_scale, input int phase65, input int tx_set,
+                                                input int taps[16]);
+  import "DPI-C" function void qph_dpi_tx_free(input int handle);
+  import "DPI-C" function void qph_dpi_tx_push_byte(input int handle, input int data, input int en,
+                                                    input int er);
+  import "DPI-C" function void qph_dpi_tx_push_block(input int handle, input int blk[3]);
+  import "DPI-C" function int qph_dpi_tx_queued(input int handle);
+  import "DPI-C" function int qph_dpi_tx_pull(input int handle, output int info[TX_INFO]);
+  import "DPI-C" function void qph_dpi_tx_announce(input int handle, input int next_set, input int taps[16],
+                                                   input int countdown);
+  import "DPI-C" function void qph_dpi_tx_header(input int handle, input int fields[HDR_FIELDS]);
+  import "DPI-C" function void qph_dpi_tx_trace_blocks(input int handle, input int enable);
+  import "DPI-C" function int qph_dpi_tx_pull_block(input int handle, output int blk[3]);
+
+  // Streaming receiver
+  import "DPI-C" function int qph_dpi_rx_create(input int cw_per_sb, input int pilot_amp, input int hdr_amp,
+                                                input int start_offset, input int phase65, input int delay,
+                                                input int ffe[16], input int fb[16]);
+  import "DPI-C" function void qph_dpi_rx_free(input int handle);
+  import "DPI-C" function void qph_dpi_rx_push(input int handle, input int adc);
+  import "DPI-C" function void qph_dpi_rx_arm(input int handle, input int delay, input int ffe[16],
+                                              input int fb[16]);
+  import "DPI-C" function void qph_dpi_rx_trace(input int handle, input int mask);
+  import "DPI-C" function int qph_dpi_rx_pull_byte(input int handle, output int data, output int dv,
+                                                   output int er);
+  import "DPI-C" function int qph_dpi_rx_pull_cw(input int handle, output int block, output int cw_num,
+                                                 output int fail, output int count);
+  import "DPI-C" function int qph_dpi_rx_pull_sym(input int handle, output int rec[RX_SYM_REC]);
+  import "DPI-C" function int qph_dpi_rx_pull_point(input int handle, output int rec[RX_POINT_REC]);
+  import "DPI-C" function int qph_dpi_rx_pull_blk(input int handle, output int blk[3], output int error);
+  import "DPI-C" function int qph_dpi_rx_pull_hdr(input int handle, output int block, output int valid,
+                                                  output int fields[HDR_FIELDS]);
+  import "DPI-C" function void qph_dpi_rx_stats(input int handle, output int stats[RX_STATS]);
+
+endpackage

@@ -1,0 +1,878 @@
+// Reference and channel model self-test
+
+module tb_model;
+  import qph_pkg::*;
+  import qph_model_dpi::*;
+  import qph_channel_dpi::*;
+
+`ifdef QPH_TB_BUILD_DIR
+  localparam string BUILD_DIR = {`QPH_TB_BUILD_DIR, "/.."};
+`else
+  localparam string BUILD_DIR = "build";
+`endif
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Cycle watchdog
+  longint unsigned cycles = 0;
+  longint unsigned watchdog_limit = 64'd200_000;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > watchdog_limit) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  int errors = 0;
+  int checks = 0;
+  string test_name;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ERROR: %s", message);
+    end
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Fibonacci register in the form of the specification, built from its wording
+  function automatic void spec_lfsr(int len, int tap, int seed, ref int bits[2048], input int count);
+    logic [31:0] r;
+    for (int i = 0; i < len; i++) r[i] = seed[len-1-i];
+    for (int n = 0; n < count; n++) begin
+      logic feedback;
+      bits[n] = int'(r[0]);
+      feedback = r[tap-1] ^ r[len-1];
+      for (int i = len - 1; i > 0; i--) r[i] = r[i-1];
+      r[0] = feedback;
+    end
+  endfunction
+
+  // Remainder modulo g(x) of a polynomial of degree below 2047
+  function automatic logic [BCH_PARITY-1:0] bch_remainder(logic [BCH_N_FULL-1:0] poly);
+    for (int i = BCH_N_FULL - 1; i >= int'(BCH_PARITY); i--)
+      if (poly[i]) poly[i-:BCH_PARITY+1] = poly[i-:BCH_PARITY+1] ^ BCH_GEN;
+    return poly[BCH_PARITY-1:0];
+  endfunction
+
+  function automatic logic [13:0] hdr_remainder(logic [126:0] poly);
+    for (int i = 126; i >= 14; i--)
+      if (poly[i]) poly[i-:15] = poly[i-:15] ^ HDR_BCH_GEN;
+    return poly[13:0];
+  endfunction
+
+  function automatic logic [15:0] spec_crc(const ref int bits[1582], input int count);
+    logic [15:0] r = CRC16_INIT;
+    for (int i = 0; i < count; i++) begin
+      logic feedback = logic'(bits[i]) ^ r[15];
+      r = {r[14:0], 1'b0};
+      if (feedback) r = r ^ CRC16_POLY;
+    end
+    return r;
+  endfunction
+
+  function automatic real fabs(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Two's-complement wrap to a width
+  function automatic int wrap(longint value, int width);
+    longint field = value & ((64'sd1 <<< width) - 1);
+    return int'(field >= (64'sd1 <<< (width - 1)) ? field - (64'sd1 <<< width) : field);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Sequence generators against the specification
+  //--------------------------------------------------------------------------
+  task automatic test_seq();
+    int s1[128];
+    int s2[1664];
+    int model[2048];
+    int spec[2048];
+    logic [127:0] s1_spec = 128'h223ACE19F65F6B225219186168EDB517;
+    int lens[5] = '{S1_LFSR_LEN, S2_LFSR_LEN, BSCR_LFSR_LEN, HSCR_LFSR_LEN, SSCR_LFSR_LEN};
+    int taps[5] = '{S1_LFSR_TAP, S2_LFSR_TAP, BSCR_LFSR_TAP, HSCR_LFSR_TAP, SSCR_LFSR_TAP};
+    int seeds[5] = '{int'(S1_LFSR_SEED), int'(S2_LFSR_SEED), int'(BSCR_LFSR_SEED), int'(HSCR_LFSR_SEED),
+                     int'(SSCR_LFSR_SEED)};
+
+    $display("seq: S1 against the specification's 128 bits");
+    qph_dpi_s1(s1);
+    for (int i = 0; i < 128; i++) check(s1[i] == int'(s1_spec[127-i]), $sformatf("S1 bit %0d", i));
+
+    $display("seq: every generator against the register description");
+    for (int g = 0; g < 5; g++) begin
+      qph_dpi_lfsr(lens[g], taps[g], seeds[g], model);
+      spec_lfsr(lens[g], taps[g], seeds[g], spec, 2048);
+      for (int i = 0; i < 2048; i++) check(model[i] == spec[i], $sformatf("generator %0d bit %0d", g, i));
+      @(posedge clk);
+    end
+
+    $display("seq: S2 runs on across its 13 sub-blocks");
+    qph_dpi_s2(s2);
+    spec_lfsr(S2_LFSR_LEN, S2_LFSR_TAP, int'(S2_LFSR_SEED), spec, 1664);
+    for (int i = 0; i < 1664; i++) check(s2[i] == spec[i], $sformatf("S2 bit %0d", i));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Level-1 BCH code
+  //--------------------------------------------------------------------------
+  task automatic test_bch();
+    int msg[1668];
+    int cw[1976];
+    int rx[1976];
+    int out[1976];
+    int fail, count;
+    int codewords = 0;
+
+    $display("bch: encoder against g(x) of the package, decoder on 0 to 28 errors");
+    for (int errs = 0; errs <= 31; errs++) begin
+      for (int trial = 0; trial < 4; trial++) begin
+        logic [BCH_N_FULL-1:0] poly = '0;
+        int placed = 0;
+
+        for (int i = 0; i < 1668; i++) msg[i] = int'($urandom & 1);
+        qph_dpi_bch_encode(msg, cw);
+        for (int p = 0; p < 1976; p++) poly[1975-p] = logic'(cw[p]);
+        check(bch_remainder(poly) == '0, "codeword not a multiple of g(x)");
+        for (int i = 0; i < 1668; i++) check(cw[i] == msg[i], "encoder not systematic");
+
+        rx = cw;
+        while (placed < errs) begin
+          int p = rand_range(0, 1975);
+          if (rx[p] == cw[p]) begin
+            rx[p] ^= 1;
+            placed++;
+          end
+        end
+        void'(qph_dpi_bch_decode(rx, out, fail, count));
+        if (errs <= int'(BCH_T)) begin
+          check(!fail && count == errs && out == cw, $sformatf("%0d errors not corrected (fail %0d, count %0d)",
+                                                                errs, fail, count));
+        end else begin
+          check(fail && out == rx, $sformatf("%0d errors: fail %0d, word changed %0d", errs, fail, out != rx));
+        end
+        codewords++;
+        @(posedge clk);
+      end
+    end
+
+    $display("bch: error locations in shortened positions");
+    for (int trial = 0; trial < 40; trial++) begin
+      logic [BCH_N_FULL-1:0] poly = '0;
+      logic [BCH_N_FULL-1:0] folded = '0;
+      int beyond_count = rand_range(1, 6);
+      int real_count = rand_range(0, int'(BCH_T) - beyond_count);
+      int placed = 0;
+
+      for (int i = 0; i < 1668; i++) msg[i] = int'($urandom & 1);
+      qph_dpi_bch_encode(msg, cw);
+
+      // Fold each error above degree 1975 into the received word as x^j mod g(x)
+      while (placed < beyond_count) begin
+        int degree = rand_range(int'(BCH_N), int'(BCH_N_FULL) - 1);
+        logic [BCH_N_FULL-1:0] single = '0;
+        if (poly[degree]) continue;
+        poly[degree] = 1'b1;
+        single[degree] = 1'b1;
+        folded[BCH_PARITY-1:0] = folded[BCH_PARITY-1:0] ^ bch_remainder(single);
+        placed++;
+      end
+      placed = 0;
+      while (placed < real_count) begin
+        int degree = rand_range(0, int'(BCH_N) - 1);
+        if (folded[degree] || poly[degree]) continue;
+        poly[degree] = 1'b1;
+        folded[degree] = 1'b1;
+        placed++;
+      end
+      for (int p = 0; p < 1976; p++) rx[p] = cw[p] ^ int'(folded[1975-p]);
+      void'(qph_dpi_bch_decode(rx, out, fail, count));
+      check(fail && out == rx, $sformatf("shortened-position errors (%0d beyond, %0d within the code) not flagged",
+                                         beyond_count, real_count));
+      codewords++;
+      @(posedge clk);
+    end
+    $display("bch: %0d codewords checked", codewords);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Header message, CRC, header code and scrambler
+  //--------------------------------------------------------------------------
+  task automatic test_hdr();
+    int fields[HDR_FIELDS];
+    int back[HDR_FIELDS];
+    int msg[1582];
+    int msg_back[1582];
+    int sym[1792];
+    int clean[1792];
+    int scrambler[2048];
+    int fail_mask, corrected, is_valid;
+    int cw[128];
+    int cw_out[128];
+    int count;
+
+    spec_lfsr(HSCR_LFSR_LEN, HSCR_LFSR_TAP, int'(HSCR_LFSR_SEED), scrambler, 1792);
+    $display("hdr: 40 random headers through encoder and decoder");
+    for (int trial = 0; trial < 40; trial++) begin
+      hdr_msg_t packed_msg;
+      logic [15:0] crc;
+
+      fields[0] = rand_range(0, 7);
+      fields[1] = rand_range(0, 65535);
+      fields[2] = rand_range(0, 64);
+      for (int i = 3; i < 7; i++) fields[i] = rand_range(0, 15);
+      for (int i = 7; i < 23; i++) fields[i] = rand_range(-8192, 8191);
+      fields[23] = rand_range(0, 255);
+      fields[24] = rand_range(0, 1);
+      fields[25] = rand_range(0, 1);
+      qph_dpi_hdr_encode(fields, int'(HDR_AMP_DEFAULT), msg, sym);
+
+      // Field layout from the package struct
+      packed_msg = '0;
+      packed_msg.state = link_state_e'(fields[0]);
+      packed_msg.blk_count = 16'(fields[1]);
+      packed_msg.phase65 = 7'(fields[2]);
+      packed_msg.tx_set = 4'(fields[3]);
+      packed_msg.next_set = 4'(fields[4]);
+      packed_msg.countdown = 4'(fields[5]);
+      packed_msg.offer_set = 4'(fields[6]);
+      for (int i = 0; i < 16; i++) packed_msg.offer_taps[i] = thp_tap_t'(fields[7+i]);
+      packed_msg.link_quality = 8'(fields[23]);
+      packed_msg.offer_valid = 1'(fields[24]);
+      packed_msg.fallback_req = 1'(fields[25]);
+      for (int i = 0; i < int'(HDR_CRC_LSB); i++) check(msg[i] == int'(packed_msg[i]), $sformatf("message bit %0d", i));
+
+      crc = spec_crc(msg, int'(HDR_CRC_LSB));
+      for (int i = 0; i < 16; i++) check(msg[int'(HDR_CRC_LSB)+i] == int'(crc[15-i]), "CRC bits");
+      check(spec_crc(msg, 1582) == 16'h0, "CRC over the whole message");
+
+      // Each PHS: amplitude, scrambler, header code
+      for (int k = 0; k < 14; k++) begin
+        logic [127:0] line;
+        logic [126:0] poly;
+        for (int i = 0; i < 128; i++) begin
+          check(sym[128*k+i] == int'(HDR_AMP_DEFAULT) || sym[128*k+i] == -int'(HDR_AMP_DEFAULT), "amplitude");
+          line[i] = logic'(sym[128*k+i] < 0) ^ logic'(scrambler[128*k+i]);
+        end
+        for (int i = 0; i < 113; i++) check(int'(line[i]) == msg[113*k+i], "systematic header bits");
+        for (int i = 0; i < 127; i++) poly[126-i] = line[i];
+        check(hdr_remainder(poly) == '0, $sformatf("PHS%0d not a header codeword", k));
+        check(^line == 1'b0, $sformatf("PHS%0d parity", k));
+      end
+
+      // Up to two errors in every PHS are corrected
+      clean = sym;
+      for (int k = 0; k < 14; k++) begin
+        int flips = rand_range(0, 2);
+        int first = rand_range(0, 127);
+        if (flips > 0) sym[128*k+first] = -sym[128*k+first];
+        if (flips > 1) sym[128*k+(first+rand_range(1, 127))%128] *= -1;
+      end
+      is_valid = qph_dpi_hdr_decode(sym, back, msg_back, fail_mask, corrected);
+      check(is_valid && fail_mask == 0 && back == fields && msg_back == msg, "header with correctable errors");
+
+      // Three errors in one PHS are detected
+      begin
+        int k = rand_range(0, 13);
+        int base = rand_range(0, 127);
+        sym = clean;
+        for (int j = 0; j < 3; j++) sym[128*k+(base+41*j)%128] *= -1;
+        is_valid = qph_dpi_hdr_decode(sym, back, msg_back, fail_mask, corrected);
+        check(!is_valid && fail_mask[k], $sformatf("three errors in PHS%0d not detected", k));
+      end
+      @(posedge clk);
+    end
+
+    $display("hdr: codeword decoder on every pattern of up to three errors around one position");
+    for (int trial = 0; trial < 200; trial++) begin
+      int info[113];
+      int rx[128];
+      int positions[3];
+      for (int i = 0; i < 113; i++) info[i] = int'($urandom & 1);
+      qph_dpi_hdr_cw_encode(info, cw);
+      positions[0] = rand_range(0, 127);
+      positions[1] = (positions[0] + rand_range(1, 63)) % 128;
+      positions[2] = (positions[1] + rand_range(1, 63)) % 128;
+      if (positions[2] == positions[0]) positions[2] = (positions[2] + 1) % 128;
+      for (int errs = 0; errs <= 3; errs++) begin
+        int fail;
+        rx = cw;
+        for (int j = 0; j < errs; j++) rx[positions[j]] ^= 1;
+        fail = qph_dpi_hdr_cw_decode(rx, cw_out, count);
+        if (errs < 3) check(!fail && cw_out == cw && count == errs, $sformatf("header code, %0d errors", errs));
+        else check(fail && cw_out == rx, "header code, three errors");
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // 64B/65B encoder and decoder
+  //--------------------------------------------------------------------------
+  int sent_bytes[$];
+  int sent_length[$];
+  int sent_bad[$];
+
+  task automatic check_block_format(const ref int blk[3]);
+    logic [63:0] payload = {32'(blk[1]), 32'(blk[0])};
+    logic [7:0] type_byte = payload[7:0];
+    int lane = int'(type_byte[2:0]);
+    int kind = int'(type_byte[5:3]);
+    if (blk[2] == 0) return;
+    check(^type_byte == 1'b0, "type byte parity");
+    check(kind <= 3, "reserved kind");
+    case (kind)
+      0, 3: check(payload[63:8] == '0 && lane == 0 && !type_byte[6], "idle or error block payload");
+      1: check(lane == 7 || (payload >> (8 + 8 * (7 - lane))) == '0, "start block unused bytes");
+      2: check(lane == 7 || (payload >> (8 + 8 * lane)) == '0, "terminate block unused bytes");
+      default: ;
+    endcase
+  endtask
+
+  task automatic test_pcs();
+    int enc = qph_dpi_enc65_create();
+    int dec = qph_dpi_dec65_create();
+    int blk[3];
+    int out[24];
+    int frames = 0, received = 0, bad_received = 0, lost = 0;
+    int current[$];
+    int current_bad = 0;
+    int in_frame = 0;
+    int idle_run = 0;
+    int pass_errors;
+
+    for (pass_errors = 0; pass_errors < 2; pass_errors++) begin
+      sent_bytes.delete();
+      sent_length.delete();
+      sent_bad.delete();
+      if (pass_errors) $display("pcs: frames with random gaps and tx_er, corrupted blocks");
+      else $display("pcs: frames with random gaps and tx_er, clean line");
+      for (int f = 0; f < 400; f++) begin
+        int len = rand_range(8, 160);
+        int gap = ($urandom % 4 == 0) ? rand_range(1, 7) : rand_range(8, 24);
+        int error_at = ($urandom % 8 == 0) ? rand_range(0, len - 1) : -1;
+        for (int i = 0; i < gap; i++) qph_dpi_enc65_push(enc, 0, 0, $urandom & 1);
+        for (int i = 0; i < len; i++) begin
+          int value = (i == 0) ? int'(GMII_PREAMBLE) : int'($urandom & 8'hFF);
+          qph_dpi_enc65_push(enc, value, 1, int'(i == error_at));
+          sent_bytes.push_back(value);
+        end
+        sent_length.push_back(len);
+        sent_bad.push_back(int'(error_at >= 0));
+      end
+      for (int i = 0; i < 16; i++) qph_dpi_enc65_push(enc, 0, 0, 0);
+      frames = sent_length.size();
+      received = 0;
+      bad_received = 0;
+      lost = 0;
+
+      while (qph_dpi_enc65_queued(enc) >= 8) begin
+        int corrupt = pass_errors && ($urandom % 40 == 0);
+        qph_dpi_enc65_next(enc, blk);
+        check_block_format(blk);
+        qph_dpi_dec65_block(dec, blk, corrupt, out);
+        for (int lane = 0; lane < 8; lane++) begin
+          int data = out[3*lane], dv = out[3*lane+1], er = out[3*lane+2];
+          if (dv) begin
+            if (!in_frame && received > 0 && !pass_errors)
+              check(idle_run >= int'(MIN_GAP_BYTES), $sformatf("gap of %0d bytes on the line", idle_run));
+            current.push_back(data);
+            current_bad |= er;
+            in_frame = 1;
+            idle_run = 0;
+          end else if (in_frame) begin
+            // Match the frame with the next one sent, skipping frames lost on a corrupted line
+            int ok = 0;
+            while (sent_length.size() > 0 && !ok) begin
+              int len = sent_length.pop_front();
+              int bad = sent_bad.pop_front();
+              int same = (len == current.size());
+              for (int i = 0; i < len; i++) begin
+                int value = sent_bytes.pop_front();
+                if (same && value != current[i]) same = 0;
+              end
+              if (current_bad) begin
+                ok = 1;
+                bad_received++;
+                if (!pass_errors) check(bad && len == current.size(), "clean line: bad frame without tx_er");
+              end else if (same && !bad) begin
+                ok = 1;
+              end else begin
+                check(pass_errors, "clean line: frame lost or changed");
+                lost++;
+              end
+            end
+            check(ok, "received frame matches nothing that was sent");
+            received++;
+            current.delete();
+            current_bad = 0;
+            in_frame = 0;
+            idle_run = 1;
+          end else begin
+            idle_run++;
+            check(pass_errors || (!er && data == 0), "clean line: false carrier");
+          end
+        end
+        @(posedge clk);
+      end
+      $display("pcs: %0d frames sent, %0d received, %0d marked bad, %0d lost", frames, received, bad_received, lost);
+      check(received >= (pass_errors ? frames / 2 : frames - 1), "too few frames received");
+    end
+    qph_dpi_enc65_free(enc);
+    qph_dpi_dec65_free(dec);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // MLCC encoder, slicers and decoder
+  //--------------------------------------------------------------------------
+  function automatic int gray_coord(int g1, int g0);
+    return 2 * (2 * g1 + (g1 ^ g0)) - 3;
+  endfunction
+
+  function automatic int spec_l2(int q0, int q1, int u0, int u1);
+    int t[2], r[2], e[2], q[2], u[2];
+    q[0] = q0;
+    q[1] = q1;
+    u[0] = u0;
+    u[1] = u1;
+    for (int i = 0; i < 2; i++) begin
+      t[i] = q[i] - 32 * u[i] + 384;
+      r[i] = (t[i] + 128) >>> 8;
+      e[i] = t[i] - 256 * r[i];
+    end
+    if ((r[0] + r[1]) % 2 != 0) begin
+      int m = ((e[0] < 0 ? -e[0] : e[0]) >= (e[1] < 0 ? -e[1] : e[1])) ? 0 : 1;
+      r[m] += (e[m] >= 0) ? 1 : -1;
+    end
+    begin
+      logic [1:0] ax = 2'(r[0]);
+      logic [1:0] ay = 2'(r[1]);
+      return int'(ax[1]) | (int'(ax[1] ^ ax[0]) << 1) | (int'(ay[1]) << 2);
+    end
+  endfunction
+
+  task automatic test_mlcc();
+    int payload[3150];
+    int back[3150];
+    int sym[988];
+    int q[988];
+    int hard[1976];
+    int corrected[1976];
+    int count, fail;
+
+    $display("mlcc: level-1 slicer over every coordinate");
+    for (int value = -512; value < 512; value++) begin
+      int index = (wrap(value - 128, 8) + 128) >>> 6;
+      int expected = ((index >> 1) << 1) | ((index >> 1) ^ (index & 1));
+      check(qph_dpi_l1_slice(value) == expected, $sformatf("level-1 slice of %0d", value));
+    end
+
+    $display("mlcc: level-2 detection against the rounding rule");
+    for (int trial = 0; trial < 20000; trial++) begin
+      int q0 = rand_range(-512, 511), q1 = rand_range(-512, 511);
+      int u0 = 2 * rand_range(0, 3) - 3, u1 = 2 * rand_range(0, 3) - 3;
+      check(qph_dpi_l2_detect(q0, q1, u0, u1) == spec_l2(q0, q1, u0, u1), "level-2 detection");
+    end
+
+    $display("mlcc: 30 codewords through encoder and decoder");
+    for (int trial = 0; trial < 30; trial++) begin
+      logic [BCH_N_FULL-1:0] poly = '0;
+      logic [BCH_PARITY-1:0] parity;
+      int pos = 0;
+      int flips = (trial % 3 == 0) ? 0 : rand_range(1, 28);
+
+      for (int i = 0; i < 3150; i++) payload[i] = int'($urandom & 1);
+      qph_dpi_mlcc_encode(payload, sym);
+
+      // Rebuild every point from the payload with the specification's maps
+      for (int k = 0; k < 417; k++) for (int j = 0; j < 4; j++) poly[1975-(4*k+j)] = logic'(payload[7*k+j]);
+      parity = bch_remainder(poly);
+      for (int k = 0; k < 494; k++) begin
+        int c[4], l[3], ax, ay;
+        for (int j = 0; j < 4; j++) c[j] = (k < 417) ? payload[pos+j] : int'(parity[307-(4*(k-417)+j)]);
+        if (k < 417) pos += 4;
+        for (int j = 0; j < 3; j++) l[j] = payload[pos+j];
+        pos += 3;
+        ax = 2 * l[0] + (l[0] ^ l[1]);
+        ay = 2 * l[2] + (ax % 2);
+        check(sym[2*k] == gray_coord(c[0], c[1]) + 8 * ax - 12, $sformatf("point %0d first coordinate", k));
+        check(sym[2*k+1] == gray_coord(c[2], c[3]) + 8 * ay - 12, $sformatf("point %0d second coordinate", k));
+      end
+
+      // Noise below half a level, THP wraps, and some one-level errors
+      for (int n = 0; n < 988; n++) begin
+        int value = 32 * (sym[n] + 32 * rand_range(-1, 1)) + rand_range(-24, 24);
+        q[n] = value;
+      end
+      for (int f = 0; f < flips; f++) begin
+        int n = 2 * rand_range(0, 493) + f % 2;
+        q[n] += ($urandom & 1) ? -64 : 64;
+      end
+      for (int n = 0; n < 988; n++) q[n] = wrap(q[n], 10);
+      fail = qph_dpi_mlcc_decode(q, back, hard, corrected, count);
+      check(!fail && back == payload, $sformatf("codeword %0d not recovered", trial));
+      check(count <= flips && (flips < 2 || count > 0), $sformatf("codeword %0d corrected %0d of %0d", trial, count,
+                                                                    flips));
+      @(posedge clk);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Precoder and receive arithmetic against the specification's formulas
+  //--------------------------------------------------------------------------
+  task automatic test_thp();
+    int v[500];
+    int x[500];
+    int taps[16];
+    int window[16];
+    int past[16];
+
+    $display("thp: 40 sequences against F and X of the specification");
+    for (int trial = 0; trial < 40; trial++) begin
+      int span = (trial < 20) ? 4096 : 8192;
+      for (int i = 0; i < 16; i++) taps[i] = rand_range(-span, span - 1);
+      for (int n = 0; n < 500; n++) v[n] = 2 * rand_range(0, 15) - 15;
+      qph_dpi_thp(v, taps, x);
+      for (int n = 0; n < 500; n++) begin
+        longint sum = 0;
+        longint feedback;
+        for (int i = 1; i <= 16; i++) if (n - i >= 0) sum += longint'(taps[i-1]) * x[n-i];
+        feedback = (sum + 1024) >>> 11;
+        check(x[n] == wrap(16 * longint'(v[n]) - feedback, 9), $sformatf("THP output %0d of sequence %0d", n, trial));
+        check(x[n] >= -256 && x[n] <= 255, "THP output outside its modulo range");
+      end
+      @(posedge clk);
+    end
+
+    $display("thp: data scale, FFE, feedback filter and level-2 coordinate");
+    for (int trial = 0; trial < 20000; trial++) begin
+      int xs = rand_range(-256, 255);
+      int scale = rand_range(0, 1023);
+      longint scaled = (longint'(xs) * scale + 128) >>> 8;
+      longint sum = 0;
+      longint z;
+      int zin = rand_range(-8192, 8191);
+      int flip = rand_range(0, 1);
+      int negated, coord;
+
+      check(qph_dpi_data_scale(xs, scale) == int'(scaled > 255 ? 255 : (scaled < -256 ? -256 : scaled)),
+            "data scale");
+
+      for (int i = 0; i < 16; i++) begin
+        taps[i] = (trial % 4 == 0) ? rand_range(-32768, 32767) : rand_range(-2048, 2047);
+        window[i] = rand_range(-256, 255);
+        sum += longint'(taps[i]) * window[i];
+      end
+      z = (sum + 32) >>> 6;
+      z = z > 8191 ? 8191 : (z < -8192 ? -8192 : z);
+      check(qph_dpi_ffe(taps, window) == int'(z), "FFE output");
+
+      sum = 0;
+      for (int i = 0; i < 16; i++) begin
+        taps[i] = rand_range(-8192, 8191);
+        past[i] = (trial % 2) ? rand_range(-256, 255) : 144 * rand_range(-1, 1);
+        sum += longint'(taps[i]) * past[i];
+      end
+      z = longint'(zin) - ((sum + 128) >>> 8);
+      z = z > 8191 ? 8191 : (z < -8192 ? -8192 : z);
+      check(qph_dpi_fbf(zin, taps, past) == int'(z), "feedback filter output");
+
+      negated = flip ? wrap(-longint'(zin), 14) : zin;
+      coord = wrap((longint'(negated) + 2) >>> 2, 10);
+      check(qph_dpi_l2_coord(zin, flip) == coord, "level-2 coordinate");
+      if (trial % 1000 == 0) @(posedge clk);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Whole link in the model: transmitter, channel, receiver
+  //--------------------------------------------------------------------------
+  int expected_bytes[$];
+  int expected_length[$];
+
+  task automatic push_frame(int tx, int max_gap);
+    int len = rand_range(64, 1518);
+    int gap = ($urandom % 16 == 0) ? rand_range(1, 7) : rand_range(12, max_gap);
+    for (int i = 0; i < gap; i++) qph_dpi_tx_push_byte(tx, 0, 0, 0);
+    for (int i = 0; i < 7; i++) qph_dpi_tx_push_byte(tx, int'(GMII_PREAMBLE), 1, 0);
+    qph_dpi_tx_push_byte(tx, int'(GMII_SFD), 1, 0);
+    expected_length.push_back(len + 8);
+    for (int i = 0; i < 7; i++) expected_bytes.push_back(int'(GMII_PREAMBLE));
+    expected_bytes.push_back(int'(GMII_SFD));
+    for (int i = 0; i < len; i++) begin
+      int value = int'($urandom & 8'hFF);
+      qph_dpi_tx_push_byte(tx, value, 1, 0);
+      expected_bytes.push_back(value);
+    end
+  endtask
+
+  task automatic test_link();
+    int profile = PROFILE_IDEAL;
+    real snr = 300.0;
+    int cw_per_sb = 1;
+    int blocks = 3;
+    int do_switch = 0;
+    int blen;
+    int delay, new_delay;
+    int ffe[16], fb[16], new_ffe[16], new_fb[16];
+    real adc_gain, new_gain;
+    int tx, rx, chan;
+    int info[TX_INFO];
+    int fields[HDR_FIELDS];
+    int stats[RX_STATS];
+    int chan_stats[4];
+    int frame[$];
+    int frame_bad = 0;
+    int frames = 0, failed = 0, headers = 0, armed = 0, skipped = 0;
+    int dac_min = 0, dac_max = 0;
+    int tx_phase = 0, rx_phase = 0, offset = 0;
+
+    void'($value$plusargs("profile=%d", profile));
+    void'($value$plusargs("snr=%f", snr));
+    void'($value$plusargs("cw_per_sb=%d", cw_per_sb));
+    void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("tx_phase=%d", tx_phase));
+    void'($value$plusargs("rx_phase=%d", rx_phase));
+    void'($value$plusargs("offset=%d", offset));
+    do_switch = $test$plusargs("switch");
+    blen = int'(block_len(cw_per_sb));
+    watchdog_limit = longint'(blocks) * blen + offset + 20000;
+
+    void'(qph_chan_coef(profile, snr, delay, ffe, fb, adc_gain));
+    void'(qph_chan_coef(profile, snr - 1.5, new_delay, new_ffe, new_fb, new_gain));
+    $display("link: profile %0d, %s, %0d codewords a sub-block, %0d blocks, main-tap delay %0d", profile,
+             snr >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr), cw_per_sb, blocks, delay);
+    if (do_switch) $display("link: THP set 1 announced for block 1");
+    if (rx_phase < 0)
+      $display("link: transmitter phase %0d, receiver takes it from the header, block start after %0d samples",
+               tx_phase, offset);
+    tx = qph_dpi_tx_create(cw_per_sb, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), tx_phase,
+                           0, fb);
+    rx = qph_dpi_rx_create(cw_per_sb, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), offset, rx_phase, delay, ffe,
+                           fb);
+    chan = qph_chan_create(profile, snr, int'($urandom), 0.0, 0.0);
+    check(tx != 0 && rx != 0 && chan != 0, "instances created");
+    qph_dpi_rx_trace(rx, TRACE_HDR);
+    if (do_switch) qph_dpi_tx_announce(tx, 1, new_fb, 1);
+    expected_bytes.delete();
+    expected_length.delete();
+
+    for (int n = 0; n < blocks * blen + offset; n++) begin
+      int dac = 0;
+      int adc, data, dv, er, blk_num, cw_num, fail, count, hdr_block, hdr_valid;
+
+      // Line delay ahead of the first block
+      if (n >= offset) begin
+        while (qph_dpi_tx_queued(tx) < 64) push_frame(tx, 40);
+        dac = qph_dpi_tx_pull(tx, info);
+      end
+      dac_min = dac < dac_min ? dac : dac_min;
+      dac_max = dac > dac_max ? dac : dac_max;
+      qph_chan_push(chan, dac);
+      adc = qph_chan_pull(chan, 0, PGA_UNITY);
+      qph_dpi_rx_push(rx, adc);
+
+      while (qph_dpi_rx_pull_byte(rx, data, dv, er)) begin
+        if (dv) begin
+          frame.push_back(data);
+          frame_bad |= er;
+        end else if (frame.size() > 0) begin
+          int len, same;
+
+          // Frames sent before the receiver knows the phase are lost
+          if (rx_phase < 0 && frames == 0) begin
+            while (expected_length.size() > 1 && skipped < 64) begin
+              int match = expected_length[0] == frame.size();
+              for (int i = 0; i < frame.size() && match; i++) match = expected_bytes[i] == frame[i];
+              if (match) break;
+              len = expected_length.pop_front();
+              for (int i = 0; i < len; i++) void'(expected_bytes.pop_front());
+              skipped++;
+            end
+          end
+          len = expected_length.pop_front();
+          same = (len == frame.size()) && !frame_bad;
+          for (int i = 0; i < len; i++) begin
+            int value = expected_bytes.pop_front();
+            if (same && value != frame[i]) same = 0;
+          end
+          check(same, $sformatf("frame %0d not intact (length %0d of %0d, bad %0d)", frames, frame.size(), len,
+                                frame_bad));
+          frames++;
+          frame.delete();
+          frame_bad = 0;
+        end
+      end
+
+      while (qph_dpi_rx_pull_cw(rx, blk_num, cw_num, fail, count)) failed += fail;
+
+      while (qph_dpi_rx_pull_hdr(rx, hdr_block, hdr_valid, fields)) begin
+        int step = int'(phase65_step(cw_per_sb));
+        headers++;
+        check(hdr_valid != 0, $sformatf("header of block %0d not valid", hdr_block));
+        check(fields[0] == int'(LS_DATA) && fields[1] == hdr_block &&
+              fields[2] == (tx_phase + step * (hdr_block + 1)) % 65, $sformatf("header fields of block %0d", hdr_block));
+        if (do_switch) begin
+          check(fields[3] == (hdr_block >= 1) && fields[4] == 1 && fields[5] == (hdr_block == 0),
+                $sformatf("THP set fields of block %0d", hdr_block));
+          // Arm the new equalizer set once the partner's countdown is known
+          if (hdr_block == 0 && !armed) begin
+            qph_dpi_rx_arm(rx, new_delay, new_ffe, new_fb);
+            armed = 1;
+          end
+        end
+      end
+      @(posedge clk);
+    end
+
+    qph_dpi_rx_stats(rx, stats);
+    qph_chan_stats(chan, chan_stats);
+    $display("link: %0d frames, %0d codewords (%0d failed, %0d bits corrected), %0d headers, DAC %0d to %0d",
+             frames, stats[0], stats[1], stats[2], headers, dac_min, dac_max);
+    if (rx_phase < 0) $display("link: %0d frames lost before the phase was known", skipped);
+    check(frames >= (blocks - (rx_phase < 0)) * (cw_per_sb == 1 ? 8 : 60), "too few frames");
+    check(skipped < 64, "no frame matched after the phase was taken from the header");
+    check(stats[1] == 0 && failed == 0, "failed codewords");
+    check(stats[0] >= blocks * 28 * cw_per_sb - 1, "too few codewords");
+    check(headers == blocks && stats[4] == 0 && stats[5] == 0, "headers or phase");
+    check(stats[8] == do_switch, "equalizer switch count");
+    check(chan_stats[3] == 0 && chan_stats[2] == 0, "ADC clipping or late samples");
+    check(dac_min >= -256 && dac_max <= 255, "DAC range");
+    qph_dpi_tx_free(tx);
+    qph_dpi_rx_free(rx);
+    qph_chan_free(chan);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Channel model: FIR, PGA, ADC, noise and sampling instants
+  //--------------------------------------------------------------------------
+  task automatic test_chan();
+    real taps[64];
+    int dac[4096];
+    int stats[4];
+    real gain = 0.9;
+
+    $display("chan: ideal sampling against the symbol-spaced taps, PGA and ADC");
+    for (int profile = 0; profile < 3; profile++) begin
+      int count = qph_chan_taps(profile, taps);
+      int chan = qph_chan_create_raw(profile, gain, 0.0, 1, 0.0, 0.0);
+      int loud = qph_chan_create_raw(profile, gain, 0.0, 1, 0.0, 0.0);
+      int late = qph_chan_create_raw(profile, gain, 0.0, 1, 1.0, 0.0);
+      real sum = 0.0;
+      for (int k = 0; k < count; k++) sum += taps[k];
+      check(count > 0 && sum > 0.999 && sum < 1.001, $sformatf("profile %0d taps sum to %f", profile, sum));
+      for (int n = 0; n < 4096; n++) begin
+        real value = 0.0;
+        real boosted;
+        int adc, adc_loud;
+        dac[n] = rand_range(-256, 255);
+        for (int k = 0; k < count && k <= n; k++) value += taps[k] * dac[n-k];
+        value *= gain;
+        boosted = value * $pow(10.0, 24 * 0.25 / 20.0);
+        qph_chan_push(chan, dac[n]);
+        qph_chan_push(loud, dac[n]);
+        qph_chan_push(late, dac[n]);
+        adc = qph_chan_pull(chan, 0, PGA_UNITY);
+        adc_loud = qph_chan_pull(loud, 0, PGA_UNITY + 24);
+        check((value > 255.0 ? 255 : value) - adc <= 0.5 && adc - (value < -256.0 ? -256 : value) <= 0.5,
+              $sformatf("profile %0d sample %0d: %0d for %f", profile, n, adc, value));
+        check((boosted > 255.0 ? 255 : boosted) - adc_loud <= 0.5 &&
+              adc_loud - (boosted < -256.0 ? -256 : boosted) <= 0.5, "PGA at +6 dB");
+        if (n > 0) check(qph_chan_pull(late, 0, PGA_UNITY) == adc, "start phase of one symbol is a one-sample advance");
+      end
+      qph_chan_stats(loud, stats);
+      check(stats[3] > 0, "no ADC saturation at +6 dB");
+      qph_chan_free(chan);
+      qph_chan_free(loud);
+      qph_chan_free(late);
+      @(posedge clk);
+    end
+
+    $display("chan: fractional phases keep the DC gain");
+    for (int profile = 0; profile < 3; profile++) begin
+      for (int step = 1; step < 16; step++) begin
+        int chan = qph_chan_create_raw(profile, 1.0, 0.0, 1, step / 16.0, 0.0);
+        int adc = 0;
+        for (int n = 0; n < 64; n++) begin
+          qph_chan_push(chan, 200);
+          adc = qph_chan_pull(chan, 0, PGA_UNITY);
+        end
+        check(adc >= 196 && adc <= 204, $sformatf("profile %0d phase %0d/16: DC output %0d", profile, step, adc));
+        qph_chan_free(chan);
+      end
+    end
+
+    $display("chan: sampling instants follow the offset and the frequency word");
+    begin
+      int drift = qph_chan_create_raw(0, 1.0, 0.0, 1, 0.25, 100.0);
+      int locked = qph_chan_create_raw(0, 1.0, 0.0, 1, 0.25, 100.0);
+      int word = int'(100e-6 * 4294967296.0);
+      for (int n = 0; n < 100000; n++) begin
+        qph_chan_push(drift, 0);
+        qph_chan_push(locked, 0);
+        void'(qph_chan_pull(drift, 0, PGA_UNITY));
+        void'(qph_chan_pull(locked, word, PGA_UNITY));
+      end
+      check(fabs(qph_chan_instant(drift) - (0.25 + 100000 * 1.0001)) < 1e-6, "instant with a 100 ppm offset");
+      check(fabs(qph_chan_instant(locked) - 100000.25) < 1e-3, "positive word does not speed the receiver up");
+      qph_chan_free(drift);
+      qph_chan_free(locked);
+    end
+
+    $display("chan: noise at the slicer SNR");
+    begin
+      real sigma = qph_chan_noise_sigma(PROFILE_IDEAL, 20.0);
+      real expected = $sqrt(256.0 / 3.0 / (2.0 * $pow(10.0, 2.0))) * 16.0;
+      int chan = qph_chan_create_raw(PROFILE_IDEAL, 1.0, sigma, 7, 0.0, 0.0);
+      real energy = 0.0;
+      check(fabs(sigma - expected) < 1e-9 * expected, $sformatf("noise sigma %f, expected %f", sigma, expected));
+      for (int n = 0; n < 20000; n++) begin
+        int adc;
+        qph_chan_push(chan, 0);
+        adc = qph_chan_pull(chan, 0, PGA_UNITY);
+        energy += real'(adc) * adc;
+      end
+      check(fabs($sqrt(energy / 20000) / sigma - 1.0) < 0.03, "measured noise");
+      qph_chan_free(chan);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Programs run from the testbench
+  //--------------------------------------------------------------------------
+  task automatic test_program(string command);
+    int status;
+    $display("run: %s", command);
+    status = $system(command);
+    check(status == 0, $sformatf("'%s' exited with status %0d", command, status));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "seq";
+    $display("tb_model: test %s", test_name);
+    @(posedge clk);
+    case (test_name)
+      "seq": test_seq();
+      "bch": test_bch();
+      "hdr": test_hdr();
+      "pcs": test_pcs();
+      "mlcc": test_mlcc();
+      "thp": test_thp();
+      "link": test_link();
+      "chan": test_chan();
+      "galois": test_program({"python3 dv/model/check_bch_galois.py --lib ", BUILD_DIR, "/model/libqph_model.so"});
+      "cli": test_program({BUILD_DIR, "/model/qph_cli"});
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    $display("tb_model: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
