@@ -165,7 +165,7 @@ void qph_bch_encode(const uint8_t msg[QPH_BCH_K], uint8_t cw[QPH_BCH_N]) {
   for (i = 0; i < QPH_BCH_PARITY; i++) cw[QPH_BCH_K + i] = (uint8_t)qph_bch_enc_parity(&enc, i);
 }
 
-/* Run Berlekamp-Massey over synd[1..2t], returning deg Lambda */
+/* Run Berlekamp-Massey over synd[1..2t], returning the register length L */
 static int berlekamp_massey(const gf_t *gf, const int *synd, int two_t, int *lambda) {
   int size = 2 * two_t + 2;
   int *prev = (int *)calloc((size_t)size, sizeof(int));
@@ -200,12 +200,14 @@ static int berlekamp_massey(const gf_t *gf, const int *synd, int two_t, int *lam
     }
   }
 
+  /* A locator whose degree falls short of L is not a valid error pattern, so
+     the caller compares roots with L and fails it */
   degree = 0;
   for (i = 0; i < size; i++)
     if (lambda[i]) degree = i;
   free(prev);
   free(save);
-  return degree;
+  return degree > length ? degree : length;
 }
 
 /* Search degrees 0..n-1 for roots of Lambda */

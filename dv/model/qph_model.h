@@ -278,6 +278,7 @@ typedef struct {
   int blocks;
   int underruns;
   int short_frames;
+  int pending_term;
 } qph_enc65_t;
 
 typedef struct {

@@ -67,6 +67,14 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
 
   enc->blocks++;
 
+  /* End a frame too short to code with a bad terminate in lane 0 */
+  if (enc->pending_term) {
+    enc->pending_term = 0;
+    control_block(blk, QPH_CK_TERM, 0, 1, NULL, 0);
+    enc->gap = QPH_MIN_GAP_BYTES;
+    return;
+  }
+
   /* Send idle between frames until a whole group is queued */
   if (qph_fifo_count(&enc->queue) < 8 && !enc->prev_en) {
     control_block(blk, QPH_CK_IDLE, 0, 0, NULL, 0);
@@ -101,10 +109,12 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
   }
   enc->prev_en = prev;
 
-  /* Build the block, dropping a frame too short to code */
+  /* Build the block; a frame too short to code starts bad and ends next block */
   if (start >= 0 && term >= 0) {
     enc->short_frames++;
-    control_block(blk, QPH_CK_ERROR, 0, 0, NULL, 0);
+    for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lane < term ? lanes[lane].data : 0;
+    control_block(blk, QPH_CK_START, start, 1, bytes, 7 - start);
+    enc->pending_term = 1;
   } else if (start >= 0) {
     for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lanes[lane].data;
     control_block(blk, QPH_CK_START, start, error, bytes, 7 - start);
