@@ -1,0 +1,9 @@
+-Irtl/common
+rtl/pkg/qph_pkg.sv
+rtl/rx/qph_eq_pkg.sv
+rtl/rx/qph_eq_coef.sv
+rtl/rx/qph_eq_ffe.sv
+rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq.sv
+dv/tb/eq/tb_eq.sv
+dv/tb/eq/eq_ref.c

@@ -1,0 +1,7 @@
+-Irtl/common
+rtl/pkg/qph_pkg.sv
+rtl/common/qph_ram_1p.sv
+rtl/rx/qph_msd1_l2buf.sv
+rtl/rx/qph_msd1.sv
+dv/tb/msd1/tb_msd1.sv
+dv/tb/msd1/msd1_ref.c

@@ -1,0 +1,204 @@
+// Level-1 detector
+
+module qph_msd1
+  import qph_pkg::*;
+#(
+    parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    eq_valid_i,
+    input  ffe_out_t                eq_i,
+    input  rx_tag_t                 eq_tag_i,
+    output logic                    hb_valid_o,
+    output logic      [L1_BITS-1:0] hb_bits_o,
+    output logic                    hb_first_o,
+    output logic                    hb_last_o,
+    output cw_tag_t                 hb_tag_o,
+    output logic      [        1:0] hb_slot_o,
+    input  logic                    l2_rd_en_i,
+    input  logic      [        1:0] l2_rd_slot_i,
+    input  logic      [        8:0] l2_rd_point_i,
+    output l2_point_t               l2_rd_data_o
+);
+
+  `include "qph_assert.svh"
+
+  localparam int unsigned SHIFT = FFE_OUT_F - L2_COORD_F;
+  localparam int unsigned INDEX_LSB = L2_COORD_F + 1;
+  localparam int unsigned INDEX_MSB = L2_COORD_F + 2;
+  localparam int unsigned NUM_SLOTS = 3;
+  localparam logic [8:0] LAST_POINT = 9'(CW_POINTS - 1);
+
+  typedef logic [1:0] slot_t;
+  typedef logic [8:0] point_t;
+
+  logic is_data;
+  logic restart;
+  logic [SSCR_LFSR_LEN-1:0] scr_state;
+  logic [SSCR_LFSR_LEN-1:0] scr_q;
+  logic negate;
+  l2_coord_t reduced;
+
+  logic sym_valid_q;
+  l2_coord_t sym_q;
+  logic [9:0] cw_sym_q;
+  logic [2:0] cw_q;
+  logic [4:0] sb_index_q;
+
+  point_t point;
+  logic second;
+  logic have_first_q;
+  l2_coord_t first_q;
+  point_t first_point_q;
+  logic pair_ok;
+  logic emit;
+  logic open_q;
+  point_t last_point_q;
+  slot_t next_slot_q;
+  slot_t cur_slot_q;
+  slot_t slot;
+
+  logic hb_valid_q;
+  logic [L1_BITS-1:0] hb_bits_q;
+  logic hb_first_q;
+  logic hb_last_q;
+  cw_tag_t hb_tag_q;
+  slot_t hb_slot_q;
+  point_t hb_point_q;
+  l2_point_t hb_point_data_q;
+
+  function automatic logic [SSCR_LFSR_LEN-1:0] scr_step(logic [SSCR_LFSR_LEN-1:0] r);
+    return {r[SSCR_LFSR_LEN-SSCR_LFSR_TAP] ^ r[0], r[SSCR_LFSR_LEN-1:1]};
+  endfunction
+
+  function automatic logic [1:0] gray_pair(l2_coord_t q);
+    return {q[INDEX_MSB] ^ q[INDEX_LSB], q[INDEX_MSB]};
+  endfunction
+
+  // Run the symbol scrambler, whose register holds r[0] in the top bit
+  assign is_data = eq_valid_i && eq_tag_i.kind == SB_DATA;
+  assign restart = eq_tag_i.sb_index == '0 && eq_tag_i.cw == '0 && eq_tag_i.cw_sym == '0;
+  assign scr_state = restart ? SSCR_LFSR_SEED : scr_q;
+  assign negate = scr_state[SSCR_LFSR_LEN-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scr_q <= SSCR_LFSR_SEED;
+    end else if (is_data) begin
+      scr_q <= scr_step(scr_state);
+    end
+  end
+
+  // Descramble, round and reduce modulo 32, negating as ~z + 1
+  assign reduced = L2_COORD_W'(((negate ? ~eq_i : eq_i) + (negate ? FFE_OUT_W'(3) : FFE_OUT_W'(2)))
+      >>> SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_valid_q <= 1'b0;
+    end else begin
+      sym_valid_q <= is_data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sym_q <= reduced;
+    cw_sym_q <= eq_tag_i.cw_sym;
+    cw_q <= eq_tag_i.cw;
+    sb_index_q <= eq_tag_i.sb_index;
+  end
+
+  // Pair the coordinates
+  assign point = cw_sym_q[9:1];
+  assign second = cw_sym_q[0];
+  assign pair_ok = sym_valid_q && second && have_first_q && first_point_q == point;
+  assign emit = pair_ok && (point == '0 || open_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_first_q <= 1'b0;
+    end else if (sym_valid_q) begin
+      have_first_q <= !second;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sym_valid_q && !second) begin
+      first_q <= sym_q;
+      first_point_q <= point;
+    end
+  end
+
+  // Follow codewords from their first point and give each the next slot
+  assign slot = (point == '0) ? next_slot_q : cur_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      last_point_q <= '0;
+      next_slot_q <= '0;
+      cur_slot_q <= '0;
+    end else if (emit) begin
+      open_q <= point != LAST_POINT;
+      last_point_q <= point;
+      if (point == '0) begin
+        cur_slot_q  <= next_slot_q;
+        next_slot_q <= (next_slot_q == slot_t'(NUM_SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Slice level 1 and register the decoder stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hb_valid_q <= 1'b0;
+    end else begin
+      hb_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      hb_bits_q <= {gray_pair(sym_q), gray_pair(first_q)};
+      hb_first_q <= point == '0;
+      hb_last_q <= point == LAST_POINT;
+      hb_tag_q.blk_first <= sb_index_q == '0 && cw_q == '0;
+      hb_tag_q.cw_num <= 8'(sb_index_q) * 8'(CW_PER_SB) + 8'(cw_q);
+      hb_slot_q <= slot;
+      hb_point_q <= point;
+      hb_point_data_q <= '{c1: sym_q, c0: first_q};
+    end
+  end
+
+  assign hb_valid_o = hb_valid_q;
+  assign hb_bits_o  = hb_bits_q;
+  assign hb_first_o = hb_first_q;
+  assign hb_last_o  = hb_last_q;
+  assign hb_tag_o   = hb_tag_q;
+  assign hb_slot_o  = hb_slot_q;
+
+  qph_msd1_l2buf u_l2buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (hb_valid_q),
+      .wr_slot_i      (hb_slot_q),
+      .wr_point_i     (hb_point_q),
+      .wr_point_data_i(hb_point_data_q),
+      .rd_en_i        (l2_rd_en_i),
+      .rd_slot_i      (l2_rd_slot_i),
+      .rd_point_i     (l2_rd_point_i),
+      .rd_data_o      (l2_rd_data_o)
+  );
+
+  `QPH_ASSERT_KNOWN(eq_valid_known_a, clk_i, rst_ni, eq_valid_i)
+  `QPH_ASSERT(eq_known_a, clk_i, rst_ni, !eq_valid_i || !$isunknown({eq_i, eq_tag_i}))
+  `QPH_ASSERT(cw_sym_range_a, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < 10'(CW_SYMS))
+  `QPH_ASSERT(cw_range_a, clk_i, rst_ni, !is_data || 32'(eq_tag_i.cw) < CW_PER_SB)
+  `QPH_ASSERT(point_order_a, clk_i, rst_ni, !emit || point == '0 || point == last_point_q + 1'b1)
+  `QPH_ASSERT(pair_in_codeword_a, clk_i, rst_ni, !(sym_valid_q && second && open_q) || pair_ok)
+  `QPH_ASSERT(hb_known_a, clk_i, rst_ni, !hb_valid_o || !$isunknown
+              ({hb_bits_o, hb_first_o, hb_last_o, hb_tag_o, hb_slot_o}))
+  `QPH_COVER(codeword_done_c, clk_i, rst_ni, hb_valid_o && hb_last_o)
+
+endmodule
