@@ -299,6 +299,21 @@ frame also ends the current frame with ``rx_er`` and begins the new one. Every
 the frame around it leaves with ``rx_er`` and an error between frames shows as
 false carrier.
 
+The receiver resolves the remaining cases as follows:
+
+* A terminate outside a frame is shown as false carrier.
+* An idle block inside a frame ends the frame with ``rx_er``.
+* A start in lane 0 inside a frame leaves no room for a gap, so the last byte
+  of the old frame is dropped and ``rx_er`` is asserted on the byte before it.
+* A start or terminate block with ``bad`` set asserts ``rx_er`` on the frame
+  bytes of that block. For a terminate in lane 0 it is asserted on the last
+  byte of the previous block.
+* Error lanes inside a frame are delivered as 0x00 with ``rx_dv`` and
+  ``rx_er``.
+* The 65-bit block cut by a change of phase is dropped and the next block is
+  decoded as an error block. The first block after the phase is first taken is
+  dropped, because its leading bits are unknown.
+
 A frame shorter than 8 bytes that would start and end in one block cannot be
 coded. The transmitter sends it as a start block with ``bad`` set followed by a
 terminate in lane 0 of the next block, and holds the next start back by one
