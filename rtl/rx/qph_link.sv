@@ -63,6 +63,7 @@ module qph_link #(
   link_state_e state_q;
   logic link_up_q;
   logic [31:0] fail_count_q;
+  logic seen_good_q;
   logic [31:0] good_count_q;
   logic [31:0] corrected_count_q;
 
@@ -123,20 +124,33 @@ module qph_link #(
     end
   end
 
+  // Note a good header since block timing was found
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_good_q <= 1'b0;
+    end else if (!locked_i) begin
+      seen_good_q <= 1'b0;
+    end else if (hdr_valid) begin
+      seen_good_q <= 1'b1;
+    end
+  end
+
   // Count header outcomes and corrections
+  // A partner still in S1-only sends no header, so failures and corrections
+  // count only after the first good header.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_count_q      <= '0;
       good_count_q      <= '0;
       corrected_count_q <= '0;
     end else begin
-      if (hdr_fail) begin
+      if (hdr_fail && seen_good_q) begin
         fail_count_q <= fail_count_q + 1'b1;
       end
       if (hdr_valid) begin
         good_count_q <= good_count_q + 1'b1;
       end
-      if (phs_done) begin
+      if (phs_done && seen_good_q) begin
         corrected_count_q <= corrected_count_q + 32'(phs_corrected);
       end
     end

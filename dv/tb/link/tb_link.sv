@@ -165,6 +165,7 @@ module tb_link;
 
   // What the receiver should know
   int k_switch_block;
+  int k_seen_good;
   int k_switch_set;
   int k_tx_set;
   link_state_e k_state;
@@ -411,7 +412,11 @@ module tb_link;
 
   // Update what the receiver should know once block b's header has been decoded
   task automatic learn_block(int b);
+    // Failures and corrections count only after a good header since lock
+    if (p_outcome[b] != OutNone && k_seen_good) k_corrected += p_corrections[b];
+    if (p_outcome[b] == OutFail && k_seen_good) k_fail++;
     if (p_outcome[b] == OutValid) begin
+      k_seen_good = 1;
       k_good++;
       k_state  = p_msg[b].state;
       k_tx_set = int'(p_msg[b].tx_set);
@@ -421,10 +426,7 @@ module tb_link;
       end else begin
         k_switch_block = -1;
       end
-    end else if (p_outcome[b] == OutFail) begin
-      k_fail++;
     end
-    if (p_outcome[b] != OutNone) k_corrected += p_corrections[b];
   endtask
 
   task automatic forget_all();
@@ -434,6 +436,7 @@ module tb_link;
     k_good = 0;
     k_fail = 0;
     k_corrected = 0;
+    k_seen_good = 0;
   endtask
 
   // Link outputs at a block start tag
@@ -677,6 +680,7 @@ module tb_link;
       eq = d_eq[ChannelDelay-1];
       eq_tag = d_tag[ChannelDelay-1];
       locked = d_locked[ChannelDelay-1];
+      if (!locked) k_seen_good = 0;
       lb = d_block[ChannelDelay-1];
       lp = d_pos[ChannelDelay-1];
       if (lb < 0) continue;
@@ -720,6 +724,7 @@ module tb_link;
           eq = d_eq[ChannelDelay-1];
           eq_tag = d_tag[ChannelDelay-1];
           locked = d_locked[ChannelDelay-1];
+      if (!locked) k_seen_good = 0;
         end
         rx_rst_n = 1'b1;
       end
