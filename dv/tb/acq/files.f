@@ -1,0 +1,18 @@
+-Irtl/common
+rtl/pkg/qph_pkg.sv
+rtl/rx/qph_acq_pkg.sv
+rtl/rx/qph_acq_corr.sv
+rtl/rx/qph_acq_phase.sv
+rtl/rx/qph_acq_tag.sv
+rtl/rx/qph_acq_agc.sv
+rtl/rx/qph_acq.sv
+rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing.sv
+dv/channel/qph_channel_dpi.sv
+dv/tb/acq/tb_acq_pkg.sv
+dv/tb/acq/tb_acq_bench.sv
+dv/tb/acq/tb_acq.sv
+dv/model/qph_util.c
+dv/model/qph_coef.c
+dv/channel/qph_channel.c
+dv/channel/qph_channel_dpi.c
