@@ -20,12 +20,14 @@ VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 TB_LISTS := $(wildcard dv/tb/*/files.f)
 TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
 
-.PHONY: all lint test elab model clean $(addprefix tb-,$(TBS))
+.PHONY: all lint test elab model mutants clean $(addprefix tb-,$(TBS))
 
 all: lint elab test
 
 # Lint: every unit alone, then every shipped top
 lint:
+	@echo "lint: generated register files"; python3 sw/gen_regs.py --out $(BUILD)/regs > /dev/null
+	@diff -u sw/qph_regs.h $(BUILD)/regs/qph_regs.h && diff -u rtl/mgmt/qph_regs_pkg.sv $(BUILD)/regs/qph_regs_pkg.sv
 	@set -e; for unit in $(UNITS); do \
 	  echo "lint: verilator $$unit"; \
 	  $(VLINT) -f $(UNIT_LIST) --top-module $$unit; \
@@ -94,5 +96,25 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 test: models model
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TBS)
 
+# Mutation testing of the units marked for CI in dv/mutants/units.txt
+MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)
+
+mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
+	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
+
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout of one top, see doc/implementation.rst
+SYNTH_TOP ?= $(if $(wildcard rtl/qph_gmii_top.f),qph_gmii_top,qph_thp)
+PNR_TOP ?= qph_thp
+PNR_PARAMS ?=
+SYN_BUILD ?= build_syn
+
+.PHONY: synth pnr
+
+synth:
+	@syn/synth.sh $(SYNTH_TOP) $(SYN_BUILD)
+
+pnr:
+	@syn/pnr.sh $(PNR_TOP) $(SYN_BUILD) '$(PNR_PARAMS)'

@@ -1,0 +1,347 @@
+#!/usr/bin/env python3
+# Mutant runner
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+import table
+
+sys.path.insert(0, str(table.ROOT / "dv"))
+import run_tests  # noqa: E402
+
+ROOT = table.ROOT
+BUILD_LIMIT = 1200
+FAIL_MARKS = ("TEST FAILED", "%Error", "%Fatal")
+
+# Outcomes that are not a kill and leave the mutant unjudged
+NOT_RUN = ("line gone", "build error", "build timeout", "wrong sources", "wall-clock timeout",
+           "no verdict", "no test", "baseline fails")
+
+
+def verilator_flags(jobs):
+    """VFLAGS of the Makefile, with each build given its part of the job count."""
+    result = subprocess.run(
+        ["make", "-s", "--no-print-directory", "--eval", ".qph-vflags: ; $(info $(VFLAGS))",
+         ".qph-vflags"], cwd=ROOT, capture_output=True, text=True, check=True)
+    flags = shlex.split(result.stdout.strip())
+    if "--build-jobs" in flags:
+        index = flags.index("--build-jobs")
+        flags[index + 1] = str(max(1, int(flags[index + 1]) // jobs))
+    return flags
+
+
+def relocate(token, tree):
+    """Point a file-list or flag token at the copy of rtl/ under tree."""
+    for prefix in ("-I", "+incdir+", ""):
+        if token.startswith(prefix + "rtl/"):
+            return prefix + str(tree / token[len(prefix):])
+    return token
+
+
+def file_list(testbench, tree, out):
+    lines = []
+    for line in (ROOT / "dv" / "tb" / testbench / "files.f").read_text().splitlines():
+        lines.append(" ".join(relocate(token, tree) for token in line.split()))
+    out.write_text("\n".join(lines) + "\n")
+
+
+def read_design_itself(model_dir):
+    """Sources of the build that lie in the repository's rtl/ rather than the copy."""
+    leaks = []
+    for depend in model_dir.glob("*__ver.d"):
+        sources = depend.read_text().split(":", 1)[-1].split()
+        leaks += [name for name in sources
+                  if name.startswith("rtl/") or name.startswith(str(ROOT / "rtl"))]
+    return leaks
+
+
+def failure_line(text):
+    """First complaint in a failed log, or an empty string if the test did not fail itself."""
+    lines = text.splitlines()[1:]
+    if not any(mark in line for line in lines for mark in FAIL_MARKS):
+        return ""
+    for line in lines:
+        if re.search(r"error|fail|watchdog|mismatch", line, re.I):
+            return line.strip()[:120]
+    return "TEST FAILED"
+
+
+def build_detail(failed, work):
+    if failed == "wrong sources":
+        return "the build read the repository's rtl/ instead of the copy"
+    return f"see {work.relative_to(ROOT)}/build.log"
+
+
+class Runner:
+    def __init__(self, build, jobs, keep, vectors):
+        self.build, self.keep, self.shared_vectors = build, keep, vectors
+        self.flags = verilator_flags(jobs)
+        self.cases = {}
+        self.vector_folders = {}
+
+    def case(self, test):
+        testbench, name = test.split("/", 1)
+        if testbench not in self.cases:
+            path = ROOT / "dv" / "tb" / testbench / "cases.txt"
+            self.cases[testbench] = run_tests.load_cases(testbench) if path.exists() else []
+        for case in self.cases[testbench]:
+            if case[0] == test:
+                return case
+        return None
+
+    def vectors(self, testbench):
+        """Folder of the testbench's vectors: those of make test, else made here once."""
+        generator = ROOT / "dv" / "tb" / testbench / "gen_vectors.py"
+        if self.shared_vectors and (self.shared_vectors / testbench / "vectors.done").exists():
+            return self.shared_vectors / testbench
+        folder = self.build / "vectors" / testbench
+        done = folder / "vectors.done"
+        if generator.exists() and not done.exists():
+            folder.mkdir(parents=True, exist_ok=True)
+            print(f"vectors: {testbench}", flush=True)
+            with open(folder / "vectors.log", "w") as log:
+                subprocess.run([sys.executable, str(generator), "--out", str(folder)], cwd=ROOT,
+                               stdout=log, stderr=subprocess.STDOUT, check=True)
+            done.touch()
+        return folder
+
+    def build_model(self, work, testbench):
+        """Copy rtl/ into work and build the testbench against the copy."""
+        tree = work
+        model_dir = work / testbench
+        list_path = work / "files.f"
+        file_list(testbench, tree, list_path)
+        flags = [relocate(flag, tree) for flag in self.flags]
+        vectors = self.vector_folders[testbench]
+        command = (["verilator"] + flags +
+                   ["-f", str(list_path), "--top-module", f"tb_{testbench}",
+                    f'-DQPH_TB_BUILD_DIR="{os.path.relpath(vectors, ROOT)}"',
+                    "-Mdir", str(model_dir), "-o", "Vtb"])
+        with open(work / "build.log", "w") as log:
+            try:
+                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=BUILD_LIMIT)
+            except subprocess.TimeoutExpired:
+                return "build timeout"
+        if result.returncode != 0 or not (model_dir / "Vtb").exists():
+            return "build error"
+        if read_design_itself(model_dir):
+            return "wrong sources"
+        return None
+
+    def prepare(self, name):
+        work = self.build / name
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        return work
+
+    def outcome(self, work, case):
+        """Run one case on the model in work and judge the log."""
+        _, passed, _, log = run_tests.run_case(work, case)
+        text = log.read_text(errors="replace")
+        if passed:
+            return "survived", ""
+        if "wall-clock limit of" in text:
+            return "wall-clock timeout", ""
+        reason = failure_line(text)
+        if reason:
+            return "killed", reason
+        return "no verdict", f"see {log.relative_to(ROOT)}"
+
+    def baseline(self, testbench, tests):
+        """Build the unchanged copy once and run each test on it."""
+        start = time.time()
+        if not (ROOT / "dv" / "tb" / testbench / "files.f").exists():
+            return {test: ("no test", f"dv/tb/{testbench} has no files.f") for test in tests}, 0.0
+        work = self.prepare(f"base-{testbench}")
+        failed = self.build_model(work, testbench)
+        results = {}
+        for test in tests:
+            case = self.case(test)
+            if failed:
+                results[test] = (failed, build_detail(failed, work))
+            elif case is None:
+                results[test] = ("no test", f"{test} is not in cases.txt")
+            else:
+                results[test] = self.outcome(work, case)
+        self.clean(work)
+        return results, time.time() - start
+
+    def run(self, row):
+        """Build the row's mutant in a copy of rtl/ and run its test."""
+        start = time.time()
+        work = self.prepare(row["id"])
+        case = self.case(row["test"])
+        number, note = table.apply(row, work)
+        if number is None:
+            outcome, detail = "line gone", note
+        else:
+            (work / "mutant.diff").write_text(
+                f"{row['file']}:{number}\n- {row['old']}\n+ {row['new']}\n")
+            failed = self.build_model(work, row["test"].split("/", 1)[0])
+            if failed:
+                outcome, detail = failed, build_detail(failed, work)
+            else:
+                outcome, detail = self.outcome(work, case)
+        self.clean(work)
+        return row, outcome, detail, time.time() - start
+
+    def clean(self, work):
+        """Drop the copy and the model, keep logs."""
+        if self.keep:
+            return
+        shutil.rmtree(work / "rtl", ignore_errors=True)
+        for model_dir in [path for path in work.iterdir() if path.is_dir()]:
+            for item in model_dir.iterdir():
+                if item.is_dir():
+                    shutil.rmtree(item)
+                elif item.suffix != ".log":
+                    item.unlink()
+
+
+def table_problems(rows):
+    """Waivers beyond two or without a reason, and equivalence claims without a proof."""
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    problems = []
+    for row in rows:
+        if row["status"].startswith("equivalent") and not any(
+                (table.HERE / "proofs" / f"{row['id']}{suffix}").exists()
+                for suffix in (".eqy", ".sby")):
+            problems.append(f"{row['id']} is marked equivalent without a proof in proofs/")
+    if len(waived) > 2:
+        problems.append(f"{len(waived)} waived rows, at most 2 are allowed")
+    for row in waived:
+        if not row["status"].partition(":")[2].strip():
+            problems.append(f"{row['id']} is waived without a reason")
+    return problems
+
+
+def verdict(row, outcome):
+    """Whether the outcome is accepted, and the word that says so."""
+    status = row["status"]
+    if outcome == "killed":
+        if status.startswith("equivalent"):
+            return False, "killed, yet marked equivalent"
+        return True, "killed"
+    if outcome == "survived":
+        if status.startswith("equivalent"):
+            return True, "survived, proved equivalent"
+        if status.startswith("waived"):
+            return True, "survived, waived"
+        return False, "survived"
+    return False, outcome
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutants of dv/mutants/mutants.csv")
+    parser.add_argument("units", nargs="*", help="units to run (default: the CI units)")
+    parser.add_argument("--ids", nargs="+", default=[], help="run only these rows")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--vectors", help="build folder of make test, to reuse its vectors")
+    parser.add_argument("--keep", action="store_true", help="keep copies and models")
+    opts = parser.parse_args()
+
+    units = table.load_units()
+    rows = table.read_table()
+    selected_units = opts.units or [name for name, unit in units.items() if unit.ci]
+    unknown = [name for name in selected_units if name not in units]
+    if unknown:
+        print(f"mutants: unknown units {' '.join(unknown)}")
+        return 1
+    selected = [row for row in rows if row["unit"] in selected_units
+                and (not opts.ids or row["id"] in opts.ids)]
+    if not selected:
+        print("mutants: no rows selected")
+        return 0
+
+    problems = table_problems(rows)
+    for problem in problems:
+        print(f"mutants: {problem}")
+    changes = subprocess.run(["git", "status", "--porcelain", "--", str(table.TABLE)], cwd=ROOT,
+                             capture_output=True, text=True).stdout
+    if changes.strip():
+        print("mutants: note that the table is not committed as it stands")
+
+    build = (ROOT / opts.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    vectors = (ROOT / opts.vectors).resolve() if opts.vectors else None
+    runner = Runner(build, opts.jobs, opts.keep, vectors)
+    print(f"mutants: {len(selected)} rows of {len(selected_units)} units on {opts.jobs} jobs",
+          flush=True)
+
+    # Make the vectors, then run every test on the unchanged copy
+    tests = sorted({row["test"] for row in selected})
+    testbenches = sorted({test.split("/", 1)[0] for test in tests})
+    for testbench in testbenches:
+        try:
+            runner.vector_folders[testbench] = runner.vectors(testbench)
+        except subprocess.CalledProcessError:
+            print(f"mutants: vectors of {testbench} failed, see "
+                  f"{opts.build}/vectors/{testbench}/vectors.log")
+            return 1
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        jobs = {testbench: pool.submit(runner.baseline, testbench,
+                                       [test for test in tests if test.startswith(testbench + "/")])
+                for testbench in testbenches}
+        for testbench, job in jobs.items():
+            outcomes, seconds = job.result()
+            for test, (outcome, detail) in outcomes.items():
+                baseline[test] = outcome
+                word = "passes" if outcome == "survived" else f"FAILS ({outcome})"
+                print(f"baseline {test} {word} {seconds:5.1f}s {detail}".rstrip(), flush=True)
+
+    results = []
+    pending = [row for row in selected if baseline[row["test"]] == "survived"]
+    for row in selected:
+        if baseline[row["test"]] != "survived":
+            outcome = "no test" if baseline[row["test"]] == "no test" else "baseline fails"
+            results.append((row, outcome, f"{row['test']} does not pass unchanged", 0.0))
+            print(f"{row['id']} {row['unit']:13} {row['test']:28} {outcome}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        for row, outcome, detail, seconds in pool.map(runner.run, pending):
+            results.append((row, outcome, detail, seconds))
+            _, word = verdict(row, outcome)
+            print(f"{row['id']} {row['unit']:13} {row['test']:28} {word:28} {seconds:5.1f}s"
+                  f" {detail}".rstrip(), flush=True)
+
+    # Write the results and the summary
+    results.sort(key=lambda result: table.id_number(result[0]["id"]))
+    with open(build / "results.csv", "w", newline="") as out:
+        writer = csv.writer(out)
+        writer.writerow(["id", "unit", "test", "outcome", "detail", "seconds"])
+        for row, outcome, detail, seconds in results:
+            writer.writerow([row["id"], row["unit"], row["test"], outcome, detail,
+                             f"{seconds:.1f}"])
+    counts = {}
+    for row, outcome, _, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    survivors = [row for row, outcome, _, _ in results if outcome == "survived"]
+    equivalent = sum(1 for row in survivors if row["status"].startswith("equivalent"))
+    waived = sum(1 for row in survivors if row["status"].startswith("waived"))
+    line = f"{counts.get('killed', 0)} killed, {len(survivors)} survived"
+    if survivors:
+        line += (f" ({equivalent} proved equivalent, {waived} waived, "
+                 f"{len(survivors) - equivalent - waived} open)")
+    for outcome in NOT_RUN:
+        if counts.get(outcome):
+            line += f", {counts[outcome]} {outcome}"
+    print(line)
+    failed = [row for row, outcome, _, _ in results if not verdict(row, outcome)[0]]
+    if failed:
+        print(f"mutants: FAILED for {' '.join(row['id'] for row in failed)}")
+    return 1 if failed or problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
