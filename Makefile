@@ -14,7 +14,7 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/common \
-  --build-jobs 2 -CFLAGS "-O1 -std=c11" -LDFLAGS "-lm"
+  --build-jobs 2 -CFLAGS "-O1" -LDFLAGS "-lm"
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
 TB_LISTS := $(wildcard dv/tb/*/files.f)

@@ -14,7 +14,12 @@ Quince-PHY
    msd1
    bch_dec
    msd2
+   acquisition
+   axis
    model
+   implementation
    verification
+   verification_chains
+   mutation
    design_review
    known_issues

@@ -40,7 +40,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_regs_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/qph_*_stats.sv" -match "*count_i*"
 // Assertions in the management unit disable on its asynchronous resets
 lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_*.sv" -match "*rst_*"
-lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*qph_mgmt.u_*_stats_rst*"
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*u_*_stats_rst.sync_q*"
 // A receive or client counter block linted alone uses few of the management constants
 lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_mgmt_pkg.sv"
 // Assertions in the acquisition and timing units disable on the asynchronous reset
@@ -50,3 +50,13 @@ lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_timing*.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_acq_pkg.sv"
 // The timing detector reads only the small sub-block fields of the position tag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_timing_ted.sv" -match "*smp_tag_i*"
+// Assertions in the AXI4-Stream adapters disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/top/qph_axis_*.sv" -match "*rst_ni*"
+// The adapter reset of the AXI4-Stream top also feeds those assertions
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*qph_axis_top.u_rst_client.*"
+// Acquisition, timing and header status and the relink settings wait for the startup machine
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv"
+// The busy and update flags of the state crossing are not needed
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv"
+// The synchronized reset also feeds the assertion macros of every unit
+lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"

@@ -16,6 +16,7 @@ module qph_msd2_detect
     input  logic                        dec_first_i,
     input  logic                        dec_last_i,
     input  logic                        dec_fail_i,
+    input  logic                        dec_ignore_i,
     input  logic      [FIX_COUNT_W-1:0] dec_count_i,
     input  cw_tag_t                     dec_tag_i,
     input  slot_t                       dec_slot_i,
@@ -119,7 +120,7 @@ module qph_msd2_detect
     sched_known_d = sched_known_q;
     if (dec_first_i) begin
       point_d = '0;
-      fail_d  = dec_fail_i;
+      fail_d  = dec_fail_i || dec_ignore_i;
       if (dec_tag_i.blk_first) begin
         cw_in_sb_d = '0;
         sched_known_d = 1'b1;
@@ -170,7 +171,7 @@ module qph_msd2_detect
     if (!rst_ni) begin
       cw_fail_count_q <= '0;
       bits_corrected_count_q <= '0;
-    end else if (dec_valid_i && dec_first_i) begin
+    end else if (dec_valid_i && dec_first_i && !dec_ignore_i) begin
       if (dec_fail_i) begin
         cw_fail_count_q <= cw_fail_count_q + count_t'(1);
       end else begin

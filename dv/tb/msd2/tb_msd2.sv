@@ -156,6 +156,7 @@ module tb_msd2 #(
       .dec_first_i           (dec_first),
       .dec_last_i            (dec_last),
       .dec_fail_i            (dec_fail),
+      .dec_ignore_i          (1'b0),
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),

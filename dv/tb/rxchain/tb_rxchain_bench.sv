@@ -209,6 +209,7 @@ module tb_rxchain_bench #(
       .dec_first_i           (dec_first),
       .dec_last_i            (dec_last),
       .dec_fail_i            (dec_fail),
+      .dec_ignore_i          (1'b0),
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),

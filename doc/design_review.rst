@@ -1,0 +1,134 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+each fault with a failing case. A second reading of the plan and the
+requirements added four cases (rows 10 to 13). The plan was fixed for every row.
+The last column names the test or run that covers the row, or says that it does
+not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 30 28
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 1
+     - high
+     - Back-to-back 1,522 and 64-byte frames at full rate. A small sub-block takes
+       no payload for 160 symbols while 61.5 client bytes arrive, and the
+       information part of a codeword takes 3.5 bits a symbol, so the client FIFO
+       fill swings about 92 bytes per data sub-block. A 32-byte FIFO overflows at
+       PHS0 and runs dry inside a frame, and with a 12-byte gap floor nothing can
+       be deleted at +200 ppm.
+     - Client FIFO of 32 entries of 8 bytes. Idle insertion and deletion decided
+       on the fill sampled once per data sub-block at a fixed schedule point. Gaps
+       never shortened below 8 bytes.
+     - COVERAGE_ROW1
+   * - 2
+     - high
+     - Header symbols are BPSK and not precoded. After an FFE trained as the
+       forward part of an MMSE-DFE they carry post-cursor ISI of about twice their
+       amplitude, so header codewords fail every block and the link relinks for
+       ever.
+     - ``qph_eq`` runs a 16-tap feedback filter at small sub-block positions in
+       every state, on known pilots, guard zeros and BPSK header decisions. The
+       header receiver takes its output.
+     - COVERAGE_ROW2
+   * - 3
+     - high
+     - A Mueller-Mueller detector on FFE outputs reads ``c(+1) - c(-1)``. Training
+       leaves ``c(+1) = b1`` for the feedback filter, so the detector reads b1 at
+       every phase and the main tap walks off the FFE.
+     - Pilot-aided timing error from ADC words against known pilots, never from
+       FFE outputs. The decision-directed detector in data mode anchors the FFE
+       main tap.
+     - COVERAGE_ROW3
+   * - 4
+     - medium
+     - THP change under traffic. A commits a new THP set for block N and B's
+       matching FFE set applies at B's next block start, so B runs the new FFE
+       against A's old THP for up to a block.
+     - An FFE commit only arms the set. ``qph_eq`` applies it at the block the
+       partner's header names.
+     - COVERAGE_ROW4
+   * - 5
+     - medium
+     - An elastic buffer set point sized as a ceiling underflows in the long gap
+       (494 plus 160 cycles drain 31.4 entries) before codeword 0 of the next
+       sub-block.
+     - A floor of 36 entries at the start of the long gap, fill sampled at a fixed
+       schedule point, peak inside 64 entries.
+     - COVERAGE_ROW5
+   * - 6
+     - high
+     - Client reset alone mid-traffic: the elastic buffer's read pointer returns
+       to 0 while the write pointer stays, so old entries are delivered again with
+       good flags. An rx reset alone gives a fill above the depth. A tx reset alone
+       lets the client port accept into a FIFO whose reader is in reset.
+     - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
+       either side empties both sides, both ports stay not ready until both sides
+       are out of reset, and a cut frame leaves with an error.
+     - COVERAGE_ROW6
+   * - 7
+     - medium
+     - rx reset alone in forced Data: the rx copies of the taps return to
+       defaults, the handshake never sends them again, and the registers report a
+       configuration that is not running. A tx reset alone cleared the register
+       file.
+     - A separate management reset for the registers. Domain resets never clear a
+       register. Every configuration handshake sends its word again when its
+       destination leaves reset.
+     - COVERAGE_ROW7
+   * - 8
+     - medium
+     - The full-size top-level runs that the targets need are about 95 blocks of
+       two instances, far beyond a ten-minute CI run on two cores.
+     - ``qph_core`` takes the number of codewords per data sub-block as a
+       parameter, 8 in every shipped top. Tests that measure no target may use 1.
+     - COVERAGE_ROW8
+   * - 9
+     - medium
+     - A programmable power scale inside the THP loop needs two multiplies and a
+       rounding add in the one-cycle loop, about 6.9 ns against 3.077 ns.
+     - THP feeds back its output at 4 fractional bits, the modulo range fills the
+       9-bit DAC word at unit scale, and power scaling sits after the loop.
+     - COVERAGE_ROW9
+   * - 10
+     - high
+     - Two ends start apart. A enters Train while B is still in S1-only and sends
+       no header, so A counts header failures and relinks just as B enters Train,
+       and the two alternate for ever. A partner state behind the local one is
+       also read as a partner reset.
+     - Header failures count towards relink only after the first good header since
+       S1-only. A partner reset is a partner state earlier than the partner's own
+       previous report.
+     - COVERAGE_ROW10
+   * - 11
+     - high
+     - Fallback retrains the FFE and feedback filter that live traffic uses, while
+       the partner still precodes with the old set, so data carries residual ISI
+       above the noise and codewords fail.
+     - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
+       during fallback. Both banks switch at the announced block.
+     - COVERAGE_ROW11
+   * - 12
+     - medium
+     - An FFE set committed before the partner's THP change goes live at the next
+       block start, while the partner still precodes with the old set.
+     - The FFE commit names the partner set number it belongs to and stays armed
+       until the partner's header brings that set live. Immediate application is a
+       separate command.
+     - COVERAGE_ROW12
+   * - 13
+     - medium
+     - An asynchronous tx datapath reset clears an event pulse just before a clock
+       edge, and a management counter on the same clock loads some bits and holds
+       others.
+     - The tx datapath reset is asserted synchronously to ``clk_tx_i`` as well as
+       released synchronously.
+     - COVERAGE_ROW13

@@ -1,0 +1,1029 @@
+Ports and registers
+===================
+
+Quince-PHY is controlled over a Clause 22 MDIO port. The management unit
+``qph_mgmt`` holds the register file, the coefficient shadows and the counter
+view. It runs on ``clk_tx_i`` and has a reset of its own, ``rst_mgmt_n_i``, so
+that a reset of a datapath domain never changes a register. Settings reach the
+rx domain through a configuration handshake that sends its word again whenever
+the rx domain leaves reset. Status and counters of the rx and client domains
+come back as snapshots through handshakes of the same kind, and those of the tx
+domain are read directly.
+
+Top-level ports
+---------------
+
+Two tops ship. ``qph_gmii_top`` (variant A) has a GMII client port and
+``qph_axis_top`` (variant B) has 64-bit AXI4-Stream sink and source ports. They
+differ only at the client end, and the line format is the same, so a variant A
+instance links with a variant B instance. Both take the parameters
+``CW_PER_SB`` (codewords per data sub-block, 8 in every shipped file list) and
+``PHY_ID`` (the value of Clause 22 registers 2 and 3).
+
+.. list-table:: Ports of both tops
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Domain
+     - Meaning
+   * - ``clk_tx_i``
+     - in
+     - tx
+     - 325 MHz transmit clock from the local reference. Also clocks management.
+   * - ``clk_rx_i``
+     - in
+     - rx
+     - 325 MHz receive clock from the fractional-N PLL steered by ``pll_freq_o``
+   * - ``clk_client_i``
+     - in
+     - client
+     - 125 MHz client clock
+   * - ``rst_tx_n_i``, ``rst_rx_n_i``, ``rst_client_n_i``
+     - in
+     - async
+     - Active-low reset of each datapath domain, asserted asynchronously.
+       Release is synchronized, and the tx reset is also asserted on a clock
+       edge.
+   * - ``rst_mgmt_n_i``
+     - in
+     - async
+     - Active-low reset of the registers and the MDIO interface
+   * - ``dac_o[8:0]``
+     - out
+     - tx
+     - DAC word, two's complement in units of 1/16 symbol, one per cycle. 0 while
+       the tx domain is in reset.
+   * - ``adc_i[8:0]``
+     - in
+     - rx
+     - ADC word, two's complement, sampled at every rising edge of ``clk_rx_i``
+   * - ``pga_gain_o[7:0]``
+     - out
+     - rx
+     - PGA gain word, 0.25 dB a step, 128 is 0 dB
+   * - ``pll_freq_o[23:0]``
+     - out
+     - rx
+     - Signed PLL frequency word. The receive clock is
+       ``(1 + pll_freq_o * 2^-32)`` times nominal.
+   * - ``mdc_i``, ``mdio_i``
+     - in
+     - async
+     - Clause 22 management clock and data in, sampled in ``clk_tx_i``
+   * - ``mdio_o``, ``mdio_oe_o``
+     - out
+     - tx
+     - Management data out and its output enable
+   * - ``phy_addr_i[4:0]``
+     - in
+     - static
+     - PHY address strap
+
+.. list-table:: Client ports of ``qph_gmii_top``
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Domain
+     - Meaning
+   * - ``gmii_txd_i[7:0]``, ``gmii_tx_en_i``, ``gmii_tx_er_i``
+     - in
+     - client
+     - GMII transmit byte, enable and error, one byte per cycle. Frames start
+       with the preamble and SFD. Frames are discarded and counted while the
+       link is not up.
+   * - ``gmii_rxd_o[7:0]``, ``gmii_rx_dv_o``, ``gmii_rx_er_o``
+     - out
+     - client
+     - GMII receive byte, data valid and error. A frame that overlaps a failed
+       codeword or an elastic-buffer fault has ``rx_er`` on at least one byte.
+
+.. list-table:: Client ports of ``qph_axis_top``
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Domain
+     - Meaning
+   * - ``s_axis_tdata_i[63:0]``, ``s_axis_tkeep_i[7:0]``, ``s_axis_tlast_i``,
+       ``s_axis_tuser_i``, ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - in/out
+     - client
+     - AXI4-Stream sink of packets without preamble. Lane 0 is sent first.
+       ``tuser`` on any beat marks the packet bad. ``tready`` is low while the
+       client domain is in reset.
+   * - ``m_axis_tdata_o[63:0]``, ``m_axis_tkeep_o[7:0]``, ``m_axis_tlast_o``,
+       ``m_axis_tuser_o``, ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out/in
+     - client
+     - AXI4-Stream source. ``tuser`` on the last beat marks a packet received
+       with an error or truncated because ``tready`` stayed low until the buffer
+       filled.
+   * - ``tx_packet_dry_o``, ``rx_packet_cut_o``, ``rx_packet_drop_o``,
+       ``rx_frame_empty_o``
+     - out
+     - client
+     - One-cycle status pulses. The adapters are described in :doc:`axis`.
+
+MDIO
+----
+
+The port takes IEEE 802.3 Clause 22 frames: a preamble of 32 ones, the start
+``01``, the operation (``10`` read, ``01`` write), a 5-bit PHY address, a 5-bit
+register address, two turnaround bits and 16 data bits, most significant bit
+first. Frames without the full preamble are ignored, so preamble suppression
+is not supported. A frame is answered only when its PHY address equals the
+``phy_addr_i`` strap. Frames for any other address, 0 included, have no effect
+and the line is never driven for them.
+
+MDC is not used as a clock. MDC and MDIO are sampled in ``clk_tx_i`` through
+synchronizers, and each rising edge of MDC is found in the samples. MDC may run
+at up to 12.5 MHz with high and low phases of at least 30 ns. The station must
+hold MDIO stable for 10 ns before and after each MDC rising edge, as Clause 22
+requires. In a read the PHY drives the second turnaround bit low and then the
+16 data bits. Each bit changes 2 to 4 ``clk_tx_i`` cycles (7 to 13 ns) after an
+MDC rising edge, and the line is released after the rising edge that takes the
+last data bit. A read takes the register value a few ``clk_tx_i`` cycles after
+the MDC rising edge that ends the register address.
+
+Register map
+------------
+
+Clause 22 registers 0 to 3 are the standard control, status and identifier
+registers. Three vendor-specific registers (16 to 18) give access to an
+extended map with a 16-bit address. You write the extended address to
+``IND_ADDR`` and then read or write the register through one of two windows.
+``IND_DATA`` leaves ``IND_ADDR`` unchanged, and ``IND_DATA_INC`` adds one to it
+after every read or write, wrapping from 0xFFFF to 0x0000. To load the 16 FFE
+taps, for example, you write 0x0100 to ``IND_ADDR`` and then write the taps to
+``IND_DATA_INC``, tap 0 first.
+
+Addresses that are not listed read 0 and ignore writes, and bits without a field
+read 0. Every register is 16 bits wide. The access types are:
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Access
+     - Behaviour
+   * - rw
+     - Read and write.
+   * - ro
+     - Read only. Writes are ignored.
+   * - sc
+     - Self-clearing. Writing 1 starts the action, writing 0 has no effect, and
+       the bit reads 1 while the action runs.
+   * - cmd
+     - Command. Writing 1 performs it, writing 0 has no effect, and the bit reads 0.
+   * - ll
+     - Read only and latching low (see ``STATUS.LINK``).
+   * - win
+     - Window onto the extended register at ``IND_ADDR``.
+
+The map is kept in ``sw/qph_regs.csv``. ``sw/gen_regs.py`` writes the C header
+``sw/qph_regs.h`` (addresses, reset values, and a mask and shift for every
+field) and the address package ``rtl/mgmt/qph_regs_pkg.sv`` from it, and
+``make lint`` fails when either file differs from what the table gives.
+
+Clause 22 registers
+~~~~~~~~~~~~~~~~~~~
+
+The control and status bits that Clause 22 defines for other PHY types read as
+fixed values, and writes to them are ignored. ``SPEED_MSB`` and ``SPEED_LSB``
+read 1000 Mb/s and ``DUPLEX`` reads full duplex. The identifier comes from the
+``PHY_ID`` parameter of ``qph_mgmt``, which is 0 unless the top sets it.
+
+.. list-table:: Clause 22 registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``CONTROL``
+     - 15
+     - ``SW_RESET``
+     - sc
+     - 0
+     - Resets the tx and rx and client datapaths but no register. Reads 1 while the reset request is held
+   * -
+     -
+     - 14
+     - ``LOOPBACK``
+     - ro
+     - 0
+     - No loopback
+   * -
+     -
+     - 13
+     - ``SPEED_LSB``
+     - ro
+     - 0
+     - Speed selection 1000 Mb/s (with SPEED_MSB)
+   * -
+     -
+     - 12
+     - ``ANEG_ENABLE``
+     - ro
+     - 0
+     - No auto-negotiation
+   * -
+     -
+     - 11
+     - ``POWER_DOWN``
+     - ro
+     - 0
+     - No power-down
+   * -
+     -
+     - 10
+     - ``ISOLATE``
+     - ro
+     - 0
+     - No isolation
+   * -
+     -
+     - 9
+     - ``ANEG_RESTART``
+     - ro
+     - 0
+     - No auto-negotiation
+   * -
+     -
+     - 8
+     - ``DUPLEX``
+     - ro
+     - 1
+     - Full duplex
+   * -
+     -
+     - 7
+     - ``COLLISION_TEST``
+     - ro
+     - 0
+     - No collision test
+   * -
+     -
+     - 6
+     - ``SPEED_MSB``
+     - ro
+     - 1
+     - Speed selection 1000 Mb/s (with SPEED_LSB)
+   * -
+     -
+     - 5
+     - ``UNIDIRECTIONAL``
+     - ro
+     - 0
+     - No unidirectional mode
+   * - 1
+     - ``STATUS``
+     - 15:8
+     - ``ABILITIES``
+     - ro
+     - 0x0
+     - No 100 Mb/s or 10 Mb/s ability and no extended status register
+   * -
+     -
+     - 7
+     - ``UNIDIRECTIONAL``
+     - ro
+     - 0
+     - No unidirectional ability
+   * -
+     -
+     - 6
+     - ``PREAMBLE_SUPPRESSION``
+     - ro
+     - 0
+     - Every frame needs its preamble
+   * -
+     -
+     - 5
+     - ``ANEG_COMPLETE``
+     - ro
+     - 0
+     - No auto-negotiation
+   * -
+     -
+     - 4
+     - ``REMOTE_FAULT``
+     - ro
+     - 0
+     - No remote fault
+   * -
+     -
+     - 3
+     - ``ANEG_ABILITY``
+     - ro
+     - 0
+     - No auto-negotiation
+   * -
+     -
+     - 2
+     - ``LINK``
+     - ll
+     - 0
+     - Link up. Latches low when the link goes down and reads the current state after it has been read
+   * -
+     -
+     - 1
+     - ``JABBER``
+     - ro
+     - 0
+     - No jabber detection
+   * -
+     -
+     - 0
+     - ``EXTENDED``
+     - ro
+     - 1
+     - Extended register set present
+   * - 2
+     - ``PHY_ID1``
+     - 15:0
+     - ``OUI_HIGH``
+     - ro
+     - 0x0
+     - Bits 31:16 of the PHY_ID parameter
+   * - 3
+     - ``PHY_ID2``
+     - 15:0
+     - ``OUI_LOW``
+     - ro
+     - 0x0
+     - Bits 15:0 of the PHY_ID parameter
+   * - 16
+     - ``IND_ADDR``
+     - 15:0
+     - ``ADDR``
+     - rw
+     - 0x0
+     - Address in the extended map
+   * - 17
+     - ``IND_DATA``
+     - 15:0
+     - ``DATA``
+     - win
+     - 0x0
+     - Reads or writes the extended register at IND_ADDR
+   * - 18
+     - ``IND_DATA_INC``
+     - 15:0
+     - ``DATA``
+     - win
+     - 0x0
+     - As IND_DATA and then increments IND_ADDR by one
+
+``STATUS.LINK`` follows Clause 22. It goes to 0 as soon as the link goes down,
+stays 0 until ``STATUS`` is read, and after that read shows the current link
+state. A drop of a single rx cycle between two reads is caught. After the
+management reset the bit reads 0 until the first read of ``STATUS``.
+
+Settings
+~~~~~~~~
+
+``FORCE_DATA``, ``LOOP_HOLD``, ``AGC_HOLD``, the frequency word, the gain word,
+the amplitudes and the thresholds are used in the rx domain. ``TEST_MODE``,
+``COUNTDOWN_LEN``, the amplitudes and ``DATA_SCALE`` are used in the tx domain.
+A write takes effect at once in the tx domain and a few cycles later in the rx
+domain. The framer takes the test mode and the amplitudes at its next block
+start. Write ``FREQ_LO`` first: the 24-bit frequency word changes only when
+``FREQ_HI`` is written, so the rx domain never sees half of an update.
+``FREQ_LO`` reads back the last value written to it. Test modes 5 to 7 are
+reserved.
+
+.. list-table:: Settings
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0000
+     - ``MODE``
+     - 0
+     - ``FORCE_DATA``
+     - rw
+     - 0
+     - Forces the startup machine into Data
+   * -
+     -
+     - 1
+     - ``LOOP_HOLD``
+     - rw
+     - 0
+     - Holds the timing loop at the frequency word of FREQ_LO and FREQ_HI
+   * -
+     -
+     - 2
+     - ``AGC_HOLD``
+     - rw
+     - 0
+     - Holds the PGA at the gain word of GAIN
+   * -
+     -
+     - 6:4
+     - ``TEST_MODE``
+     - rw
+     - 0
+     - Framer test pattern (0 normal; 1 S1 only; 2 PAM16; 3 PAM2; 4 zeros)
+   * -
+     -
+     - 11:8
+     - ``COUNTDOWN_LEN``
+     - rw
+     - 4
+     - Blocks from a THP commit to its switch (0 counts as 1)
+   * - 0x0001
+     - ``FREQ_LO``
+     - 15:0
+     - ``VALUE``
+     - rw
+     - 0x0
+     - Bits 15:0 of the held frequency word. Takes effect with the next write of FREQ_HI
+   * - 0x0002
+     - ``FREQ_HI``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x0
+     - Bits 23:16 of the held frequency word. A write applies both halves
+   * - 0x0003
+     - ``GAIN``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x80
+     - PGA gain word while AGC_HOLD is set and start value of the AGC (0.25 dB a step; 128 is 0 dB)
+   * - 0x0004
+     - ``PILOT_AMP``
+     - 8:0
+     - ``VALUE``
+     - rw
+     - 0x90
+     - Amplitude of pilot symbols in DAC codes
+   * - 0x0005
+     - ``HDR_AMP``
+     - 8:0
+     - ``VALUE``
+     - rw
+     - 0x90
+     - Amplitude of header symbols in DAC codes
+   * - 0x0006
+     - ``DATA_SCALE``
+     - 9:0
+     - ``VALUE``
+     - rw
+     - 0x100
+     - Data scale after THP (8 fractional bits)
+   * - 0x0008
+     - ``RELINK``
+     - 3:0
+     - ``S1_MISS``
+     - rw
+     - 4
+     - Consecutive blocks without S1 that end the timing lock
+   * -
+     -
+     - 7:4
+     - ``HDR_FAIL``
+     - rw
+     - 8
+     - Run of header failures before a relink
+   * - 0x0009
+     - ``LINK_UP_RUN``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x40
+     - Run of codewords without failure that brings the link up
+   * - 0x000A
+     - ``QUALITY_THRESHOLD``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x40
+     - Link-quality figure below which the receiver falls back
+   * - 0x000B
+     - ``ACQ_THRESHOLD``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x40
+     - S1 peak threshold as a normalized correlation (1/256 a step)
+   * - 0x000C
+     - ``AGC_TARGET``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x40
+     - Target rms of the S1 samples in ADC codes
+   * - 0x000D
+     - ``MAIN_LAG``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0x2
+     - Lag of the channel main cursor in symbols. The acquisition tag and the
+       timing detector use it, and it must agree with the FFE main-tap delay
+       loaded with the same channel estimate.
+
+Coefficient shadows and commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tap registers are shadows. Writing them changes nothing in the datapath until a
+commit copies the whole set. Tap formats are those of the specification (FFE
+taps 16 bits, feedback and THP taps 14 bits in bits 13:0, two's complement).
+
+.. list-table:: Coefficient shadows and commits
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0100 to 0x010F
+     - ``FFE_TAP0`` to ``FFE_TAP15``
+     - 15:0
+     - ``VALUE``
+     - rw
+     - 0x0
+     - FFE tap shadow (tap 0 at the lowest address)
+   * - 0x0110
+     - ``FFE_MAIN_DELAY``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0
+     - Main-tap delay shadow
+   * - 0x0111
+     - ``FFE_PARTNER_SET``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0
+     - Partner THP set number that the FFE commit belongs to
+   * - 0x0112
+     - ``FFE_COMMIT``
+     - 0
+     - ``ARM``
+     - cmd
+     - 0
+     - Commits the FFE and feedback shadows armed for the partner set in FFE_PARTNER_SET
+   * -
+     -
+     - 1
+     - ``APPLY``
+     - cmd
+     - 0
+     - Commits the FFE and feedback shadows for the next block start (takes precedence over ARM)
+   * -
+     -
+     - 4
+     - ``ARMED``
+     - ro
+     - 0
+     - The equalizer holds an armed set
+   * -
+     -
+     - 5
+     - ``LIVE``
+     - ro
+     - 0
+     - The equalizer runs the last commit
+   * -
+     -
+     - 15:8
+     - ``SEQ``
+     - ro
+     - 0x0
+     - Number of the last commit (1 to 255 and wraps to 1; 0 before the first)
+   * - 0x0120 to 0x012F
+     - ``FB_TAP0`` to ``FB_TAP15``
+     - 13:0
+     - ``VALUE``
+     - rw
+     - 0x0
+     - Feedback tap shadow (tap b1 at the lowest address)
+   * - 0x0140 to 0x014F
+     - ``THP_TAP0`` to ``THP_TAP15``
+     - 13:0
+     - ``VALUE``
+     - rw
+     - 0x0
+     - THP tap shadow (tap b1 at the lowest address)
+   * - 0x0150
+     - ``THP_SET``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0
+     - Set number announced with the next THP commit
+   * - 0x0151
+     - ``THP_COMMIT``
+     - 0
+     - ``COMMIT``
+     - cmd
+     - 0
+     - Commits the THP shadows and starts the countdown
+   * -
+     -
+     - 1
+     - ``PENDING``
+     - ro
+     - 0
+     - A switch is pending
+   * -
+     -
+     - 2
+     - ``REFUSED``
+     - ro
+     - 0
+     - The last THP commit was refused
+   * -
+     -
+     - 7:4
+     - ``LAST_SET``
+     - ro
+     - 0
+     - Set number of the last accepted THP commit
+
+Counters
+~~~~~~~~
+
+Each counter is 32 bits wide and is read as two halves. Reading the low half
+latches the high half of the same value, so you read ``*_LO`` first and then
+``*_HI``. Each counter has a latch of its own, and ``*_HI`` returns the half
+latched by the last read of that counter's ``*_LO`` (0 after the management
+reset).
+
+.. list-table:: Counters (read-only, reset value 0)
+   :header-rows: 1
+   :widths: 24 10 10 10 46
+
+   * - Counter
+     - ``*_LO``
+     - ``*_HI``
+     - Domain
+     - Counts
+   * - ``HDR_FAIL``
+     - 0x0200
+     - 0x0201
+     - rx
+     - header messages that failed (a PHS failed or the CRC did not check)
+   * - ``HDR_GOOD``
+     - 0x0202
+     - 0x0203
+     - rx
+     - good header messages
+   * - ``HDR_CORRECTED``
+     - 0x0204
+     - 0x0205
+     - rx
+     - bits corrected by the header code
+   * - ``CW_FAIL``
+     - 0x0206
+     - 0x0207
+     - rx
+     - level-1 codewords that failed
+   * - ``CW_CORRECTED``
+     - 0x0208
+     - 0x0209
+     - rx
+     - level-1 bits corrected
+   * - ``BLK_ERR``
+     - 0x020A
+     - 0x020B
+     - rx
+     - 65-bit error blocks
+   * - ``PHASE_MISMATCH``
+     - 0x020C
+     - 0x020D
+     - rx
+     - good headers whose 65-bit phase differed from the receiver's count
+   * - ``FRAME_DROP``
+     - 0x020E
+     - 0x020F
+     - client
+     - client frames discarded whole, while the link is down or the client FIFO
+       cannot take them
+   * - ``CLIENT_FRAME_CUT``
+     - 0x0210
+     - 0x0211
+     - client
+     - client frames cut on the client side of the client FIFO
+   * - ``TX_FRAME_CUT``
+     - 0x0212
+     - 0x0213
+     - tx
+     - client frames cut on the tx side of the client FIFO
+   * - ``TX_IDLE_INSERT``
+     - 0x0214
+     - 0x0215
+     - tx
+     - idle bytes inserted by the transmitter
+   * - ``TX_IDLE_DELETE``
+     - 0x0216
+     - 0x0217
+     - tx
+     - idle bytes deleted by the transmitter
+   * - ``RX_IDLE_INSERT``
+     - 0x0218
+     - 0x0219
+     - client
+     - idle bytes inserted by the receiver
+   * - ``RX_IDLE_DELETE``
+     - 0x021A
+     - 0x021B
+     - client
+     - idle bytes deleted by the receiver
+   * - ``EBUF_BAD_FRAME``
+     - 0x021C
+     - 0x021D
+     - client
+     - frames marked bad by an elastic-buffer overflow or underflow
+
+Counters wrap from 0xFFFFFFFF to 0, so the difference of two readings taken
+modulo 2^32 is always right. Reads never clear a counter, and writes to a counter
+are ignored. Only the management reset clears them. The rx and client counters
+count in their own domains and reach the registers as snapshots. A value read
+is the one the counter held at most 1 µs before the read, and the two halves
+always belong to the same value.
+
+Status
+~~~~~~
+
+The rx status comes from the same snapshot as the rx counters, and the tx
+status is read directly. ``TX_FILL`` and ``EBUF_FILL`` hold the last fill
+sample that the rate adaptation took.
+
+.. list-table:: Status
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0300
+     - ``LINK_STATUS``
+     - 2:0
+     - ``STATE``
+     - ro
+     - 0
+     - Local startup state (0 S1-only; 1 Train; 2 Offer; 3 Data)
+   * -
+     -
+     - 3
+     - ``LINK_UP``
+     - ro
+     - 0
+     - Link up
+   * -
+     -
+     - 4
+     - ``LOCKED``
+     - ro
+     - 0
+     - Timing locked
+   * -
+     -
+     - 5
+     - ``PHASE_LOCKED``
+     - ro
+     - 0
+     - 65-bit phase taken from a header
+   * -
+     -
+     - 10:8
+     - ``PARTNER_STATE``
+     - ro
+     - 0
+     - Startup state in the partner's last good header
+   * - 0x0301
+     - ``PARTNER_SETS``
+     - 3:0
+     - ``TX_SET``
+     - ro
+     - 0
+     - THP set number in use at the partner
+   * -
+     -
+     - 7:4
+     - ``NEXT_SET``
+     - ro
+     - 0
+     - Set number of the partner's announced switch
+   * -
+     -
+     - 8
+     - ``SWITCH_PENDING``
+     - ro
+     - 0
+     - The partner counts down to a switch
+   * - 0x0302
+     - ``EQ_STATUS``
+     - 7:0
+     - ``ACTIVE_SEQ``
+     - ro
+     - 0x0
+     - Commit number of the FFE and feedback sets in use
+   * -
+     -
+     - 8
+     - ``ARMED``
+     - ro
+     - 0
+     - The equalizer holds an armed set
+   * -
+     -
+     - 9
+     - ``LIVE``
+     - ro
+     - 0
+     - The equalizer runs the last commit
+   * - 0x0303
+     - ``TX_STATUS``
+     - 3:0
+     - ``TX_SET``
+     - ro
+     - 0
+     - THP set number in use at the transmitter
+   * -
+     -
+     - 7:4
+     - ``COUNTDOWN``
+     - ro
+     - 0
+     - Blocks left to the announced switch
+   * -
+     -
+     - 8
+     - ``SWITCH_PENDING``
+     - ro
+     - 0
+     - The framer holds an armed commit or counts down
+   * - 0x0304
+     - ``TX_BLOCK_COUNT``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0
+     - Block counter of the framer
+   * - 0x0305
+     - ``TX_FILL``
+     - 5:0
+     - ``VALUE``
+     - ro
+     - 0x0
+     - Last client FIFO fill sample of the transmitter in entries
+   * - 0x0306
+     - ``EBUF_FILL``
+     - 6:0
+     - ``VALUE``
+     - ro
+     - 0x0
+     - Last elastic buffer fill sample of the receiver in entries
+
+Coefficient commits
+-------------------
+
+A commit copies its shadows when the write to the commit register takes
+effect. Shadow writes after that change only the next commit.
+
+FFE and feedback sets
+~~~~~~~~~~~~~~~~~~~~~
+
+Writing ``FFE_COMMIT.ARM`` copies the 16 FFE taps, the main-tap delay, the 16
+feedback taps and ``FFE_PARTNER_SET`` into a commit with the next number
+(``FFE_COMMIT.SEQ``) and sends it to the equalizer. The equalizer arms the
+commit and applies it at the block start at which the partner's header countdown
+brings set ``FFE_PARTNER_SET`` live. A commit for a set that the partner never
+announces stays armed. Writing ``FFE_COMMIT.APPLY`` instead makes a commit that
+the equalizer applies at its next block start, or at once while the receiver has
+no block timing. You use it when the partner does not change its set, for
+example for the first sets after power-up. If both bits are written as 1,
+``APPLY`` is taken.
+
+A new commit replaces an armed one, also one that has not yet reached the
+equalizer. ``ARMED`` shows that the equalizer holds an armed commit, ``LIVE``
+that it runs the commit numbered ``SEQ``, and ``EQ_STATUS.ACTIVE_SEQ`` the number
+of the commit it runs.
+
+THP set
+~~~~~~~
+
+Writing ``THP_COMMIT.COMMIT`` copies the 16 THP taps and ``THP_SET`` and passes
+the commit to the framer. The framer arms it, starts a countdown of
+``MODE.COUNTDOWN_LEN`` blocks at its next block start and announces the switch
+in every header of the countdown. The new taps go live at the first data
+symbol of the announced block, where ``TX_STATUS.TX_SET`` changes to the new set.
+
+A commit is refused while a switch is pending (armed or counting down) and
+while the tx domain is in reset. A refused commit changes nothing, and the set
+that is pending still goes live with the taps it was committed with.
+``THP_COMMIT.REFUSED`` tells whether the last commit was refused,
+``LAST_SET`` gives the set of the last accepted commit, and ``PENDING`` is 1
+from an accepted commit until its switch.
+
+Requests that meet
+------------------
+
+Where two requests meet on one resource, the outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Shadow write while a commit is pending
+     - The pending commit keeps its copy. The write changes only the next commit.
+   * - THP commit while a switch is pending
+     - Refused. ``REFUSED`` reads 1, ``LAST_SET`` keeps its value, and the pending
+       switch goes ahead unchanged.
+   * - THP commit in the same ``clk_tx_i`` cycle as a block start
+     - Taken as arriving after that block start. If a countdown ends at that
+       block start, the switch goes live and the commit is accepted for a new
+       countdown. If a commit was armed, its countdown starts at that block start
+       and the new commit is refused.
+   * - FFE commit reaching the equalizer in the cycle of a block start
+     - Taken as arriving after that block start. An ``APPLY`` commit goes live at
+       the next block start, and an ``ARM`` commit waits for a later announcement.
+   * - FFE commit while an earlier one is armed or still crossing
+     - The later commit replaces the earlier one.
+   * - Counter read while the counter counts
+     - The value before or after the increment, never a mixture. The low half
+       latches the high half of the same value.
+   * - Write to a counter
+     - Ignored. Counters are not cleared by writes or reads.
+   * - Link drop in the cycle of a ``STATUS`` read
+     - The read returns the latched value, and ``LINK`` stays 0 until the next
+       read.
+   * - Register write in the first cycle after a domain reset ends
+     - Taken. A tx setting applies at once, and the rx handshake sends the new
+       value.
+   * - Management reset during a frame
+     - The frame is lost. A frame whose first MDC rising edge comes in the first
+       ``clk_tx_i`` cycle after the reset ends is taken.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect on management
+   * - ``rst_mgmt_n_i``
+     - Every register, latch and counter returns to its reset value, and a frame
+       in progress is lost. The datapaths keep running. The rx domain receives the
+       reset settings through its handshake. The equalizer keeps the sets it runs,
+       because no commit exists after the reset, and ``FFE_COMMIT.SEQ`` starts
+       again from 1. A pending THP switch goes live with the taps it was
+       committed with. Sets that went live before this reset are not
+       remembered, so a later tx or rx reset restarts that domain without them
+       until the next commits.
+   * - ``rst_tx_n_i``
+     - No register changes. A pending THP switch is dropped, so ``PENDING`` reads
+       0, and a THP commit made while the domain is in reset is refused. The taps
+       and the number of the set that was live are offered to the transmitter
+       again when the domain leaves reset.
+   * - ``rst_rx_n_i``
+     - No register or counter changes. When the domain leaves reset it receives
+       the current settings and the last FFE commit again. A commit that was live
+       goes live again at the first block start, so the link returns with the
+       loaded taps without any MDIO write. A commit that was still armed is armed
+       again.
+   * - ``rst_client_n_i``
+     - No register or counter changes.
+   * - ``CONTROL.SW_RESET``
+     - The tx, rx and client datapaths are reset together for 32 ``clk_tx_i``
+       cycles, with the effects of the three rows above. The registers are not
+       reset, and the bit reads 0 again by the next frame.
+
+An event that a unit counts less than one cycle before its rx or client reset
+asserts can be lost, because the unit's running total is cleared asynchronously.

@@ -1,0 +1,344 @@
+Verification
+============
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``tb_top`` in ``dv/tb/top`` runs two instances of
+``qph_gmii_top``, A and B, back to back through the C channel model in
+first-release mode, with ideal sampling and the coefficient sets loaded over
+MDIO. Every case builds from ``dv/tb/top/files.f``, which takes the design from
+``rtl/qph_gmii_top.f`` and adds the reference model, the channel model and the
+testbench. You build and run it with::
+
+   make BUILD=build_top build_top/top/Vtb
+   python3 dv/run_tests.py --build build_top --jobs 2 top
+
+A single case runs as ``build_top/top/Vtb`` followed by the plusargs of its
+line in ``dv/tb/top/cases.txt``.
+
+Structure
+~~~~~~~~~
+
+Both block sizes are built into one model. ``tb_top_pair`` holds A and B at one
+value of ``CW_PER_SB``, and ``tb_top`` instantiates one pair at 1 and one at 8.
+The plusarg ``+cw_per_sb`` selects the pair that gets clocks and leaves reset.
+The other pair stays in reset with its clocks still.
+
+In ideal sampling each receiver runs on the transmit clock of its partner
+(``clk_rx_i`` of B is ``clk_tx_i`` of A and the other way round), and the
+channel is symbol-spaced. At every rising edge of a transmit clock the
+testbench pushes the DAC word of that instance into its channel and drives the
+partner's ``adc_i`` with the channel output. The channel sees the partner's
+``pga_gain_o`` and a frequency word of 0, because the sampling clock is the
+transmit clock itself. The two transmit clocks and the two client clocks take
+their own offsets in ppm.
+
+.. list-table:: Components
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Job
+   * - ``tb_top``
+     - ``dv/tb/top/tb_top.sv``
+     - clocks, resets, channel hookup, register loading, traffic, reset
+       sequences, read-back and the final verdict
+   * - ``tb_top_pair``
+     - ``dv/tb/top/tb_top_pair.sv``
+     - A and B at one block size
+   * - ``tb_top_line``
+     - ``dv/tb/top/tb_top_pkg.sv``
+     - transmit line checker, one per instance
+   * - ``qph_gmii_tx_bfm``, ``qph_gmii_rx_bfm``
+     - ``dv/tb/common_bfm/qph_gmii_bfm.sv``
+     - GMII driver and monitor
+   * - ``qph_frame``, ``qph_frame_scoreboard``
+     - ``dv/tb/common_bfm/qph_frame_pkg.sv``
+     - client frames and the scoreboard of one direction
+   * - ``qph_mdio_bfm``
+     - ``dv/tb/common_bfm/qph_mdio_bfm.sv``
+     - Clause 22 station, one per instance
+
+Startup
+~~~~~~~
+
+The testbench designs the sets of each direction with the model's MMSE-DFE
+design for the channel profile and SNR of the case (``qph_chan_coef``). Each
+instance gets, through ``IND_ADDR`` and ``IND_DATA_INC``:
+
+* the FFE taps, the main-tap delay and the feedback taps of the channel that
+  arrives at it, committed with ``FFE_COMMIT.APPLY``,
+* the THP taps of the channel that leaves it (the feedback taps of that
+  channel's design) as set 1, committed with ``THP_COMMIT``,
+* ``GAIN`` at 128, so that the PGA matches the ADC scaling of the channel model,
+  and a frequency word of 0, both held through ``MODE``.
+
+The testbench waits until ``TX_STATUS`` shows set 1 live on both instances and
+then sets ``FORCE_DATA`` on both with writes that end at the same time, placed
+away from the block starts of either transmitter. Traffic starts once
+``LINK_STATUS.LINK_UP`` reads 1 on both. From then on ``pll_freq_o`` must stay
+0 and ``pga_gain_o`` 128.
+
+Checks
+~~~~~~
+
+The frame scoreboard of each direction numbers every frame and finds it again
+by a tag and number after the SFD. A frame must arrive exactly once, in order,
+with every byte from the first preamble byte to the FCS equal to what was sent,
+or carry ``rx_er``. A frame that was sent with ``tx_er`` must carry ``rx_er``.
+Loss, duplication, reordering and a changed frame without ``rx_er`` are errors.
+Outside the loss window of a reset, ``rx_er`` on a frame sent without
+``tx_er`` and any false carrier after the link came up are errors too. Every
+case has a least number of intact frames per direction, so a run that delivers
+nothing fails.
+
+The transmit line checker takes every DAC word of its instance. It finds S1
+with its guards in the stream and then checks each block as a whole:
+
+* S1, S2 and every guard symbol against the specification's sequences,
+* the header: the model decodes the 1,792 PHS symbols, which must give a good
+  message with no correction, and encodes the fields again, which must give
+  the same symbols. Block counter, 65-bit phase and the THP countdown must
+  follow from the previous header,
+* the data sub-blocks in Data: the checker undoes THP with the set named in the
+  header, undoes the sign scrambler, and lets the model decode each codeword
+  (``qph_mlcc_decode``), which must need no correction. The payload bits,
+  descrambled, give the 65-bit blocks. The model's transmitter gets exactly
+  these blocks (``qph_tx_push_block``) with the phase and THP set of the block,
+  and every DAC word it makes outside the header symbols must equal the
+  instance's word bit for bit. The 65-bit stream must continue from one block
+  to the next at the phase the header gives,
+* the 65-bit blocks, decoded to client bytes with the model, must give the
+  frames that the client sent, unless marked.
+
+The line checker also records where each frame's start block lies, which gives
+the straddle counts (frames that cross S1 and the block boundary, a PHS or an
+S2) and the start point for the latency.
+
+Latency is measured from the ADC sample that carries the main cursor of the
+first symbol of a frame's start block to the client edge at which the monitor
+takes the frame's first byte, in rx cycles. At the end of each case the
+testbench reads back every register it loaded and the status of what runs
+(``FFE_COMMIT``, ``EQ_STATUS``, ``TX_STATUS``, ``PARTNER_SETS``,
+``LINK_STATUS``) and all counters. In a case without a reset ``HDR_FAIL``,
+``CW_FAIL``, ``FRAME_DROP``, the cut counters and ``EBUF_BAD_FRAME`` must read
+0, ``HDR_FAIL`` and ``CW_FAIL`` must not change between the start of traffic
+and the end, and ``HDR_GOOD`` must be above 0 and no more than the headers the
+partner sent.
+
+Every case has a cycle watchdog on the transmit clock of A, prints its progress
+once per block, and ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+Resets under traffic
+~~~~~~~~~~~~~~~~~~~~
+
+A reset case asserts one domain reset of one instance between clock edges in
+the middle of traffic and releases it just after a client clock edge. The
+client driver puts the first byte of a frame on the port for the first client
+edge after the release, and the station's first MDC rising edge (a read of
+``PHY_ID1``, which must return the identifier) follows the release within a tx
+cycle. After a management reset the testbench loads the registers again. After
+the other resets it writes nothing. It lets the link settle for some blocks
+(``+settle_blocks``, 6 unless the case says otherwise), because a partner
+notices a lost S1 only after ``RELINK.S1_MISS`` blocks, waits for the link on
+both instances and then closes a loss window one block later. Frames that started inside the
+window may be lost or carry ``rx_er``. Outside it the rules above hold, and at
+least a given number of frames per direction must arrive intact after the
+window. A tx reset moves the block schedule of that transmitter, so its line
+checker searches S1 again, and its DAC word must be 0 while the reset is held.
+
+Cases
+~~~~~
+
+Cases that measure no target use ``CW_PER_SB`` = 1, and targets are measured at
+``CW_PER_SB`` = 8. The shortened block carries 0.878 Gb/s of client data. The
+client FIFO takes every client byte, idle ones included, and the rate adapter
+absorbs only a few hundred ppm, so a 125 MHz client at this size overflows the
+FIFO inside any long frame. Most ``CW_PER_SB`` = 1 cases therefore run both
+client clocks at the byte rate of the shortened line, 109.756 MHz
+(``+client_match``), with the case's offsets in ppm on top. ``short_frames``
+keeps the nominal 125 MHz clocks with 64-byte frames at half load.
+
+.. list-table:: Main plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+cw_per_sb=1|8``
+     - block size of the pair that runs
+   * - ``+profile=0|1|2``, ``+snr=DB``
+     - channel (ideal, 15 m, 50 m) and SNR at the slicer, no noise above 200 dB
+   * - ``+tx_ppm_a``, ``+tx_ppm_b``, ``+client_ppm_a``, ``+client_ppm_b``
+     - clock offsets in ppm
+   * - ``+client_match``
+     - client clocks at the line's client byte rate of the block size
+   * - ``+traffic=random|b2b|b2b64|b2b1522``
+     - random lengths and gaps, or back-to-back 64 and 1,522-byte frames with
+       12-byte gaps
+   * - ``+len_min``, ``+len_max``, ``+gap_min``, ``+gap_max``, ``+gap_per_byte``, ``+er_pct``
+     - random traffic, a gap floor that grows with the frame length, and the
+       share of frames sent with ``tx_er``
+   * - ``+traffic_blocks=N``
+     - duration of traffic in blocks
+   * - ``+reset=tx|rx|client|mgmt``, ``+reset_inst=0|1``, ``+reset_at=N``
+     - reset under traffic, its instance and its time in blocks after traffic
+       starts
+   * - ``+min_frames``, ``+min_after``, ``+min_cross``, ``+latency_limit``
+     - least intact frames per direction, least intact frames after a reset
+       window, least frames crossing each kind of small sub-block, latency
+       bound in rx cycles
+   * - ``+max_cycles=N``
+     - watchdog in tx cycles of A
+   * - ``+ffe_shift=K``, ``+acq_threshold=N``
+     - move the FFE along its delay line by K taps, write ``ACQ_THRESHOLD``
+       (for isolating receive faults)
+
+.. list-table:: Cases in ``dv/tb/top/cases.txt``
+   :header-rows: 1
+
+   * - Case
+     - ``CW_PER_SB``
+     - Channel
+     - What it checks
+   * - ``ideal_random``
+     - 1
+     - ideal, no noise
+     - random lengths (64 to 1,522 bytes) and gaps in both directions, 3 % of
+       frames sent with ``tx_er``, transmit clocks 100 ppm apart
+   * - ``short_frames``
+     - 1
+     - 15 m, no noise
+     - 64-byte frames with 125 MHz client clocks at -100 and +100 ppm
+   * - ``b2b_short``
+     - 1
+     - 15 m, no noise
+     - back-to-back 64 and 1,522-byte frames at the full rate of the shortened
+       line
+   * - ``ch15_clean``, ``ch15_snr``
+     - 1
+     - 15 m, no noise and 25.01 dB
+     - random traffic both ways, counters read as zero
+   * - ``ch50_clean``, ``ch50_snr``
+     - 1
+     - 50 m, no noise and 25.01 dB
+     - random traffic both ways, counters read as zero
+   * - ``hdr_crc_50m``
+     - 1
+     - 50 m, 25.01 dB
+     - 16 blocks in Data with light traffic, ``HDR_FAIL`` reads 0
+   * - ``straddle``
+     - 1
+     - 15 m, no noise
+     - full-rate random traffic, at least 5 frames on each line crossing S1 and
+       the block boundary, a PHS and an S2
+   * - ``reset_tx``, ``reset_rx``, ``reset_client``, ``reset_mgmt``
+     - 1
+     - 15 m, no noise
+     - one domain reset of B under traffic with accesses in the first cycle
+       after it. After ``reset_rx`` the link returns without any MDIO write and
+       the read-back matches what runs
+   * - ``reset_rx_a``
+     - 1
+     - 15 m, 25.01 dB
+     - rx reset of A under traffic
+   * - ``latency_full``
+     - 8
+     - 15 m, 25.01 dB
+     - ADC-to-client latency below 3,250 rx cycles (10 µs)
+
+``dv/tb/top/cases_long.txt`` holds the throughput target, whose runs take
+several minutes each and are left out of ``make test``:
+
+.. list-table:: Cases in ``dv/tb/top/cases_long.txt``
+   :header-rows: 1
+
+   * - Case
+     - ``CW_PER_SB``
+     - Channel
+     - What it checks
+   * - ``throughput_15m``, ``throughput_50m``
+     - 8
+     - 15 m and 50 m, 25.01 dB
+     - back-to-back 64-byte and 1,522-byte frames with 12-byte gaps in both
+       directions for 8 blocks, transmit clocks 100 ppm apart, client clocks at
+       +100 and -100 ppm: no frame lost or marked, latency below 3,250 rx cycles
+
+Results
+~~~~~~~
+
+All cases were run with zero initial state (``+verilator+rand+reset+0`` added
+to the line of the case). Under ``dv/run_tests.py``, which starts every model
+from random initial state, all cases except ``straddle`` and ``reset_mgmt``
+stop within the first clock edges on an assertion in the pcs_tx adapter, a
+RAM wrapper or a domain crossing, before the testbench has done anything.
+
+.. list-table:: Results with zero initial state
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Reason for a failure
+   * - ``ideal_random``, ``short_frames``, ``b2b_short``, ``ch15_clean``,
+       ``straddle``, ``reset_rx``, ``reset_rx_a``
+     - pass
+     -
+   * - ``ch15_snr``, ``latency_full``, ``throughput_15m``
+     - fail
+     - ``CW_FAIL`` counts the all-zero data sub-blocks that an S1-only partner
+       sends, decoded in noise, before Data is forced. Under traffic the
+       counters do not move and no frame is lost or marked.
+   * - ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``, ``throughput_50m``
+     - fail
+     - on the 50 m channel no header is accepted and every codeword fails, so
+       the link never comes up. Both transmitters are bit-exact with the model.
+   * - ``reset_tx``
+     - fail
+     - after the tx reset the transmitter precodes with THP set 0 instead of
+       the committed set 1, and B-to-A traffic does not resume
+   * - ``reset_client``
+     - fail
+     - the frame on B's receive port when its client reset asserts is cut
+       without ``rx_er``
+   * - ``reset_mgmt``
+     - fail
+     - while B is back in S1-only, A delivers decoded zero data sub-blocks to
+       its client, including three short frames without ``rx_er``
+
+.. list-table:: Measured figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Case
+   * - ADC-to-client latency, full size, A to B
+     - 1,856 to 2,126 rx cycles, mean 1,991 (134 frames)
+     - ``latency_full``
+   * - ADC-to-client latency, full size, B to A
+     - 1,895 to 2,122 rx cycles, mean 2,010 (133 frames)
+     - ``latency_full``
+   * - ADC-to-client latency, full size, back-to-back frames
+     - 1,877 to 2,137 rx cycles, mean 2,008 and 2,006 (833 and 847 frames)
+     - ``throughput_15m``
+   * - ADC-to-client latency, ``CW_PER_SB`` = 1
+     - 1,989 to 2,248 rx cycles
+     - ``straddle``
+   * - Back-to-back 64 and 1,522-byte frames for 8 blocks at 25.01 dB, 15 m
+     - 847 and 857 frames sent at 0.990 and 0.987 Gb/s of frame bytes, all
+       intact, none lost or marked
+     - ``throughput_15m``
+   * - Frames crossing S1 and the block boundary, a PHS, an S2 (line A, line B)
+     - 8, 87, 80 and 8, 84, 85 of 112 and 107 frames
+     - ``straddle``
+   * - Transmit words compared bit for bit with the model
+     - 2,016,000 per line (9 full blocks)
+     - ``throughput_15m``
+   * - Wall-clock time of one run on one core
+     - 33 to 59 s for ``CW_PER_SB`` = 1 cases, 92 s for ``latency_full``,
+       132 s for ``throughput_15m``
+     -
+
+The latency runs from the ADC sample that carries the main cursor of the
+first symbol of a frame's start block to the client edge at which the monitor
+samples the frame's first byte, so it includes one client cycle of sampling.
+The specification's limit is 3,250 rx cycles (10 µs).

@@ -1,0 +1,1032 @@
+// Top-level testbench: two instances back to back
+
+module tb_top;
+
+  import qph_pkg::*;
+  import qph_regs_pkg::*;
+  import qph_model_dpi::*;
+  import qph_channel_dpi::*;
+  import qph_frame_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam realtime TX_PERIOD_PS = 1.0e6 / 325.0;
+  localparam realtime CLIENT_PERIOD_PS = 8000.0;
+  localparam logic [31:0] PHY_ID_A = 32'h5150_A001;
+  localparam logic [31:0] PHY_ID_B = 32'h5150_B002;
+  localparam logic [15:0] MODE_FORCE_DATA = 16'h0001;
+  localparam logic [15:0] MODE_LOOP_HOLD = 16'h0002;
+  localparam logic [15:0] MODE_AGC_HOLD = 16'h0004;
+  localparam int THP_SET = 1;
+  localparam int GAIN_UNITY = PGA_UNITY;
+
+  //--------------------------------------------------------------------------
+  // Settings
+  //--------------------------------------------------------------------------
+  int cw_per_sb = 1;
+  int profile = PROFILE_IDEAL;
+  real snr_db = 300.0;
+  real tx_ppm[2] = '{0.0, 0.0};
+  real client_ppm[2] = '{0.0, 0.0};
+  string traffic = "random";
+  int directions = 3;
+  int len_min = 64;
+  int len_max = 512;
+  int gap_min = 12;
+  int gap_max = 64;
+  real gap_per_byte = 0.0;
+  int er_pct = 0;
+  bit with_fcs = 1'b1;
+  real traffic_blocks = 4.0;
+  string reset_kind = "none";
+  int reset_inst = 1;
+  real reset_at = 1.5;
+  int reset_cycles = 300;
+  int countdown_len = 4;
+  int min_frames = 10;
+  int min_after = 10;
+  int min_cross = 0;
+  int latency_limit = 0;
+  longint max_cycles = 64'd4_000_000;
+  int mdc_ns = 80;
+  int link_blocks = 12;
+  real settle_blocks = 6.0;
+  bit client_match;
+  int ffe_shift = 0;
+  int acq_threshold = -1;
+  real client_rate = 1.0;
+
+  int block_cycles;
+  realtime block_time;
+  realtime tx_half[2];
+  realtime client_half[2];
+  bit clocks_on;
+
+  //--------------------------------------------------------------------------
+  // Clocks, resets and port signals, index 0 for A and 1 for B
+  //--------------------------------------------------------------------------
+  logic clk_tx[2] = '{1'b0, 1'b0};
+  logic clk_client[2] = '{1'b0, 1'b0};
+  logic clk_tx_size[2][2] = '{'{1'b0, 1'b0}, '{1'b0, 1'b0}};
+  logic clk_client_size[2][2] = '{'{1'b0, 1'b0}, '{1'b0, 1'b0}};
+  logic rst_tx_n[2] = '{1'b1, 1'b1};
+  logic rst_rx_n[2] = '{1'b1, 1'b1};
+  logic rst_client_n[2] = '{1'b1, 1'b1};
+  logic rst_mgmt_n[2] = '{1'b1, 1'b1};
+
+  logic [8:0] dac[2];
+  logic [8:0] adc[2];
+  logic [7:0] pga_gain[2];
+  logic [23:0] pll_freq[2];
+  logic mdc[2];
+  logic mdio_line[2];
+  logic station_mdio[2];
+  logic station_oe[2];
+  logic phy_mdio[2];
+  logic phy_oe[2];
+  logic [4:0] phy_addr[2] = '{5'd3, 5'd17};
+  logic [7:0] txd[2];
+  logic tx_en[2];
+  logic tx_er[2];
+  logic [7:0] rxd[2];
+  logic rx_dv[2];
+  logic rx_er[2];
+
+  // Outputs of both block sizes, one of which runs
+  logic [8:0] dac_size[2][2];
+  logic [7:0] pga_size[2][2];
+  logic [23:0] freq_size[2][2];
+  logic mdio_size[2][2];
+  logic mdio_oe_size[2][2];
+  logic [7:0] rxd_size[2][2];
+  logic rx_dv_size[2][2];
+  logic rx_er_size[2][2];
+
+  initial begin
+    if (!$value$plusargs("cw_per_sb=%d", cw_per_sb)) cw_per_sb = 1;
+  end
+
+  tb_top_pair #(
+      .CW_PER_SB(1),
+      .PHY_ID_A (PHY_ID_A),
+      .PHY_ID_B (PHY_ID_B)
+  ) u_short (
+      .enable_i      (cw_per_sb == 1),
+      .clk_tx_i      (clk_tx_size[0]),
+      .clk_client_i  (clk_client_size[0]),
+      .rst_tx_n_i    (rst_tx_n),
+      .rst_rx_n_i    (rst_rx_n),
+      .rst_client_n_i(rst_client_n),
+      .rst_mgmt_n_i  (rst_mgmt_n),
+      .dac_o         (dac_size[0]),
+      .adc_i         (adc),
+      .pga_gain_o    (pga_size[0]),
+      .pll_freq_o    (freq_size[0]),
+      .mdc_i         (mdc),
+      .mdio_i        (mdio_line),
+      .mdio_o        (mdio_size[0]),
+      .mdio_oe_o     (mdio_oe_size[0]),
+      .phy_addr_i    (phy_addr),
+      .gmii_txd_i    (txd),
+      .gmii_tx_en_i  (tx_en),
+      .gmii_tx_er_i  (tx_er),
+      .gmii_rxd_o    (rxd_size[0]),
+      .gmii_rx_dv_o  (rx_dv_size[0]),
+      .gmii_rx_er_o  (rx_er_size[0])
+  );
+
+  tb_top_pair #(
+      .CW_PER_SB(8),
+      .PHY_ID_A (PHY_ID_A),
+      .PHY_ID_B (PHY_ID_B)
+  ) u_full (
+      .enable_i      (cw_per_sb == 8),
+      .clk_tx_i      (clk_tx_size[1]),
+      .clk_client_i  (clk_client_size[1]),
+      .rst_tx_n_i    (rst_tx_n),
+      .rst_rx_n_i    (rst_rx_n),
+      .rst_client_n_i(rst_client_n),
+      .rst_mgmt_n_i  (rst_mgmt_n),
+      .dac_o         (dac_size[1]),
+      .adc_i         (adc),
+      .pga_gain_o    (pga_size[1]),
+      .pll_freq_o    (freq_size[1]),
+      .mdc_i         (mdc),
+      .mdio_i        (mdio_line),
+      .mdio_o        (mdio_size[1]),
+      .mdio_oe_o     (mdio_oe_size[1]),
+      .phy_addr_i    (phy_addr),
+      .gmii_txd_i    (txd),
+      .gmii_tx_en_i  (tx_en),
+      .gmii_tx_er_i  (tx_er),
+      .gmii_rxd_o    (rxd_size[1]),
+      .gmii_rx_dv_o  (rx_dv_size[1]),
+      .gmii_rx_er_o  (rx_er_size[1])
+  );
+
+  for (genvar i = 0; i < 2; i++) begin : g_select
+    assign dac[i] = cw_per_sb == 8 ? dac_size[1][i] : dac_size[0][i];
+    assign pga_gain[i] = cw_per_sb == 8 ? pga_size[1][i] : pga_size[0][i];
+    assign pll_freq[i] = cw_per_sb == 8 ? freq_size[1][i] : freq_size[0][i];
+    assign phy_mdio[i] = cw_per_sb == 8 ? mdio_size[1][i] : mdio_size[0][i];
+    assign phy_oe[i] = cw_per_sb == 8 ? mdio_oe_size[1][i] : mdio_oe_size[0][i];
+    assign rxd[i] = cw_per_sb == 8 ? rxd_size[1][i] : rxd_size[0][i];
+    assign rx_dv[i] = cw_per_sb == 8 ? rx_dv_size[1][i] : rx_dv_size[0][i];
+    assign rx_er[i] = cw_per_sb == 8 ? rx_er_size[1][i] : rx_er_size[0][i];
+    assign mdio_line[i] = station_oe[i] ? station_mdio[i] : (phy_oe[i] ? phy_mdio[i] : 1'b1);
+  end
+
+  //--------------------------------------------------------------------------
+  // Bus-functional models
+  //--------------------------------------------------------------------------
+  qph_mdio_bfm u_mdio_a (
+      .mdc_o    (mdc[0]),
+      .mdio_o   (station_mdio[0]),
+      .mdio_oe_o(station_oe[0]),
+      .mdio_i   (mdio_line[0])
+  );
+
+  qph_mdio_bfm u_mdio_b (
+      .mdc_o    (mdc[1]),
+      .mdio_o   (station_mdio[1]),
+      .mdio_oe_o(station_oe[1]),
+      .mdio_i   (mdio_line[1])
+  );
+
+  qph_gmii_tx_bfm u_gmii_tx_a (
+      .clk_i  (clk_client[0]),
+      .txd_o  (txd[0]),
+      .tx_en_o(tx_en[0]),
+      .tx_er_o(tx_er[0])
+  );
+
+  qph_gmii_tx_bfm u_gmii_tx_b (
+      .clk_i  (clk_client[1]),
+      .txd_o  (txd[1]),
+      .tx_en_o(tx_en[1]),
+      .tx_er_o(tx_er[1])
+  );
+
+  qph_gmii_rx_bfm u_gmii_rx_a (
+      .clk_i  (clk_client[0]),
+      .rxd_i  (rxd[0]),
+      .rx_dv_i(rx_dv[0]),
+      .rx_er_i(rx_er[0])
+  );
+
+  qph_gmii_rx_bfm u_gmii_rx_b (
+      .clk_i  (clk_client[1]),
+      .rxd_i  (rxd[1]),
+      .rx_dv_i(rx_dv[1]),
+      .rx_er_i(rx_er[1])
+  );
+
+  //--------------------------------------------------------------------------
+  // Checks and bookkeeping
+  //--------------------------------------------------------------------------
+  int errors = 0;
+  longint cycles = 0;
+  bit configured[2];
+  bit in_tx_reset[2];
+  int tx_reset_age[2];
+  bit expect_restart[2];
+  int mdio_clash = 0;
+
+  // Channel 0 carries A to B, channel 1 carries B to A
+  int chan[2];
+  int coef_delay[2];
+  int coef_ffe[2][16];
+  int coef_fb[2][16];
+  real coef_gain[2];
+  int cursor[2];
+  int ffe_seq[2];
+
+  qph_frame_scoreboard scoreboard[2];
+  tb_top_line line[2];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 30) $display("ERROR %0t: %s", $realtime, message);
+  endfunction
+
+  function automatic string inst_name(int inst);
+    return inst == 0 ? "A" : "B";
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Clock generators, started once the settings are known. The instances get
+  // their own copies, set in the same step as the testbench clocks, because a
+  // gated clock would let the testbench's nonblocking writes race the edge.
+  //--------------------------------------------------------------------------
+  for (genvar i = 0; i < 2; i++) begin : g_clock
+    initial begin
+      int size;
+      wait (clocks_on);
+      size = cw_per_sb == 8 ? 1 : 0;
+      #(i * 701.3);
+      forever begin
+        #(tx_half[i]);
+        clk_tx[i] = ~clk_tx[i];
+        clk_tx_size[size][i] = clk_tx[i];
+      end
+    end
+    initial begin
+      int size;
+      wait (clocks_on);
+      size = cw_per_sb == 8 ? 1 : 0;
+      #(i * 2333.7 + 911.0);
+      forever begin
+        #(client_half[i]);
+        clk_client[i] = ~clk_client[i];
+        clk_client_size[size][i] = clk_client[i];
+      end
+    end
+  end
+
+  // Cycle watchdog on the transmit clock of A
+  always @(posedge clk_tx[0]) begin
+    cycles <= cycles + 1;
+    if (cycles == max_cycles) begin
+      $display("ERROR %0t: watchdog after %0d cycles", $realtime, cycles);
+      report_all();
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+
+  // Channel from each transmitter to the partner's ADC, one symbol per transmit clock
+  for (genvar i = 0; i < 2; i++) begin : g_line
+    logic [8:0] sample = '0;
+    assign adc[1-i] = sample;
+
+    always @(posedge clk_tx[i]) begin
+      int word;
+      word = int'($signed(dac[i]));
+      if (chan[i] != 0) begin
+        qph_chan_push(chan[i], word);
+        sample <= 9'(qph_chan_pull(chan[i], 0, int'(pga_gain[1-i])));
+      end
+      if (line[i] != null) line[i].push(word, $realtime);
+
+      // The DAC word is zero while the transmit datapath is held in reset
+      if (!rst_tx_n[i]) tx_reset_age[i]++;
+      else tx_reset_age[i] = 0;
+      if (tx_reset_age[i] > 8 && word != 0) fail($sformatf("DAC word %0d of %s in tx reset", word, inst_name(i)));
+
+      if (station_oe[i] && phy_oe[i]) mdio_clash++;
+    end
+
+    // Held loops show the loaded words at the ports
+    always @(posedge clk_tx[1-i]) begin
+      if (configured[i] && rst_rx_n[i]) begin
+        if (pll_freq[i] != '0) fail($sformatf("frequency word %0d of %s with the loop held", $signed(pll_freq[i]),
+                                              inst_name(i)));
+        if (pga_gain[i] != 8'(GAIN_UNITY))
+          fail($sformatf("gain word %0d of %s with the AGC held", pga_gain[i], inst_name(i)));
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Register access through MDIO
+  //--------------------------------------------------------------------------
+  task automatic c22_write(int inst, logic [4:0] register, logic [15:0] data);
+    if (inst == 0) u_mdio_a.write(phy_addr[0], register, data);
+    else u_mdio_b.write(phy_addr[1], register, data);
+  endtask
+
+  task automatic c22_read(int inst, logic [4:0] register, output logic [15:0] data);
+    bit ack;
+    if (inst == 0) begin
+      u_mdio_a.read(phy_addr[0], register, data);
+      ack = u_mdio_a.last_ack;
+    end else begin
+      u_mdio_b.read(phy_addr[1], register, data);
+      ack = u_mdio_b.last_ack;
+    end
+    if (!ack) fail($sformatf("%s gave no answer to a read of register 0x%02h", inst_name(inst), register));
+  endtask
+
+  task automatic ext_write(int inst, logic [15:0] addr, logic [15:0] data);
+    c22_write(inst, C22_IND_ADDR, addr);
+    c22_write(inst, C22_IND_DATA, data);
+  endtask
+
+  task automatic ext_read(int inst, logic [15:0] addr, output logic [15:0] data);
+    c22_write(inst, C22_IND_ADDR, addr);
+    c22_read(inst, C22_IND_DATA, data);
+  endtask
+
+  task automatic ext_write_burst(int inst, logic [15:0] addr, logic [15:0] words[$]);
+    c22_write(inst, C22_IND_ADDR, addr);
+    foreach (words[i]) c22_write(inst, C22_IND_DATA_INC, words[i]);
+  endtask
+
+  task automatic ext_read_burst(int inst, logic [15:0] addr, int count, output logic [15:0] words[$]);
+    logic [15:0] data;
+    words = {};
+    c22_write(inst, C22_IND_ADDR, addr);
+    for (int i = 0; i < count; i++) begin
+      c22_read(inst, C22_IND_DATA_INC, data);
+      words.push_back(data);
+    end
+  endtask
+
+  function automatic logic [15:0] mode_word(bit force_data);
+    return (force_data ? MODE_FORCE_DATA : 16'h0) | MODE_LOOP_HOLD | MODE_AGC_HOLD | 16'(countdown_len << 8);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Coefficient sets from the model for the channel into and out of an instance
+  //--------------------------------------------------------------------------
+  task automatic design_sets();
+    real taps[64];
+    for (int c = 0; c < 2; c++) begin
+      int status = qph_chan_coef(profile, snr_db, coef_delay[c], coef_ffe[c], coef_fb[c], coef_gain[c]);
+      int count = qph_chan_taps(profile, taps);
+      if (status < 0) fail($sformatf("no equalizer design for channel profile %0d", profile));
+      if (status == 1) $display("note: a tap of the design for profile %0d saturates", profile);
+      cursor[c] = 0;
+      for (int k = 0; k < count; k++) if (taps[k] > taps[cursor[c]]) cursor[c] = k;
+      chan[c] = qph_chan_create(profile, snr_db, 32'h5EED_0000 + c * 7919 + int'($urandom % 1000), 0.0, 0.0);
+      if (chan[c] == 0) fail("channel model not created");
+    end
+    // Move the FFE along its delay line, which gives the same output with a larger main-tap delay
+    if (ffe_shift != 0) begin
+      for (int c = 0; c < 2; c++) begin
+        int moved[16];
+        for (int i = 0; i < 16; i++)
+          moved[i] = (i - ffe_shift >= 0 && i - ffe_shift < 16) ? coef_ffe[c][i-ffe_shift] : 0;
+        coef_ffe[c] = moved;
+        coef_delay[c] += ffe_shift;
+      end
+      $display("[tb] FFE moved by %0d taps", ffe_shift);
+    end
+    $display("[tb] channel profile %0d, %s, main-tap delay %0d, main cursor at tap %0d, ADC gain %0.4f", profile,
+             snr_db >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr_db), coef_delay[0], cursor[0], coef_gain[0]);
+    $display("[tb] THP taps of A: %p", coef_fb[0]);
+    $display("[tb] FFE taps of B: %p", coef_ffe[0]);
+  endtask
+
+  // Load the sets, gain and holds of one instance and commit them
+  task automatic load_sets(int inst);
+    logic [15:0] words[$];
+    logic [15:0] status;
+    int in = 1 - inst;
+
+    ext_write(inst, EXT_MODE, mode_word(1'b0));
+    if (acq_threshold >= 0) ext_write(inst, EXT_ACQ_THRESHOLD, 16'(acq_threshold));
+
+    // Tell acquisition where the main cursor of the incoming channel lies
+    ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
+    words = {16'h0000, 16'h0000, 16'(GAIN_UNITY)};
+    ext_write_burst(inst, EXT_FREQ_LO, words);
+
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(coef_ffe[in][i]));
+    words.push_back(16'(coef_delay[in]));
+    words.push_back(16'(THP_SET));
+    ext_write_burst(inst, EXT_FFE_TAP, words);
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(coef_fb[in][i] & 16'h3FFF));
+    ext_write_burst(inst, EXT_FB_TAP, words);
+    ext_write(inst, EXT_FFE_COMMIT, 16'h0002);
+
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(coef_fb[inst][i] & 16'h3FFF));
+    words.push_back(16'(THP_SET));
+    words.push_back(16'h0001);
+    ext_write_burst(inst, EXT_THP_TAP, words);
+
+    ext_read(inst, EXT_THP_COMMIT, status);
+    $display("[tb] %s: sets loaded, THP commit status 0x%04h", inst_name(inst), status);
+    if (status[2]) fail($sformatf("%s refused the THP commit", inst_name(inst)));
+    ext_read(inst, EXT_FFE_COMMIT, status);
+    ffe_seq[inst] = int'(status[15:8]);
+  endtask
+
+  // Wait until the committed THP set is live at the transmitter
+  task automatic wait_thp_live(int inst);
+    logic [15:0] status;
+    realtime limit = $realtime + (countdown_len + 3) * block_time;
+    forever begin
+      ext_read(inst, EXT_TX_STATUS, status);
+      if (int'(status[3:0]) == THP_SET && !status[8]) break;
+      if ($realtime > limit) begin
+        $display("[tb] %s: THP set still pending before forced Data (TX_STATUS 0x%04h)", inst_name(inst), status);
+        break;
+      end
+      #(block_time / 4);
+    end
+  endtask
+
+  // Let the mode write land away from the block starts of both transmitters
+  task automatic wait_mid_block(int lead_cycles);
+    int waited = 0;
+    forever begin
+      @(posedge clk_tx[0]);
+      waited++;
+      if (line[0].locked && line[1].locked) begin
+        int pos_a = (line[0].fill + lead_cycles) % block_cycles;
+        int pos_b = (line[1].fill + lead_cycles) % block_cycles;
+        if (pos_a > block_cycles / 6 && pos_a < block_cycles * 5 / 6 && pos_b > block_cycles / 6 &&
+            pos_b < block_cycles * 5 / 6)
+          break;
+      end
+      if (waited > 2 * block_cycles) break;
+    end
+  endtask
+
+  task automatic force_data_both();
+    fork
+      c22_write(0, C22_IND_ADDR, EXT_MODE);
+      c22_write(1, C22_IND_ADDR, EXT_MODE);
+    join
+    wait_mid_block(64 * mdc_ns * 1000 / int'(TX_PERIOD_PS) + 64);
+    fork
+      c22_write(0, C22_IND_DATA, mode_word(1'b1));
+      c22_write(1, C22_IND_DATA, mode_word(1'b1));
+    join
+    configured = '{1'b1, 1'b1};
+    $display("[tb] %0t: forced Data on both instances", $realtime);
+  endtask
+
+  // Poll the link status of both instances
+  task automatic wait_link_up(output bit up, input int blocks_allowed);
+    logic [15:0] status[2];
+    logic [15:0] last[2] = '{16'hFFFF, 16'hFFFF};
+    realtime limit = $realtime + blocks_allowed * block_time;
+    up = 1'b0;
+    while ($realtime < limit) begin
+      fork
+        ext_read(0, EXT_LINK_STATUS, status[0]);
+        ext_read(1, EXT_LINK_STATUS, status[1]);
+      join
+      if (status != last) $display("[tb] %0t: link status A 0x%04h B 0x%04h", $realtime, status[0], status[1]);
+      last = status;
+      if (status[0][3] && status[1][3]) begin
+        up = 1'b1;
+        $display("[tb] %0t: link up, status A 0x%04h B 0x%04h", $realtime, status[0], status[1]);
+        return;
+      end
+      #(block_time / 8);
+    end
+    $display("[tb] %0t: link status A 0x%04h B 0x%04h", $realtime, status[0], status[1]);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Traffic
+  //--------------------------------------------------------------------------
+  bit traffic_on;
+  realtime traffic_start;
+  realtime traffic_stop;
+
+  task automatic push_frame(int inst, qph_frame frame);
+    if (inst == 0) u_gmii_tx_a.push(frame);
+    else u_gmii_tx_b.push(frame);
+  endtask
+
+  function automatic int driver_pending(int inst);
+    return inst == 0 ? u_gmii_tx_a.pending() : u_gmii_tx_b.pending();
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  task automatic make_frame(int inst);
+    int length;
+    int gap;
+    qph_frame frame;
+    case (traffic)
+      "b2b": begin
+        length = ($urandom % 2) ? 1522 : 64;
+        gap = 12;
+      end
+      "b2b64": begin
+        length = 64;
+        gap = 12;
+      end
+      "b2b1522": begin
+        length = 1522;
+        gap = 12;
+      end
+      default: begin
+        length = rand_range(len_min, len_max);
+        gap = rand_range(gap_min, gap_max);
+      end
+    endcase
+    if (gap_per_byte > 0.0 && gap < int'(gap_per_byte * length) + gap_min) gap = int'(gap_per_byte * length) + gap_min;
+    frame = scoreboard[inst].add(length, with_fcs, gap);
+    if (er_pct > 0 && int'($urandom % 100) < er_pct) frame.er_index = rand_range(PREAMBLE_LEN, frame.bytes.size() - 1);
+    push_frame(inst, frame);
+  endtask
+
+  task automatic run_traffic(int inst);
+    while (traffic_on) begin
+      if (driver_pending(inst) < 3) make_frame(inst);
+      else @(posedge clk_client[inst]);
+    end
+  endtask
+
+  task automatic drain();
+    realtime limit = $realtime + 3 * block_time + 200_000_000.0;
+    while ((driver_pending(0) > 0 || driver_pending(1) > 0) && $realtime < limit) #(block_time / 64);
+    while ($realtime < limit) begin
+      bit done = 1'b1;
+      for (int d = 0; d < 2; d++)
+        if (scoreboard[d].next_id < scoreboard[d].started_count()) done = 1'b0;
+      if (done) break;
+      #(block_time / 64);
+    end
+    #(20 * CLIENT_PERIOD_PS);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset of one domain of one instance under traffic
+  //--------------------------------------------------------------------------
+  task automatic set_reset(int inst, string kind, logic value);
+    case (kind)
+      "tx": rst_tx_n[inst] = value;
+      "rx": rst_rx_n[inst] = value;
+      "client": rst_client_n[inst] = value;
+      "mgmt": rst_mgmt_n[inst] = value;
+      default: ;
+    endcase
+  endtask
+
+  task automatic reset_under_traffic();
+    int inst = reset_inst;
+    realtime lead_time = 60_000.0 * TX_PERIOD_PS;
+    logic [15:0] id1;
+    bit up;
+    realtime assert_time;
+    realtime client_period;
+
+    #((reset_at * block_time) + ($urandom % 1000) * TX_PERIOD_PS);
+    for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
+    if (reset_kind == "tx") line[inst].allow_restart(1'b1);
+    if (reset_kind == "mgmt") configured[inst] = 1'b0;
+    if (reset_kind == "rx") configured[inst] = 1'b0;
+
+    // Assert between clock edges
+    #(($urandom % 997) * 1.0);
+    assert_time = $realtime;
+    set_reset(inst, reset_kind, 1'b0);
+    $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
+    #(reset_cycles * TX_PERIOD_PS);
+
+    // Release just after a client clock edge. The client driver puts the first
+    // byte of a frame on the port for the first client edge after the release,
+    // and the station's first MDC rising edge follows the release within a tx
+    // cycle, so both ports see an access in their first cycle.
+    if (inst == 0) u_gmii_tx_a.hold = 1'b1;
+    else u_gmii_tx_b.hold = 1'b1;
+    while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
+    if (driver_pending(inst) == 0) make_frame(inst);
+    @(posedge clk_client[inst]);
+    client_period = 2.0 * client_half[inst];
+    fork
+      begin
+        #(6.0 * client_period + 1100.0 - mdc_ns * 500.0);
+        c22_read(inst, C22_PHY_ID1, id1);
+      end
+      begin
+        #(5.5 * client_period);
+        if (inst == 0) u_gmii_tx_a.start_next();
+        else u_gmii_tx_b.start_next();
+      end
+      begin
+        #(6.0 * client_period + 100.0);
+        set_reset(inst, reset_kind, 1'b1);
+        $display("[tb] %0t: %s reset of %s released after %0.0f ns", $realtime, reset_kind, inst_name(inst),
+                 ($realtime - assert_time) / 1000.0);
+        if (inst == 0) u_gmii_tx_a.hold = 1'b0;
+        else u_gmii_tx_b.hold = 1'b0;
+      end
+    join
+    if (id1 != (inst == 0 ? PHY_ID_A[31:16] : PHY_ID_B[31:16]))
+      fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
+
+    // Registers come back only from software after a management reset
+    if (reset_kind == "mgmt") begin
+      load_sets(inst);
+      wait_thp_live(inst);
+      ext_write(inst, EXT_MODE, mode_word(1'b1));
+      configured[inst] = 1'b1;
+    end
+
+    // A partner notices a lost S1 only after some blocks, so let the link settle first
+    #(settle_blocks * block_time);
+    wait_link_up(up, link_blocks);
+    if (!up) begin
+      fail($sformatf("link did not return within %0d blocks after the %s reset", link_blocks, reset_kind));
+    end else begin
+      if (reset_kind == "rx") configured[inst] = 1'b1;
+      for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
+      $display("[tb] %0t: loss windows close at %0t", $realtime, $realtime + block_time);
+    end
+    line[inst].allow_restart(1'b0);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Read-back of what runs and of the counters
+  //--------------------------------------------------------------------------
+  task automatic check_registers(int inst);
+    logic [15:0] words[$];
+    logic [15:0] value;
+    int in = 1 - inst;
+    string who = inst_name(inst);
+
+    ext_read(inst, EXT_MODE, value);
+    if (value != mode_word(1'b1)) fail($sformatf("%s MODE reads 0x%04h", who, value));
+    ext_read_burst(inst, EXT_FREQ_LO, 3, words);
+    if (words[0] != 0 || words[1] != 0 || words[2] != 16'(GAIN_UNITY))
+      fail($sformatf("%s FREQ and GAIN read %p", who, words));
+    ext_read_burst(inst, EXT_FFE_TAP, 18, words);
+    for (int i = 0; i < 16; i++)
+      if (words[i] != 16'(coef_ffe[in][i])) fail($sformatf("%s FFE tap %0d reads 0x%04h", who, i, words[i]));
+    if (words[16][3:0] != 4'(coef_delay[in]) || words[17][3:0] != 4'(THP_SET))
+      fail($sformatf("%s main-tap delay %0d and partner set %0d read back", who, words[16], words[17]));
+    ext_read_burst(inst, EXT_FB_TAP, 16, words);
+    for (int i = 0; i < 16; i++)
+      if (words[i][13:0] != 14'(coef_fb[in][i])) fail($sformatf("%s feedback tap %0d reads 0x%04h", who, i, words[i]));
+    ext_read_burst(inst, EXT_THP_TAP, 18, words);
+    for (int i = 0; i < 16; i++)
+      if (words[i][13:0] != 14'(coef_fb[inst][i])) fail($sformatf("%s THP tap %0d reads 0x%04h", who, i, words[i]));
+    if (words[16][3:0] != 4'(THP_SET)) fail($sformatf("%s THP_SET reads %0d", who, words[16]));
+    if (words[17][2] || words[17][1] || int'(words[17][7:4]) != THP_SET)
+      fail($sformatf("%s THP_COMMIT reads 0x%04h", who, words[17]));
+
+    // Status of what runs
+    ext_read(inst, EXT_FFE_COMMIT, value);
+    if (!value[5] || value[4]) fail($sformatf("%s FFE_COMMIT reads 0x%04h (live, nothing armed expected)", who, value));
+    ffe_seq[inst] = int'(value[15:8]);
+    ext_read(inst, EXT_EQ_STATUS, value);
+    if (int'(value[7:0]) != ffe_seq[inst] || value[8] || !value[9])
+      fail($sformatf("%s EQ_STATUS 0x%04h, last commit %0d", who, value, ffe_seq[inst]));
+    ext_read(inst, EXT_TX_STATUS, value);
+    if (int'(value[3:0]) != THP_SET || value[8]) fail($sformatf("%s TX_STATUS reads 0x%04h", who, value));
+    ext_read(inst, EXT_PARTNER_SETS, value);
+    if (int'(value[3:0]) != THP_SET || value[8]) fail($sformatf("%s PARTNER_SETS reads 0x%04h", who, value));
+    ext_read(inst, EXT_LINK_STATUS, value);
+    if (value[2:0] != 3'(LS_DATA) || !value[3] || value[10:8] != 3'(LS_DATA))
+      fail($sformatf("%s LINK_STATUS reads 0x%04h", who, value));
+    $display("[tb] %s: registers read back, FFE commit %0d live, LINK_STATUS 0x%04h", who, ffe_seq[inst], value);
+  endtask
+
+  longint counters[2][string];
+  longint start_failures[2][2];
+
+  // Read the header and codeword failure counters
+  task automatic read_failures(int inst, output longint values[2], input string point);
+    logic [15:0] words[$];
+    ext_read_burst(inst, EXT_HDR_FAIL_LO, 2, words);
+    values[0] = longint'({words[1], words[0]});
+    ext_read_burst(inst, EXT_CW_FAIL_LO, 2, words);
+    values[1] = longint'({words[1], words[0]});
+    $display("[tb] %s: %0d failed headers and %0d failed codewords %s", inst_name(inst), values[0], values[1], point);
+  endtask
+
+  task automatic read_counters(int inst);
+    string names[15] = '{"HDR_FAIL", "HDR_GOOD", "HDR_CORRECTED", "CW_FAIL", "CW_CORRECTED", "BLK_ERR",
+                         "PHASE_MISMATCH", "FRAME_DROP", "CLIENT_FRAME_CUT", "TX_FRAME_CUT", "TX_IDLE_INSERT",
+                         "TX_IDLE_DELETE", "RX_IDLE_INSERT", "RX_IDLE_DELETE", "EBUF_BAD_FRAME"};
+    logic [15:0] words[$];
+    string text = "";
+    ext_read_burst(inst, EXT_HDR_FAIL_LO, 30, words);
+    for (int i = 0; i < 15; i++) begin
+      counters[inst][names[i]] = longint'({words[2*i+1], words[2*i]});
+      text = {text, $sformatf(" %s=%0d", names[i], counters[inst][names[i]])};
+    end
+    $display("[tb] %s counters:%s", inst_name(inst), text);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Latency from the ADC sample of a frame's first payload symbol to its first GMII byte
+  //--------------------------------------------------------------------------
+  real latency_max[2];
+  real latency_min[2];
+  real latency_mean[2];
+  int latency_count[2];
+
+  function automatic void measure_latency(int d);
+    real sum = 0.0;
+    latency_count[d] = 0;
+    latency_max[d] = 0.0;
+    latency_min[d] = 1.0e9;
+    foreach (scoreboard[d].frames[k]) begin
+      qph_frame frame = scoreboard[d].frames[k];
+      real cycles_taken;
+      if (!frame.delivered || !frame.on_line || frame.rx_time <= 0) continue;
+      cycles_taken = (frame.rx_time - frame.line_time) / tx_half[d] / 2.0 - real'(cursor[d] + 1);
+      sum += cycles_taken;
+      latency_count[d]++;
+      if (cycles_taken > latency_max[d]) latency_max[d] = cycles_taken;
+      if (cycles_taken < latency_min[d]) latency_min[d] = cycles_taken;
+    end
+    latency_mean[d] = latency_count[d] > 0 ? sum / latency_count[d] : 0.0;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Reports
+  //--------------------------------------------------------------------------
+  function automatic void report_all();
+    int stats[4];
+    for (int d = 0; d < 2; d++) begin
+      if (scoreboard[d] != null) scoreboard[d].report();
+      if (line[d] != null) line[d].report();
+      if (chan[d] != 0) begin
+        qph_chan_stats(chan[d], stats);
+        $display("channel %s: %0d words, %0d ADC samples clipped", d == 0 ? "A to B" : "B to A", stats[1], stats[3]);
+      end
+    end
+  endfunction
+
+  task automatic progress();
+    forever begin
+      #(block_time);
+      $display("[tb] %0t: block %0d of A, frames A to B %0d sent %0d intact, B to A %0d sent %0d intact", $realtime,
+               line[0].block_seq, scoreboard[0].started_count(), scoreboard[0].intact, scoreboard[1].started_count(),
+               scoreboard[1].intact);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Case
+  //--------------------------------------------------------------------------
+  initial begin
+    bit up;
+    logic [15:0] value;
+    bit clean;
+    int total_errors;
+
+    $timeformat(-9, 1, " ns", 0);
+    void'($value$plusargs("profile=%d", profile));
+    void'($value$plusargs("snr=%f", snr_db));
+    void'($value$plusargs("tx_ppm_a=%f", tx_ppm[0]));
+    void'($value$plusargs("tx_ppm_b=%f", tx_ppm[1]));
+    void'($value$plusargs("client_ppm_a=%f", client_ppm[0]));
+    void'($value$plusargs("client_ppm_b=%f", client_ppm[1]));
+    void'($value$plusargs("traffic=%s", traffic));
+    void'($value$plusargs("directions=%d", directions));
+    void'($value$plusargs("len_min=%d", len_min));
+    void'($value$plusargs("len_max=%d", len_max));
+    void'($value$plusargs("gap_min=%d", gap_min));
+    void'($value$plusargs("gap_max=%d", gap_max));
+    void'($value$plusargs("gap_per_byte=%f", gap_per_byte));
+    void'($value$plusargs("er_pct=%d", er_pct));
+    if ($test$plusargs("no_fcs")) with_fcs = 1'b0;
+    client_match = $test$plusargs("client_match");
+    void'($value$plusargs("ffe_shift=%d", ffe_shift));
+    void'($value$plusargs("acq_threshold=%d", acq_threshold));
+    void'($value$plusargs("traffic_blocks=%f", traffic_blocks));
+    void'($value$plusargs("reset=%s", reset_kind));
+    void'($value$plusargs("reset_inst=%d", reset_inst));
+    void'($value$plusargs("reset_at=%f", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("countdown=%d", countdown_len));
+    void'($value$plusargs("min_frames=%d", min_frames));
+    void'($value$plusargs("min_after=%d", min_after));
+    void'($value$plusargs("min_cross=%d", min_cross));
+    void'($value$plusargs("latency_limit=%d", latency_limit));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("mdc_ns=%d", mdc_ns));
+    void'($value$plusargs("link_blocks=%d", link_blocks));
+    void'($value$plusargs("settle_blocks=%f", settle_blocks));
+    if (cw_per_sb != 1 && cw_per_sb != 8) begin
+      $display("ERROR: only 1 and 8 codewords a sub-block are built");
+      $display("TEST FAILED");
+      $finish;
+    end
+    clean = reset_kind == "none";
+
+    block_cycles = int'(block_len(cw_per_sb));
+    if (client_match)
+      client_rate = real'(block_payload_bits(cw_per_sb)) * 64.0 / 65.0 / real'(block_cycles) * 325.0 / 1000.0;
+    for (int i = 0; i < 2; i++) begin
+      tx_half[i] = TX_PERIOD_PS / (1.0 + tx_ppm[i] * 1.0e-6) / 2.0;
+      client_half[i] = CLIENT_PERIOD_PS / client_rate / (1.0 + client_ppm[i] * 1.0e-6) / 2.0;
+    end
+    block_time = block_cycles * 2.0 * tx_half[0];
+    $display("[tb] case: %0d codewords a sub-block (%0d-cycle blocks), traffic %s for %0.1f blocks, reset %s",
+             cw_per_sb, block_cycles, traffic, traffic_blocks, reset_kind);
+    $display("[tb] clocks: tx A %0.1f ppm, tx B %0.1f ppm, client A %0.1f ppm, client B %0.1f ppm of %0.3f MHz",
+             tx_ppm[0], tx_ppm[1], client_ppm[0], client_ppm[1], 125.0 * client_rate);
+
+    // Models, checkers and scoreboards
+    design_sets();
+    for (int d = 0; d < 2; d++) begin
+      scoreboard[d] = new(d == 0 ? "frames A to B" : "frames B to A", d == 0 ? 8'hAB : 8'hBA);
+      scoreboard[d].bad_is_error = er_pct == 0;
+      line[d] = new(inst_name(d), cw_per_sb, 2.0 * tx_half[d]);
+      line[d].set_thp(THP_SET, coef_fb[d]);
+      line[d].scoreboard = scoreboard[d];
+    end
+    u_gmii_rx_b.scoreboard = scoreboard[0];
+    u_gmii_rx_a.scoreboard = scoreboard[1];
+    u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
+    u_mdio_b.set_clock(mdc_ns * 500, mdc_ns * 500);
+
+    // Assert every reset with an edge before the clocks start, so that the
+    // random initial state is cleared, then release the domains one by one
+    // Hold assertions off until the first clock edges have applied the resets,
+    // because a flop whose reset saw no edge keeps its random value until then
+    $assertoff;
+    #100.0;
+    rst_mgmt_n = '{1'b0, 1'b0};
+    rst_tx_n = '{1'b0, 1'b0};
+    rst_rx_n = '{1'b0, 1'b0};
+    rst_client_n = '{1'b0, 1'b0};
+    #100.0;
+    clocks_on = 1'b1;
+    #(4 * CLIENT_PERIOD_PS);
+    $asserton;
+    #(36 * CLIENT_PERIOD_PS);
+    rst_mgmt_n = '{1'b1, 1'b1};
+    #(3 * CLIENT_PERIOD_PS);
+    rst_tx_n = '{1'b1, 1'b1};
+    #(3 * CLIENT_PERIOD_PS);
+    rst_rx_n = '{1'b1, 1'b1};
+    #(3 * CLIENT_PERIOD_PS);
+    rst_client_n = '{1'b1, 1'b1};
+    #(20 * CLIENT_PERIOD_PS);
+    u_gmii_rx_a.enable = 1'b1;
+    u_gmii_rx_b.enable = 1'b1;
+    fork
+      progress();
+    join_none
+
+    // Check the identifiers and the silence at an address that is not strapped
+    for (int i = 0; i < 2; i++) begin
+      logic [15:0] id1;
+      logic [15:0] id2;
+      logic [31:0] id;
+      c22_read(i, C22_PHY_ID1, id1);
+      c22_read(i, C22_PHY_ID2, id2);
+      id = i == 0 ? PHY_ID_A : PHY_ID_B;
+      if ({id1, id2} != id) fail($sformatf("%s PHY identifier reads 0x%04h%04h", inst_name(i), id1, id2));
+    end
+    u_mdio_a.read(phy_addr[0] + 5'd1, C22_PHY_ID1, value);
+    if (u_mdio_a.last_ack) fail("A answered at an address that is not its own");
+
+    // Load both instances, let THP go live, then force Data on both
+    fork
+      load_sets(0);
+      load_sets(1);
+    join
+    fork
+      wait_thp_live(0);
+      wait_thp_live(1);
+    join
+    fork
+      read_failures(0, start_failures[0], "before forced Data");
+      read_failures(1, start_failures[1], "before forced Data");
+    join
+    force_data_both();
+    wait_link_up(up, link_blocks);
+    if (!up) begin
+      fail($sformatf("link not up within %0d blocks of forced Data", link_blocks));
+      fork
+        read_counters(0);
+        read_counters(1);
+      join
+      report_all();
+      $display("TEST FAILED");
+      $finish;
+    end
+    for (int d = 0; d < 2; d++) scoreboard[d].checking_from = $realtime;
+    fork
+      read_failures(0, start_failures[0], "when traffic starts");
+      read_failures(1, start_failures[1], "when traffic starts");
+    join
+
+    // Traffic in both directions
+    traffic_on = 1'b1;
+    traffic_start = $realtime;
+    $display("[tb] %0t: traffic starts", $realtime);
+    fork
+      if (directions & 1) run_traffic(0);
+      if (directions & 2) run_traffic(1);
+    join_none
+    if (reset_kind != "none") begin
+      reset_under_traffic();
+      #(traffic_blocks * block_time);
+    end else begin
+      #(traffic_blocks * block_time);
+    end
+    traffic_on = 1'b0;
+    traffic_stop = $realtime;
+    $display("[tb] %0t: traffic stops, draining", $realtime);
+    drain();
+
+    // Read back what runs and the counters
+    fork
+      check_registers(0);
+      check_registers(1);
+    join
+    fork
+      read_counters(0);
+      read_counters(1);
+    join
+
+    // Final accounting
+    for (int d = 0; d < 2; d++) begin
+      int sent;
+      sent = scoreboard[d].started_count();
+      if ((directions >> d) & 1) scoreboard[d].finish(min_frames);
+      else scoreboard[d].finish(0);
+      if (reset_kind != "none" && ((directions >> d) & 1) && scoreboard[d].intact_after_windows < min_after)
+        fail($sformatf("%s: only %0d intact frames after the reset window", scoreboard[d].name,
+                       scoreboard[d].intact_after_windows));
+      measure_latency(d);
+      if (latency_count[d] > 0)
+        $display("[tb] latency %s, ADC sample to first GMII byte: %0d frames, min %0.1f, mean %0.1f, max %0.1f rx cycles",
+                 d == 0 ? "A to B" : "B to A", latency_count[d], latency_min[d], latency_mean[d], latency_max[d]);
+      if (latency_limit > 0 && latency_count[d] == 0 && ((directions >> d) & 1))
+        fail("no frame latency measured");
+      if (latency_limit > 0 && latency_max[d] >= latency_limit)
+        fail($sformatf("latency %0.1f rx cycles, the limit is %0d", latency_max[d], latency_limit));
+      $display("[tb] offered load %s: %0d frames, %0.3f Gb/s of client bytes", scoreboard[d].name, sent,
+               8.0 * (d == 0 ? u_gmii_tx_a.bytes_sent : u_gmii_tx_b.bytes_sent) / (traffic_stop - traffic_start) *
+                   1000.0);
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      string who;
+      who = inst_name(i);
+      if (line[i].blocks_compared == 0) fail($sformatf("no block of %s compared with the model", who));
+      if (clean && line[i].line_errors != 0) fail($sformatf("%0d error lanes on the line of %s", line[i].line_errors, who));
+      if (clean) begin
+        if (counters[i]["HDR_FAIL"] != start_failures[i][0] || counters[i]["CW_FAIL"] != start_failures[i][1])
+          fail($sformatf("%s counted %0d failed headers and %0d failed codewords under traffic", who,
+                         counters[i]["HDR_FAIL"] - start_failures[i][0], counters[i]["CW_FAIL"] - start_failures[i][1]));
+        if (counters[i]["HDR_FAIL"] != 0) fail($sformatf("%s counted %0d failed headers", who, counters[i]["HDR_FAIL"]));
+        if (counters[i]["CW_FAIL"] != 0) fail($sformatf("%s counted %0d failed codewords", who, counters[i]["CW_FAIL"]));
+        if (counters[i]["EBUF_BAD_FRAME"] != 0 || counters[i]["CLIENT_FRAME_CUT"] != 0 ||
+            counters[i]["TX_FRAME_CUT"] != 0 || counters[i]["FRAME_DROP"] != 0)
+          fail($sformatf("%s counted dropped, cut or elastic-buffer frames", who));
+        if (counters[i]["HDR_GOOD"] == 0 || counters[i]["HDR_GOOD"] > line[1-i].blocks_header)
+          fail($sformatf("%s counted %0d good headers, %0d were sent", who, counters[i]["HDR_GOOD"],
+                         line[1-i].blocks_header));
+      end
+    end
+    if (min_cross > 0) begin
+      for (int i = 0; i < 2; i++)
+        if (line[i].cross_s1 < min_cross || line[i].cross_phs < min_cross || line[i].cross_s2 < min_cross)
+          fail($sformatf("too few frames of %s cross S1, PHS and S2 (%0d, %0d, %0d)", inst_name(i), line[i].cross_s1,
+                         line[i].cross_phs, line[i].cross_s2));
+    end
+    if (mdio_clash != 0) fail($sformatf("station and PHY drove MDIO together in %0d cycles", mdio_clash));
+
+    report_all();
+    total_errors = errors + u_mdio_a.errors + u_mdio_b.errors;
+    for (int d = 0; d < 2; d++) total_errors += scoreboard[d].errors + line[d].errors;
+    $display("[tb] %0d tx cycles of A, %0d errors", cycles, total_errors);
+    if (total_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

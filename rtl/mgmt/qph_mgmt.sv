@@ -1,0 +1,360 @@
+// Management unit
+
+`include "qph_assert.svh"
+
+module qph_mgmt
+  import qph_pkg::*;
+  import qph_eq_pkg::*;
+  import qph_mgmt_pkg::*;
+#(
+    parameter logic [31:0] PHY_ID = '0
+) (
+    // Management, clk_tx_i domain
+    input  logic       clk_tx_i,
+    input  logic       rst_mgmt_ni,
+    input  logic [4:0] phy_addr_i,
+    input  logic       mdc_i,
+    input  logic       mdio_i,
+    output logic       mdio_o,
+    output logic       mdio_oe_o,
+
+    // Software reset requests, each in its own domain
+    output logic sw_rst_tx_o,
+    output logic sw_rst_rx_o,
+    output logic sw_rst_client_o,
+
+    // tx domain settings
+    output test_mode_e       test_mode_o,
+    output amp_t             pilot_amp_o,
+    output amp_t             hdr_amp_o,
+    output scale_t           data_scale_o,
+    output logic       [3:0] countdown_len_o,
+
+    // tx domain THP commit
+    input  logic           rst_tx_ni,
+    output logic           thp_commit_o,
+    output logic     [3:0] thp_commit_set_o,
+    output thp_set_t       thp_taps_o,
+    output logic     [3:0] thp_restart_set_o,
+    output logic           thp_refused_clr_o,
+    input  logic           thp_refused_i,
+
+    // tx domain status and events
+    input logic            blk_start_i,
+    input logic     [15:0] blk_count_i,
+    input logic     [ 3:0] tx_set_i,
+    input logic            switch_pending_i,
+    input logic     [ 3:0] countdown_i,
+    input logic            tx_fill_valid_i,
+    input tx_fill_t        tx_fill_i,
+    input logic            tx_idle_insert_i,
+    input logic            tx_idle_delete_i,
+    input logic            tx_frame_cut_i,
+
+    // rx domain configuration
+    input  logic    clk_rx_i,
+    input  logic    rst_rx_ni,
+    output rx_cfg_t rx_cfg_o,
+    output logic    eq_cfg_valid_o,
+    output eq_cfg_t eq_cfg_o,
+
+    // rx domain status
+    input logic              eq_armed_i,
+    input commit_seq_t       eq_active_seq_i,
+    input link_state_e       link_state_i,
+    input logic              link_up_i,
+    input logic              locked_i,
+    input logic              phase_locked_i,
+    input link_state_e       partner_state_i,
+    input logic        [3:0] partner_tx_set_i,
+    input logic        [3:0] partner_next_set_i,
+    input logic              partner_switch_pending_i,
+    input ebuf_fill_t        ebuf_fill_i,
+
+    // rx domain running totals
+    input count_t hdr_fail_count_i,
+    input count_t hdr_good_count_i,
+    input count_t hdr_corrected_count_i,
+    input count_t cw_fail_count_i,
+    input count_t bits_corrected_count_i,
+    input count_t blk_err_count_i,
+    input count_t phase_mismatch_count_i,
+
+    // client domain events and running totals
+    input logic   clk_client_i,
+    input logic   rst_client_ni,
+    input logic   frame_drop_i,
+    input logic   frame_cut_i,
+    input count_t idle_insert_count_i,
+    input count_t idle_delete_count_i,
+    input count_t ebuf_bad_frame_count_i
+);
+
+  mdio_req_t mdio_req;
+  logic rsp_valid;
+  logic [15:0] rsp_data;
+  settings_t settings;
+  logic sw_reset;
+  ext_req_t coef_req;
+  logic [15:0] coef_rdata;
+  tx_status_t tx_status;
+  counters_t counters;
+  eq_cfg_t eq_commit;
+
+  logic rst_rx_stats_n;
+  logic rst_client_stats_n;
+  rx_word_t rx_word_src;
+  rx_word_t rx_word;
+  logic rx_word_updated;
+  logic eq_live;
+  rx_snap_t rx_snap_src;
+  rx_snap_t rx_snap;
+  client_snap_t client_snap_src;
+  client_snap_t client_snap;
+
+  logic unused_busy_rx_cfg;
+  logic unused_busy_rx_snap;
+  logic unused_busy_client_snap;
+  logic unused_updated_rx_snap;
+  logic unused_updated_client_snap;
+
+  // Management reset in the rx and client clock domains, for the counters
+  qph_reset_sync u_rx_stats_rst (
+      .clk_i   (clk_rx_i),
+      .rst_ni  (rst_mgmt_ni),
+      .sw_rst_i(1'b0),
+      .rst_no  (rst_rx_stats_n)
+  );
+
+  qph_reset_sync u_client_stats_rst (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_mgmt_ni),
+      .sw_rst_i(1'b0),
+      .rst_no  (rst_client_stats_n)
+  );
+
+  // Registers
+  qph_mdio_slave u_mdio (
+      .clk_i      (clk_tx_i),
+      .rst_ni     (rst_mgmt_ni),
+      .phy_addr_i (phy_addr_i),
+      .mdc_i      (mdc_i),
+      .mdio_i     (mdio_i),
+      .mdio_o     (mdio_o),
+      .mdio_oe_o  (mdio_oe_o),
+      .req_o      (mdio_req),
+      .rsp_valid_i(rsp_valid),
+      .rsp_data_i (rsp_data)
+  );
+
+  assign tx_status = '{
+          blk_count: blk_count_i,
+          tx_set: tx_set_i,
+          countdown: countdown_i,
+          switch_pending: switch_pending_i,
+          fill_valid: tx_fill_valid_i,
+          fill: tx_fill_i
+      };
+
+  qph_regfile #(
+      .PHY_ID(PHY_ID)
+  ) u_regfile (
+      .clk_i       (clk_tx_i),
+      .rst_ni      (rst_mgmt_ni),
+      .req_i       (mdio_req),
+      .rsp_valid_o (rsp_valid),
+      .rsp_data_o  (rsp_data),
+      .settings_o  (settings),
+      .sw_reset_o  (sw_reset),
+      .coef_req_o  (coef_req),
+      .coef_rdata_i(coef_rdata),
+      .tx_status_i (tx_status),
+      .rx_status_i (rx_snap.status),
+      .counters_i  (counters)
+  );
+
+  qph_mgmt_coef u_coef (
+      .clk_i           (clk_tx_i),
+      .rst_ni          (rst_mgmt_ni),
+      .req_i           (coef_req),
+      .rdata_o         (coef_rdata),
+      .rst_tx_ni       (rst_tx_ni),
+      .blk_start_i     (blk_start_i),
+      .switch_pending_i(switch_pending_i),
+      .countdown_i     (countdown_i),
+      .refused_i       (thp_refused_i),
+      .thp_commit_o    (thp_commit_o),
+      .thp_commit_set_o(thp_commit_set_o),
+      .refused_clr_o   (thp_refused_clr_o),
+      .thp_taps_o      (thp_taps_o),
+      .restart_set_o   (thp_restart_set_o),
+      .eq_cfg_o        (eq_commit),
+      .eq_armed_i      (rx_snap.status.eq_armed),
+      .eq_live_i       (rx_snap.status.eq_live)
+  );
+
+  assign test_mode_o = settings.test_mode;
+  assign pilot_amp_o = settings.rx.pilot_amp;
+  assign hdr_amp_o = settings.rx.hdr_amp;
+  assign data_scale_o = settings.data_scale;
+  assign countdown_len_o = settings.countdown_len;
+
+  // Software reset requests
+  assign sw_rst_tx_o = sw_reset;
+
+  qph_sync u_sw_rst_rx_sync (
+      .clk_i (clk_rx_i),
+      .rst_ni(rst_rx_stats_n),
+      .d_i   (sw_reset),
+      .q_o   (sw_rst_rx_o)
+  );
+
+  qph_sync u_sw_rst_client_sync (
+      .clk_i (clk_client_i),
+      .rst_ni(rst_client_stats_n),
+      .d_i   (sw_reset),
+      .q_o   (sw_rst_client_o)
+  );
+
+  // tx domain counters
+  qph_mgmt_counter u_tx_frame_cut (
+      .clk_i     (clk_tx_i),
+      .rst_ni    (rst_mgmt_ni),
+      .rst_src_ni(rst_tx_ni),
+      .value_i   (tx_frame_cut_i),
+      .count_o   (counters[CNT_TX_FRAME_CUT])
+  );
+
+  qph_mgmt_counter u_tx_idle_insert (
+      .clk_i     (clk_tx_i),
+      .rst_ni    (rst_mgmt_ni),
+      .rst_src_ni(rst_tx_ni),
+      .value_i   (tx_idle_insert_i),
+      .count_o   (counters[CNT_TX_IDLE_INSERT])
+  );
+
+  qph_mgmt_counter u_tx_idle_delete (
+      .clk_i     (clk_tx_i),
+      .rst_ni    (rst_mgmt_ni),
+      .rst_src_ni(rst_tx_ni),
+      .value_i   (tx_idle_delete_i),
+      .count_o   (counters[CNT_TX_IDLE_DELETE])
+  );
+
+  // Configuration to the rx domain, sent again whenever the rx domain leaves reset
+  assign rx_word_src = '{eq: eq_commit, cfg: settings.rx};
+
+  qph_cdc_handshake #(
+      .WIDTH      ($bits(rx_word_t)),
+      .RESET_VALUE(RX_WORD_RESET)
+  ) u_rx_cfg_cdc (
+      .clk_src_i    (clk_tx_i),
+      .rst_src_ni   (rst_mgmt_ni),
+      .src_data_i   (rx_word_src),
+      .src_send_i   (1'b0),
+      .src_busy_o   (unused_busy_rx_cfg),
+      .clk_dst_i    (clk_rx_i),
+      .rst_dst_ni   (rst_rx_ni),
+      .dst_data_o   (rx_word),
+      .dst_updated_o(rx_word_updated)
+  );
+
+  assign rx_cfg_o = rx_word.cfg;
+
+  qph_mgmt_eq_cfg u_eq_cfg (
+      .clk_i          (clk_rx_i),
+      .rst_ni         (rst_rx_ni),
+      .rst_track_ni   (rst_rx_stats_n),
+      .updated_i      (rx_word_updated),
+      .cfg_i          (rx_word.eq),
+      .eq_armed_i     (eq_armed_i),
+      .eq_active_seq_i(eq_active_seq_i),
+      .cfg_valid_o    (eq_cfg_valid_o),
+      .cfg_o          (eq_cfg_o),
+      .live_o         (eq_live)
+  );
+
+  // rx domain snapshot
+  qph_rx_stats u_rx_stats (
+      .clk_i                   (clk_rx_i),
+      .rst_ni                  (rst_rx_ni),
+      .rst_stats_ni            (rst_rx_stats_n),
+      .link_state_i            (link_state_i),
+      .link_up_i               (link_up_i),
+      .locked_i                (locked_i),
+      .phase_locked_i          (phase_locked_i),
+      .partner_state_i         (partner_state_i),
+      .partner_tx_set_i        (partner_tx_set_i),
+      .partner_next_set_i      (partner_next_set_i),
+      .partner_switch_pending_i(partner_switch_pending_i),
+      .eq_armed_i              (eq_armed_i),
+      .eq_live_i               (eq_live),
+      .eq_active_seq_i         (eq_active_seq_i),
+      .ebuf_fill_i             (ebuf_fill_i),
+      .hdr_fail_count_i        (hdr_fail_count_i),
+      .hdr_good_count_i        (hdr_good_count_i),
+      .hdr_corrected_count_i   (hdr_corrected_count_i),
+      .cw_fail_count_i         (cw_fail_count_i),
+      .bits_corrected_count_i  (bits_corrected_count_i),
+      .blk_err_count_i         (blk_err_count_i),
+      .phase_mismatch_count_i  (phase_mismatch_count_i),
+      .snap_o                  (rx_snap_src)
+  );
+
+  qph_cdc_handshake #(
+      .WIDTH($bits(rx_snap_t))
+  ) u_rx_snap_cdc (
+      .clk_src_i    (clk_rx_i),
+      .rst_src_ni   (rst_rx_stats_n),
+      .src_data_i   (rx_snap_src),
+      .src_send_i   (1'b0),
+      .src_busy_o   (unused_busy_rx_snap),
+      .clk_dst_i    (clk_tx_i),
+      .rst_dst_ni   (rst_mgmt_ni),
+      .dst_data_o   (rx_snap),
+      .dst_updated_o(unused_updated_rx_snap)
+  );
+
+  // Client domain snapshot
+  qph_client_stats u_client_stats (
+      .clk_i                 (clk_client_i),
+      .rst_ni                (rst_client_ni),
+      .rst_stats_ni          (rst_client_stats_n),
+      .frame_drop_i          (frame_drop_i),
+      .frame_cut_i           (frame_cut_i),
+      .idle_insert_count_i   (idle_insert_count_i),
+      .idle_delete_count_i   (idle_delete_count_i),
+      .ebuf_bad_frame_count_i(ebuf_bad_frame_count_i),
+      .snap_o                (client_snap_src)
+  );
+
+  qph_cdc_handshake #(
+      .WIDTH($bits(client_snap_t))
+  ) u_client_snap_cdc (
+      .clk_src_i    (clk_client_i),
+      .rst_src_ni   (rst_client_stats_n),
+      .src_data_i   (client_snap_src),
+      .src_send_i   (1'b0),
+      .src_busy_o   (unused_busy_client_snap),
+      .clk_dst_i    (clk_tx_i),
+      .rst_dst_ni   (rst_mgmt_ni),
+      .dst_data_o   (client_snap),
+      .dst_updated_o(unused_updated_client_snap)
+  );
+
+  // Counters in map order
+  for (genvar i = 0; i < RX_COUNTERS; i++) begin : g_rx_counters
+    assign counters[i] = rx_snap.count[i];
+  end
+
+  assign counters[CNT_FRAME_DROP] = client_snap.frame_drop;
+  assign counters[CNT_CLIENT_FRAME_CUT] = client_snap.frame_cut;
+  assign counters[CNT_RX_IDLE_INSERT] = client_snap.idle_insert;
+  assign counters[CNT_RX_IDLE_DELETE] = client_snap.idle_delete;
+  assign counters[CNT_EBUF_BAD_FRAME] = client_snap.ebuf_bad_frame;
+
+  `QPH_ASSERT_KNOWN(MdioKnown, clk_tx_i, rst_mgmt_ni, {mdio_oe_o, mdio_o})
+  `QPH_ASSERT_KNOWN(CommitKnown, clk_tx_i, rst_mgmt_ni, thp_commit_o)
+  `QPH_ASSERT_KNOWN(EqCommitKnown, clk_rx_i, rst_rx_ni, eq_cfg_valid_o)
+
+endmodule

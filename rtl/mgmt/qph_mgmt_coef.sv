@@ -1,0 +1,251 @@
+// Coefficient shadows and commits
+
+`include "qph_assert.svh"
+
+module qph_mgmt_coef
+  import qph_pkg::*;
+  import qph_eq_pkg::*;
+  import qph_mgmt_pkg::*;
+  import qph_regs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Extended map access
+    input  ext_req_t        req_i,
+    output logic     [15:0] rdata_o,
+
+    // Framer and THP, tx domain
+    input  logic           rst_tx_ni,
+    input  logic           blk_start_i,
+    input  logic           switch_pending_i,
+    input  logic     [3:0] countdown_i,
+    input  logic           refused_i,
+    output logic           thp_commit_o,
+    output logic     [3:0] thp_commit_set_o,
+    output logic           refused_clr_o,
+    output thp_set_t       thp_taps_o,
+    output logic     [3:0] restart_set_o,
+
+    // Equalizer commit and its state in the rx snapshot
+    output eq_cfg_t eq_cfg_o,
+    input  logic    eq_armed_i,
+    input  logic    eq_live_i
+);
+
+  if (EXT_FFE_TAP[3:0] != '0 || EXT_FFE_TAP_COUNT != NUM_TAPS) begin : g_ffe_check
+    $error("FFE_TAP must be 16 registers on a 16-register boundary");
+  end
+  if (EXT_FB_TAP[3:0] != '0 || EXT_FB_TAP_COUNT != NUM_TAPS) begin : g_fb_check
+    $error("FB_TAP must be 16 registers on a 16-register boundary");
+  end
+  if (EXT_THP_TAP[3:0] != '0 || EXT_THP_TAP_COUNT != NUM_TAPS) begin : g_thp_check
+    $error("THP_TAP must be 16 registers on a 16-register boundary");
+  end
+
+  localparam logic [11:0] FfeBlock = EXT_FFE_TAP[15:4];
+  localparam logic [11:0] FbBlock = EXT_FB_TAP[15:4];
+  localparam logic [11:0] ThpBlock = EXT_THP_TAP[15:4];
+
+  logic [3:0] tap;
+  logic ffe_commit;
+  logic thp_commit;
+
+  ffe_set_t ffe_q;
+  main_delay_t main_delay_q;
+  set_num_t partner_set_q;
+  thp_set_t fb_q;
+  thp_set_t thp_q;
+  set_num_t thp_set_q;
+  eq_cfg_t eq_cfg_q;
+
+  logic commit_q;
+  logic check_q;
+  logic skip_q;
+  logic check_skip_q;
+  logic lost_q;
+  logic accepted;
+  thp_set_t stage_q;
+  set_num_t stage_set_q;
+  logic due_q;
+  thp_set_t taps_q;
+  set_num_t taps_set_q;
+  logic [3:0] countdown_prev_q;
+  logic switch_seen;
+  thp_set_t live_q;
+  set_num_t live_set_q;
+  set_num_t last_set_q;
+  logic refused_q;
+  logic [15:0] rdata_q;
+
+  assign tap = req_i.addr[3:0];
+  assign ffe_commit = req_i.wr && req_i.addr == EXT_FFE_COMMIT && req_i.wdata[1:0] != '0;
+  assign thp_commit = req_i.wr && req_i.addr == EXT_THP_COMMIT && req_i.wdata[0];
+
+  // Shadow registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ffe_q         <= '0;
+      main_delay_q  <= '0;
+      partner_set_q <= '0;
+      fb_q          <= '0;
+      thp_q         <= '0;
+      thp_set_q     <= '0;
+    end else if (req_i.wr) begin
+      if (req_i.addr[15:4] == FfeBlock) ffe_q[tap] <= ffe_tap_t'(req_i.wdata);
+      if (req_i.addr[15:4] == FbBlock) fb_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (req_i.addr[15:4] == ThpBlock) thp_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (req_i.addr == EXT_FFE_MAIN_DELAY) main_delay_q <= req_i.wdata[MAIN_DELAY_W-1:0];
+      if (req_i.addr == EXT_FFE_PARTNER_SET) partner_set_q <= req_i.wdata[SET_NUM_W-1:0];
+      if (req_i.addr == EXT_THP_SET) thp_set_q <= req_i.wdata[SET_NUM_W-1:0];
+    end
+  end
+
+  // Copy the FFE and feedback shadows into a numbered commit. Number 0 means
+  // no commit since the management reset, so the count skips it on a wrap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_cfg_q <= '0;
+    end else if (ffe_commit) begin
+      eq_cfg_q.commit_seq  <= (eq_cfg_q.commit_seq == '1) ? commit_seq_t'(1) :
+          eq_cfg_q.commit_seq + 1'b1;
+      eq_cfg_q.apply_now <= req_i.wdata[1];
+      eq_cfg_q.partner_set <= partner_set_q;
+      eq_cfg_q.fb_taps <= fb_q;
+      eq_cfg_q.main_delay <= main_delay_q;
+      eq_cfg_q.ffe_taps <= ffe_q;
+    end
+  end
+
+  // Send a THP commit to the framer and read its verdict a cycle later. The
+  // framer clears its refused flag with each commit, so the flag belongs to
+  // this commit alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q     <= 1'b0;
+      check_q      <= 1'b0;
+      skip_q       <= 1'b0;
+      check_skip_q <= 1'b0;
+      lost_q       <= 1'b0;
+    end else begin
+      commit_q     <= thp_commit;
+      skip_q       <= due_q;
+      check_q      <= commit_q;
+      check_skip_q <= skip_q;
+      lost_q       <= !rst_tx_ni;
+    end
+  end
+
+  // Copy the THP shadows at the commit. While an accepted copy waits for its
+  // block start the framer refuses every commit, so that copy is kept. The
+  // copy has no reset, because it must survive a management reset while its
+  // switch is pending, and a commit may be taken as the tx reset ends.
+  always_ff @(posedge clk_i) begin
+    if (thp_commit && !due_q) begin
+      stage_q     <= thp_q;
+      stage_set_q <= thp_set_q;
+    end
+  end
+
+  assign accepted = check_q && !refused_i && !lost_q;
+
+  // Hand an accepted set to THP at the next block start. A switch that went
+  // live at the block start of the commit itself loads its taps later in that
+  // block, so the taps must not change before the following block start. This
+  // state belongs to the tx datapath, so a management reset leaves a pending
+  // switch intact.
+  always_ff @(posedge clk_i or negedge rst_tx_ni) begin
+    if (!rst_tx_ni) begin
+      due_q <= 1'b0;
+    end else if (accepted) begin
+      due_q <= 1'b1;
+    end else if (due_q && blk_start_i) begin
+      due_q <= 1'b0;
+    end
+  end
+
+  // Offer the live set again while the tx domain is in reset, because a tx
+  // reset drops a pending switch and the partner still runs the live set.
+  // The tx reset asserts synchronously, so it reloads the taps on clock edges.
+  always_ff @(posedge clk_i) begin
+    if (!rst_tx_ni) begin
+      taps_q     <= live_q;
+      taps_set_q <= live_set_q;
+    end else if (due_q && blk_start_i) begin
+      taps_q     <= stage_q;
+      taps_set_q <= stage_set_q;
+    end
+  end
+
+  // Note the set that goes live where a countdown ends
+  always_ff @(posedge clk_i or negedge rst_tx_ni) begin
+    if (!rst_tx_ni) countdown_prev_q <= '0;
+    else countdown_prev_q <= countdown_i;
+  end
+
+  assign switch_seen = blk_start_i && countdown_prev_q == 4'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q     <= '0;
+      live_set_q <= '0;
+    end else if (switch_seen) begin
+      live_q     <= taps_q;
+      live_set_q <= taps_set_q;
+    end
+  end
+
+  // Outcome of the last commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_set_q <= '0;
+      refused_q  <= 1'b0;
+    end else if (check_q) begin
+      refused_q <= !accepted;
+      if (accepted) last_set_q <= stage_set_q;
+    end
+  end
+
+  // Read back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (req_i.rd) begin
+      rdata_q <= '0;
+      if (req_i.addr[15:4] == FfeBlock) rdata_q <= ffe_q[tap];
+      if (req_i.addr[15:4] == FbBlock) rdata_q[THP_TAP_W-1:0] <= fb_q[tap];
+      if (req_i.addr[15:4] == ThpBlock) rdata_q[THP_TAP_W-1:0] <= thp_q[tap];
+      case (req_i.addr)
+        EXT_FFE_MAIN_DELAY: rdata_q[MAIN_DELAY_W-1:0] <= main_delay_q;
+        EXT_FFE_PARTNER_SET: rdata_q[SET_NUM_W-1:0] <= partner_set_q;
+        EXT_FFE_COMMIT: begin
+          rdata_q[4]    <= eq_armed_i;
+          rdata_q[5]    <= eq_live_i;
+          rdata_q[15:8] <= eq_cfg_q.commit_seq;
+        end
+        EXT_THP_SET: rdata_q[SET_NUM_W-1:0] <= thp_set_q;
+        EXT_THP_COMMIT: begin
+          rdata_q[1]   <= switch_pending_i || due_q;
+          rdata_q[2]   <= refused_q;
+          rdata_q[7:4] <= last_set_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign rdata_o = rdata_q;
+  assign thp_commit_o = commit_q;
+  assign thp_commit_set_o = stage_set_q;
+  assign refused_clr_o = commit_q;
+  assign thp_taps_o = taps_q;
+  assign restart_set_o = live_set_q;
+  assign eq_cfg_o = eq_cfg_q;
+
+  `QPH_ASSERT(SkippedCommitRefused, clk_i, rst_ni,
+              !(check_q && check_skip_q) || refused_i || lost_q)
+  `QPH_ASSERT_NEVER(CommitWhileChecking, clk_i, rst_ni, thp_commit && (commit_q || check_q))
+  `QPH_ASSERT_NEVER(SeqZeroAfterCommit, clk_i, rst_ni, $past(ffe_commit)
+                    && eq_cfg_q.commit_seq == '0)
+
+endmodule

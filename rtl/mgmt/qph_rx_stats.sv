@@ -1,0 +1,98 @@
+// Receive status and counters
+
+`include "qph_assert.svh"
+
+module qph_rx_stats
+  import qph_pkg::*;
+  import qph_eq_pkg::*;
+  import qph_mgmt_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,       // rx datapath reset, shared with the units
+    input logic rst_stats_ni, // management reset in this clock domain
+
+    // Status
+    input link_state_e       link_state_i,
+    input logic              link_up_i,
+    input logic              locked_i,
+    input logic              phase_locked_i,
+    input link_state_e       partner_state_i,
+    input logic        [3:0] partner_tx_set_i,
+    input logic        [3:0] partner_next_set_i,
+    input logic              partner_switch_pending_i,
+    input logic              eq_armed_i,
+    input logic              eq_live_i,
+    input commit_seq_t       eq_active_seq_i,
+    input ebuf_fill_t        ebuf_fill_i,
+
+    // Running totals of the units
+    input count_t hdr_fail_count_i,
+    input count_t hdr_good_count_i,
+    input count_t hdr_corrected_count_i,
+    input count_t cw_fail_count_i,
+    input count_t bits_corrected_count_i,
+    input count_t blk_err_count_i,
+    input count_t phase_mismatch_count_i,
+
+    output rx_snap_t snap_o
+);
+
+  // Largest step of each total in one cycle fits in these bits: one event a
+  // cycle, two header corrections per header codeword, 28 level-1 corrections
+  // per codeword
+  localparam int unsigned IncW[RX_COUNTERS] = '{2, 2, 2, 2, 5, 2, 2};
+
+  count_t [RX_COUNTERS-1:0] totals;
+  count_t [RX_COUNTERS-1:0] counts;
+  rx_status_t status_q;
+  logic [LINK_DROPS_W-1:0] drops_q;
+
+  assign totals[CNT_HDR_FAIL] = hdr_fail_count_i;
+  assign totals[CNT_HDR_GOOD] = hdr_good_count_i;
+  assign totals[CNT_HDR_CORRECTED] = hdr_corrected_count_i;
+  assign totals[CNT_CW_FAIL] = cw_fail_count_i;
+  assign totals[CNT_CW_CORRECTED] = bits_corrected_count_i;
+  assign totals[CNT_BLK_ERR] = blk_err_count_i;
+  assign totals[CNT_PHASE_MISMATCH] = phase_mismatch_count_i;
+
+  for (genvar i = 0; i < RX_COUNTERS; i++) begin : g_count
+    qph_mgmt_counter #(
+        .INC_W     (IncW[i]),
+        .FROM_TOTAL(1'b1)
+    ) u_count (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_stats_ni),
+        .rst_src_ni(rst_ni),
+        .value_i   (totals[i][IncW[i]-1:0]),
+        .count_o   (counts[i])
+    );
+  end
+
+  // Register the status, which the rx reset clears asynchronously
+  always_ff @(posedge clk_i or negedge rst_stats_ni) begin
+    if (!rst_stats_ni) begin
+      status_q <= '0;
+      drops_q  <= '0;
+    end else begin
+      status_q.link_state             <= link_state_i;
+      status_q.link_up                <= link_up_i;
+      status_q.locked                 <= locked_i;
+      status_q.phase_locked           <= phase_locked_i;
+      status_q.partner_state          <= partner_state_i;
+      status_q.partner_tx_set         <= partner_tx_set_i;
+      status_q.partner_next_set       <= partner_next_set_i;
+      status_q.partner_switch_pending <= partner_switch_pending_i;
+      status_q.eq_armed               <= eq_armed_i;
+      status_q.eq_live                <= eq_live_i;
+      status_q.eq_active_seq          <= eq_active_seq_i;
+      status_q.ebuf_fill              <= ebuf_fill_i;
+      status_q.link_drops             <= drops_q;
+      if (status_q.link_up && !link_up_i) drops_q <= drops_q + 1'b1;
+    end
+  end
+
+  assign snap_o = '{count: counts, status: status_q};
+
+  `QPH_ASSERT_KNOWN(StatusKnown, clk_i, rst_stats_ni, status_q)
+
+endmodule

@@ -1,0 +1,62 @@
+// Variant A: GMII client port
+rtl/pkg/qph_pkg.sv
+rtl/rx/qph_eq_pkg.sv
+rtl/rx/qph_msd2_pkg.sv
+rtl/rx/qph_bch_dec_pkg.sv
+rtl/tx/qph_pcs_tx_pkg.sv
+rtl/mgmt/qph_regs_pkg.sv
+rtl/mgmt/qph_mgmt_pkg.sv
+rtl/rx/qph_acq_pkg.sv
+rtl/common/qph_sync.sv
+rtl/common/qph_reset_sync.sv
+rtl/common/qph_cdc_link.sv
+rtl/common/qph_cdc_handshake.sv
+rtl/common/qph_async_fifo.sv
+rtl/common/qph_ram_1p.sv
+rtl/common/qph_ram_1r1w.sv
+rtl/tx/qph_bch_enc.sv
+rtl/tx/qph_mlcc_enc.sv
+rtl/tx/qph_thp.sv
+rtl/rx/qph_eq_coef.sv
+rtl/rx/qph_eq_ffe.sv
+rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq.sv
+rtl/rx/qph_msd1_l2buf.sv
+rtl/rx/qph_msd1.sv
+rtl/rx/qph_msd2_detect.sv
+rtl/rx/qph_msd2_align.sv
+rtl/rx/qph_msd2_dec65.sv
+rtl/rx/qph_msd2_client.sv
+rtl/rx/qph_msd2.sv
+rtl/rx/qph_bch_syndrome.sv
+rtl/rx/qph_bch_bm.sv
+rtl/rx/qph_bch_chien.sv
+rtl/rx/qph_bch_dec.sv
+rtl/tx/qph_pcs_tx_writer.sv
+rtl/tx/qph_pcs_tx_adapter.sv
+rtl/tx/qph_pcs_tx_enc.sv
+rtl/tx/qph_pcs_tx_gearbox.sv
+rtl/tx/qph_pcs_tx.sv
+rtl/tx/qph_pilot_gen.sv
+rtl/tx/qph_hdr_builder.sv
+rtl/tx/qph_tx_framer.sv
+rtl/rx/qph_hdr_bch_dec.sv
+rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link.sv
+rtl/mgmt/qph_mgmt_counter.sv
+rtl/mgmt/qph_rx_stats.sv
+rtl/mgmt/qph_client_stats.sv
+rtl/mgmt/qph_mdio_slave.sv
+rtl/mgmt/qph_regfile.sv
+rtl/mgmt/qph_mgmt_coef.sv
+rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt.sv
+rtl/rx/qph_acq_corr.sv
+rtl/rx/qph_acq_phase.sv
+rtl/rx/qph_acq_tag.sv
+rtl/rx/qph_acq_agc.sv
+rtl/rx/qph_acq.sv
+rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing.sv
+rtl/top/qph_core.sv
+rtl/top/qph_gmii_top.sv

@@ -1,0 +1,86 @@
+// Every module of the design, for unit lint and elaboration
+rtl/pkg/qph_pkg.sv
+// unit: qph_mlcc_enc
+rtl/tx/qph_bch_enc.sv
+rtl/tx/qph_mlcc_enc.sv
+// unit: qph_thp
+rtl/tx/qph_thp.sv
+// unit: qph_eq
+rtl/rx/qph_eq_pkg.sv
+rtl/rx/qph_eq_coef.sv
+rtl/rx/qph_eq_ffe.sv
+rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq.sv
+rtl/common/qph_sync.sv
+rtl/common/qph_reset_sync.sv
+rtl/common/qph_cdc_link.sv
+rtl/common/qph_cdc_handshake.sv
+rtl/common/qph_async_fifo.sv
+rtl/common/qph_ram_1p.sv
+rtl/common/qph_ram_1r1w.sv
+// unit: qph_sync
+// unit: qph_reset_sync
+// unit: qph_cdc_link
+// unit: qph_cdc_handshake
+// unit: qph_async_fifo
+// unit: qph_ram_1p
+// unit: qph_ram_1r1w
+// unit: qph_msd1
+rtl/rx/qph_msd1_l2buf.sv
+rtl/rx/qph_msd1.sv
+// unit: qph_msd2
+rtl/rx/qph_msd2_pkg.sv
+rtl/rx/qph_msd2_detect.sv
+rtl/rx/qph_msd2_align.sv
+rtl/rx/qph_msd2_dec65.sv
+rtl/rx/qph_msd2_client.sv
+rtl/rx/qph_msd2.sv
+// unit: qph_bch_dec
+rtl/rx/qph_bch_dec_pkg.sv
+rtl/rx/qph_bch_syndrome.sv
+rtl/rx/qph_bch_bm.sv
+rtl/rx/qph_bch_chien.sv
+rtl/rx/qph_bch_dec.sv
+// unit: qph_pcs_tx
+rtl/tx/qph_pcs_tx_pkg.sv
+rtl/tx/qph_pcs_tx_writer.sv
+rtl/tx/qph_pcs_tx_adapter.sv
+rtl/tx/qph_pcs_tx_enc.sv
+rtl/tx/qph_pcs_tx_gearbox.sv
+rtl/tx/qph_pcs_tx.sv
+// unit: qph_tx_framer
+rtl/tx/qph_pilot_gen.sv
+rtl/tx/qph_hdr_builder.sv
+rtl/tx/qph_tx_framer.sv
+// unit: qph_link
+rtl/rx/qph_hdr_bch_dec.sv
+rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link.sv
+// unit: qph_mgmt
+rtl/mgmt/qph_regs_pkg.sv
+rtl/mgmt/qph_mgmt_pkg.sv
+rtl/mgmt/qph_mgmt_counter.sv
+rtl/mgmt/qph_rx_stats.sv
+rtl/mgmt/qph_client_stats.sv
+rtl/mgmt/qph_mdio_slave.sv
+rtl/mgmt/qph_regfile.sv
+rtl/mgmt/qph_mgmt_coef.sv
+rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt.sv
+// unit: qph_rx_stats
+// unit: qph_client_stats
+// unit: qph_acq
+rtl/rx/qph_acq_pkg.sv
+rtl/rx/qph_acq_corr.sv
+rtl/rx/qph_acq_phase.sv
+rtl/rx/qph_acq_tag.sv
+rtl/rx/qph_acq_agc.sv
+rtl/rx/qph_acq.sv
+// unit: qph_timing
+rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing.sv
+// unit: qph_axis_tx_adapter
+// unit: qph_axis_rx_adapter
+rtl/top/qph_axis_pkg.sv
+rtl/top/qph_axis_tx_adapter.sv
+rtl/top/qph_axis_rx_adapter.sv

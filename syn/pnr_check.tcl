@@ -1,0 +1,22 @@
+# Routed timing at both corners
+
+source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(QPH_SYN)/report.tcl
+
+# Load the final layout with its extracted parasitics
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# Count the violations left by the detailed router
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {![file exists $drc_file]} {
+  error "$drc_file not found"
+}
+set handle [open $drc_file r]
+set drc [regexp -all -line {^\s*violation type:} [read $handle]]
+close $handle
+
+# Write the summary
+set paths [qph_read_paths $::env(QPH_SYN)/paths.txt $::env(DESIGN_NAME)]
+qph_report $::env(QPH_OUT)/summary.txt $::env(QPH_OUT)/timing.rpt {WC BC} $paths [list "drc $drc"]
