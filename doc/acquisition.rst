@@ -154,7 +154,7 @@ steps. A change of one step or less is ignored, and a change is limited to 24
 steps (6 dB) per block.
 
 While ``agc_enable_i`` is low the gain word follows ``gain_i`` with one cycle
-of delay, which is the mode of the first release. When ``agc_enable_i`` rises,
+of delay, which is the mode used while the coefficient sets come from management. When ``agc_enable_i`` rises,
 the loop starts from ``gain_i``. In reset ``pga_gain_o`` is 128 (0 dB).
 
 Timing error detector

@@ -209,7 +209,7 @@ reset are lost on both sides and the core ends a frame on the line with an
 error code, as the specification describes for ``rst_client_n_i``. A sink that
 shares the reset drops its partial packet.
 
-Note the following two limits of this release:
+Note the following two limits of the adapters:
 
 * The software reset (``CONTROL.SW_RESET``) resets the client side of
   ``qph_core`` but not the adapters, because the core does not bring its client

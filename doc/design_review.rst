@@ -28,7 +28,7 @@ not exist yet.
      - Client FIFO of 32 entries of 8 bytes. Idle insertion and deletion decided
        on the fill sampled once per data sub-block at a fixed schedule point. Gaps
        never shortened below 8 bytes.
-     - COVERAGE_ROW1
+     - Unit cases ``pcs_tx/b2b64_fast``, ``b2b64_slow``, ``b2b1522_fast`` and ``b2b1522_slow`` (±200 ppm) (FIFO level assertions on). Top-level ``top/throughput_15m`` and ``top/throughput_50m`` at full size, 100 ppm apart, and ``top/straddle`` for frames across every kind of small sub-block.
    * - 2
      - high
      - Header symbols are BPSK and not precoded. After an FFE trained as the
@@ -38,7 +38,7 @@ not exist yet.
      - ``qph_eq`` runs a 16-tap feedback filter at small sub-block positions in
        every state, on known pilots, guard zeros and BPSK header decisions. The
        header receiver takes its output.
-     - COVERAGE_ROW2
+     - ``top/hdr_crc_50m`` reads the header failure counter as zero in Data on the 50 m channel at 25.01 dB. ``eq/feedback_full`` and the ``rxchain`` cases on 50 m compare the feedback filter with the model. The Train-state run does not exist yet, because training is not built.
    * - 3
      - high
      - A Mueller-Mueller detector on FFE outputs reads ``c(+1) - c(-1)``. Training
@@ -47,7 +47,7 @@ not exist yet.
      - Pilot-aided timing error from ADC words against known pilots, never from
        FFE outputs. The decision-directed detector in data mode anchors the FFE
        main tap.
-     - COVERAGE_ROW3
+     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. The two-instance acquisition runs do not exist yet.
    * - 4
      - medium
      - THP change under traffic. A commits a new THP set for block N and B's
@@ -55,7 +55,7 @@ not exist yet.
        against A's old THP for up to a block.
      - An FFE commit only arms the set. ``qph_eq`` applies it at the block the
        partner's header names.
-     - COVERAGE_ROW4
+     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). A top-level THP change under traffic with the partner's commit at different points of the countdown does not exist yet.
    * - 5
      - medium
      - An elastic buffer set point sized as a ceiling underflows in the long gap
@@ -63,7 +63,7 @@ not exist yet.
        sub-block.
      - A floor of 36 entries at the start of the long gap, fill sampled at a fixed
        schedule point, peak inside 64 entries.
-     - COVERAGE_ROW5
+     - ``msd2/ppm_fast`` and ``msd2/ppm_slow`` (fill 38 to 42 entries at the start of the long gap, floor 7 to 9, peak 42 of 64), with level assertions on. ``top/latency_full`` measures ADC to client in the same kind of run.
    * - 6
      - high
      - Client reset alone mid-traffic: the elastic buffer's read pointer returns
@@ -73,7 +73,7 @@ not exist yet.
      - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
        either side empties both sides, both ports stay not ready until both sides
        are out of reset, and a cut frame leaves with an error.
-     - COVERAGE_ROW6
+     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_rx`` and ``top/reset_rx_a`` pass. ``top/reset_tx`` and ``top/reset_client`` fail and are listed in :doc:`known_issues`.
    * - 7
      - medium
      - rx reset alone in forced Data: the rx copies of the taps return to
@@ -83,21 +83,21 @@ not exist yet.
      - A separate management reset for the registers. Domain resets never clear a
        register. Every configuration handshake sends its word again when its
        destination leaves reset.
-     - COVERAGE_ROW7
+     - ``top/reset_rx``: the link returns with the loaded taps and no MDIO write, and read-back matches what runs. ``mgmt/rx_reset`` and ``mgmt/tx_reset`` check that registers survive.
    * - 8
      - medium
      - The full-size top-level runs that the targets need are about 95 blocks of
        two instances, far beyond a ten-minute CI run on two cores.
      - ``qph_core`` takes the number of codewords per data sub-block as a
        parameter, 8 in every shipped top. Tests that measure no target may use 1.
-     - COVERAGE_ROW8
+     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The CI time was measured on an 8-core machine only (see README). No 2-core figure exists yet.
    * - 9
      - medium
      - A programmable power scale inside the THP loop needs two multiplies and a
        rounding add in the one-cycle loop, about 6.9 ns against 3.077 ns.
      - THP feeds back its output at 4 fractional bits, the modulo range fills the
        9-bit DAC word at unit scale, and power scaling sits after the loop.
-     - COVERAGE_ROW9
+     - ``make synth SYNTH_TOP=qph_thp`` gives +1,856 ps of slack on the loop path and ``make pnr`` of ``qph_thp`` +1,481 ps at the slow corner (see :doc:`implementation`). The ``thp`` unit cases run with the range assertion on.
    * - 10
      - high
      - Two ends start apart. A enters Train while B is still in S1-only and sends
@@ -107,7 +107,7 @@ not exist yet.
      - Header failures count towards relink only after the first good header since
        S1-only. A partner reset is a partner state earlier than the partner's own
        previous report.
-     - COVERAGE_ROW10
+     - The rule is in the specification (Link controller and startup). The startup machine is not built, so no test exists yet.
    * - 11
      - high
      - Fallback retrains the FFE and feedback filter that live traffic uses, while
@@ -115,7 +115,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - COVERAGE_ROW11
+     - The rule is in the specification. The second bank is not built, so no test exists yet.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next
@@ -123,7 +123,7 @@ not exist yet.
      - The FFE commit names the partner set number it belongs to and stays armed
        until the partner's header brings that set live. Immediate application is a
        separate command.
-     - COVERAGE_ROW12
+     - ``eq/arming`` (a commit for a set the partner never announces stays armed, and an immediate commit applies at the next block start) and ``mgmt/ffe_commit``.
    * - 13
      - medium
      - An asynchronous tx datapath reset clears an event pulse just before a clock
@@ -131,4 +131,4 @@ not exist yet.
        others.
      - The tx datapath reset is asserted synchronously to ``clk_tx_i`` as well as
        released synchronously.
-     - COVERAGE_ROW13
+     - ``qph_core`` asserts the tx datapath reset on a clock edge while management is out of reset. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. ``make synth`` times the path from the tx reset synchronizer into the management commit logic as an ordinary synchronous path (worst ``clk_tx`` path, positive slack).

@@ -565,6 +565,19 @@ small sub-blocks), the small sub-block number within its kind (``k`` of PHSk or
 S2k), the symbol index in the sub-block, and in data the codeword and the
 symbol index in the codeword. ``blk_start`` marks symbol 0 of S1.
 
+The S1 correlation peaks at the sample where the channel's main cursor lands.
+``qph_acq`` gives that sample the tag of S1 symbol ``143 + MAIN_LAG``, where
+``MAIN_LAG`` is a register. When it equals the lag of the main cursor in the
+channel estimate, the tag of every ADC word names the symbol whose channel tap
+0 falls on that word, which is the convention of the C model and of the FFE
+main-tap delay. Software must load ``MAIN_LAG`` with the FFE set designed for
+the same channel estimate.
+
+Codewords that arrive while the link is not up are decoded as failed, so their
+65-bit blocks become error blocks, and they are not counted as failed or
+corrected codewords. A partner in S1-only sends zero data sub-blocks, which
+would otherwise reach the client and the counters as noise.
+
 Decoder streams
 ~~~~~~~~~~~~~~~
 

@@ -1,12 +1,74 @@
 Verification
 ============
 
+The design is checked at three levels. Every unit has a self-checking
+testbench in ``dv/tb/<unit>``, with expected values from the C reference
+model, galois or an independent implementation written from the
+specification. The chain testbenches ``txchain`` and ``rxchain`` compare every
+unit boundary of the transmit and receive paths with the model (see
+:doc:`verification_chains`). The top-level testbench runs two instances back to
+back through the channel model. ``make test`` runs every case of every
+testbench from random initial state with assertions on, and
+:doc:`mutation` describes the planted faults.
+
+.. list-table:: Testbenches
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Testbench
+     - Scope
+   * - ``common``
+     - crossings, reset synchronizer and RAM wrappers
+   * - ``pcs_tx``, ``mlcc_enc``, ``thp``, ``framer``
+     - transmit units (see :doc:`pcs_tx`, :doc:`tx_encoder`, :doc:`header`)
+   * - ``acq``, ``eq``, ``msd1``, ``bch_dec``, ``msd2``, ``link``
+     - receive units (see :doc:`acquisition`, :doc:`equalizer`, :doc:`msd1`,
+       :doc:`bch_dec`, :doc:`msd2`, :doc:`header`)
+   * - ``mgmt``, ``axis``
+     - management and the AXI4-Stream adapters (see :doc:`interface`,
+       :doc:`axis`)
+   * - ``model``
+     - the C model and channel model against the specification and galois
+   * - ``txchain``, ``rxchain``
+     - unit boundaries against the model
+   * - ``top``
+     - two instances of ``qph_gmii_top`` through the channel model
+
+Planned cases
+-------------
+
+These cases belong to parts that are not built yet. Their rules are in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it must show
+   * - Ends that start apart
+     - Release B four blocks after A with a header-failure limit of 4. Neither
+       end relinks, and both reach Data within 16 blocks.
+   * - Partner state behind the local one
+     - A reaches Offer while B still reports Train. A waits and does not relink.
+   * - Fallback under traffic
+     - Change the channel in Data so that fallback retrains. No frame is lost or
+       marked bad while the training bank adapts, and both banks switch at the
+       announced block.
+   * - THP change under traffic
+     - A commits a new THP set under traffic, and B's FFE commit for that set
+       lands at several points of A's countdown. No frame is lost or marked bad.
+   * - Acquisition and tracking
+     - From reset at random phase and 100 ppm apart, both ends reach Data within
+       16 blocks on both channels, with an rms timing error of at most 2% of a
+       symbol over 4 blocks after lock and the FFE main tap in place.
+
 Top-level testbench
 -------------------
 
 The top-level testbench ``tb_top`` in ``dv/tb/top`` runs two instances of
 ``qph_gmii_top``, A and B, back to back through the C channel model in
-first-release mode, with ideal sampling and the coefficient sets loaded over
+ideal-sampling mode, with the timing loop held and the coefficient sets loaded over
 MDIO. Every case builds from ``dv/tb/top/files.f``, which takes the design from
 ``rtl/qph_gmii_top.f`` and adds the reference model, the channel model and the
 testbench. You build and run it with::

@@ -59,3 +59,46 @@ make lint elab test
 line `N passed, N failed`. Known failures are listed in
 `dv/known_failures.txt` and in `doc/known_issues.rst`. `bash .ci/run` installs
 the Python packages it needs (galois) and runs the three targets.
+
+## Measured results
+
+| Figure | Target | Measured | Where measured |
+|---|---|---|---|
+| Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 847 and 857 frames, 50 m: 833 and 878 frames, all intact, 0.99 Gb/s offered each way | `make test`, `top/throughput_15m`, `top/throughput_50m` |
+| BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
+| BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles | `make test`, `bch_dec/full_rate_t28` |
+| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,853 to 2,138 rx cycles | `make test`, `top/latency_full`, `top/throughput_15m` |
+| Fixed-point loss against floating point at a codeword failure rate of 1e-3 | at most 0.5 dB | 0.16 dB on 50 m, 0.07 dB on 15 m | `make model`, then `build/model/qph_cli --full` |
+| Transmit chain against the model | bit-exact | bit-exact at every unit boundary and on every DAC word | `make test`, `txchain/*`, `top/*` |
+| Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
+| THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
+| Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells) | `make synth` |
+| RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 1.7% on the unit testbench | `make test`, `acq/loop_full` |
+
+The acquisition target (both ends in Data within 16 blocks from reset) is not
+measured yet, because the startup machine is not built. See
+`doc/known_issues.rst` for everything that is not built or not met.
+
+## Test sizes and run time
+
+`qph_core` takes the number of codewords per data sub-block as a parameter. It
+is 8 in every shipped file list. Top-level cases that measure no target use 1,
+which gives 32,144-symbol blocks. At that size the line carries about
+0.88 Gb/s of client data, so those cases run the client clocks at the
+shortened line's byte rate.
+
+| Top-level cases | Codewords per sub-block |
+|---|---|
+| `ideal_random`, `short_frames`, `b2b_short`, `ch15_clean`, `ch15_snr`, `ch50_clean`, `ch50_snr`, `hdr_crc_50m`, `straddle`, every `reset_*` case | 1 |
+| `latency_full`, `throughput_15m`, `throughput_50m` | 8 |
+
+On an 8-core machine `make -j4 test` took 8 minutes 16 seconds of wall time
+(35 minutes of CPU) for 194 cases. A 2-core machine has not been measured.
+`make mutants` adds the mutation runs of the units listed in
+`dv/mutants/units.txt`.
+
+## Tools
+
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy, GCC,
+Python 3.11 with NumPy and galois, and the OpenROAD flow with the ASAP7
+platform for `make synth` and `make pnr`.
