@@ -38,6 +38,14 @@ Features not built yet
        not counted by management.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Mutation shares
+     - ``make mutants`` runs the shares of ``qph_pcs_tx``, ``qph_mlcc_enc``,
+       ``qph_thp``, ``qph_tx_framer``, ``qph_bch_dec`` and ``qph_link``. The
+       shares of the other six units are drawn but have not joined CI
+       (``ci`` column of ``dv/mutants/units.txt``). The table was drawn before
+       any run but first committed after the first runs, and both waivers are
+       used (M01 and M02, proved equal by an sby miter, which the rule does not
+       name).
 
 Limits of the design as built
 -----------------------------
