@@ -1,3 +1,5 @@
+# Leave check_q unmatched and prove count_q, lock_q and avg_q together, because the extra
+# check only runs on the all-ones average of the first closed cycle
 [gold]
 read_slang -DSYNTHESIS -I{gold}/rtl/common {gold_files} --top {module}
 prep -top {module}
