@@ -219,6 +219,21 @@ package qph_pkg;
     LS_DATA    = 3'd3
   } link_state_e;
 
+  // Equalizer adaptation mode, set by the startup machine
+  typedef enum logic [1:0] {
+    EQ_MODE_FIXED    = 2'd0,
+    EQ_MODE_TRAIN    = 2'd1,
+    EQ_MODE_DATA     = 2'd2,
+    EQ_MODE_FALLBACK = 2'd3
+  } eq_mode_e;
+
+  // Equalizer report to the startup machine
+  typedef struct packed {
+    logic     converged;
+    logic     offer_valid;
+    thp_set_t offer_taps;
+  } eq_report_t;
+
   // Header message, bit 0 first on the line
   typedef struct packed {
     logic [15:0] crc;
