@@ -192,14 +192,24 @@ block start arrives for a block length plus 16 cycles (225,808 cycles for
        another set
      - stays armed
    * - 0
-     - the partner never announces ``partner_set``
+     - block start with ``psw_pending_i`` low and ``partner_set_i`` equal to
+       ``partner_set``
+     - applied at this block start
+   * - 0
+     - the partner neither announces nor runs ``partner_set``
      - stays armed until a new word replaces it
    * - either
      - a new word arrives before the armed set is applied
      - the new word is armed, the old one is dropped
 
 ``psw_next_i`` high means that the partner's header countdown names the next
-block start as the one where THP set ``psw_set_i`` goes live. The partner's new
+block start as the one where THP set ``psw_set_i`` goes live. ``partner_set_i``
+is the THP set that the partner's last good header reports in use, and
+``psw_pending_i`` is high while that header announces a switch. A set armed for
+the set that the partner already runs therefore goes live at the next block
+start, which lets a link recover when the FFE commit arrives after the
+partner's switch. A set armed ahead of the partner's commit waits for the
+announcement, because the partner's set in use is still the old one. The partner's new
 set is first used at the first data symbol of that block, 160 symbols after the
 block start, so the FFE and the feedback filter switch before any data symbol
 precoded with it arrives.

@@ -920,8 +920,10 @@ Writing ``FFE_COMMIT.ARM`` copies the 16 FFE taps, the main-tap delay, the 16
 feedback taps and ``FFE_PARTNER_SET`` into a commit with the next number
 (``FFE_COMMIT.SEQ``) and sends it to the equalizer. The equalizer arms the
 commit and applies it at the block start at which the partner's header countdown
-brings set ``FFE_PARTNER_SET`` live. A commit for a set that the partner never
-announces stays armed. Writing ``FFE_COMMIT.APPLY`` instead makes a commit that
+brings set ``FFE_PARTNER_SET`` live, or at the next block start when the
+partner's header already reports set ``FFE_PARTNER_SET`` in use and announces no
+switch. A commit for a set that the partner neither announces nor runs stays
+armed. Writing ``FFE_COMMIT.APPLY`` instead makes a commit that
 the equalizer applies at its next block start, or at once while the receiver has
 no block timing. You use it when the partner does not change its set, for
 example for the first sets after power-up. If both bits are written as 1,

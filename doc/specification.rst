@@ -665,8 +665,10 @@ feedback set and the THP set, and force the machine into Data with the timing
 loop held. A THP commit starts the countdown, and the set goes live at the
 announced block. An FFE commit names the partner THP set number that it belongs
 to. It only arms the new FFE and feedback sets, which ``qph_eq`` applies at the
-block where the partner's header countdown brings that set number live. A
-commit for a set the partner never announces stays armed. Immediate application
+block where the partner's header countdown brings that set number live, or at
+the next block start when the partner's header already reports that set in use
+with no switch pending. A commit for a set the partner neither announces nor
+runs stays armed. Immediate application
 at the next block start is a separate command, used when the partner does not
 change its set (for example to load the first sets after reset).
 
