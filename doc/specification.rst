@@ -691,6 +691,10 @@ every flop that management samples changes only on a clock edge.
        client FIFO is flushed on both sides and its write port is not ready until
        both sides are out of reset. Registers keep their values, and every
        configuration handshake sends its word again when the domain leaves reset.
+       The transmitter comes back with the THP set that was last live. Its first
+       block carries that set in ``tx_set`` and ``next_set`` with ``countdown``
+       0, loads its taps at the first data symbol as a switch does, and a switch
+       that was still pending is dropped.
    * - ``rst_rx_n_i``
      - Acquisition restarts and the link goes down. The elastic buffer is flushed
        on both sides, a frame cut by the flush leaves the client port with
