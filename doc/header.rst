@@ -153,8 +153,11 @@ The following rules apply to commits:
   so it is judged against the countdown of the new block and starts counting in
   the header of the block after it.
 * A length of 0 is treated as 1.
-* A reset clears the countdown, the armed commit and the refusal flag, and
-  ``tx_set_o`` returns to 0.
+* A reset clears the countdown, the armed commit and the refusal flag. The
+  first block after a reset is a switch block for the set on
+  ``restart_set_i``: its header carries that set in ``tx_set`` and
+  ``next_set`` with a countdown of 0, ``tx_set_o`` takes it at its
+  ``blk_start_o``, and its first data request carries ``tap_switch``.
 
 Ports
 ~~~~~
@@ -225,6 +228,10 @@ All ports are in the tx domain. ``CW_PER_SB`` (default
      - in
      - ``logic [3:0]``
      - countdown length in blocks, valid with ``thp_commit_i``
+   * - ``restart_set_i``
+     - in
+     - ``logic [3:0]``
+     - live THP set number, taken at the first block start after reset
    * - ``req_valid_o``
      - out
      - ``logic``
@@ -497,7 +504,9 @@ specification with galois for the BCH code. The testbench answers each request
 after ``TX_DATA_LEAD`` cycles with a word derived from the request, and checks
 every DAC word against its own S1 and S2 generators, the expected schedule and
 the expected header symbols, every request against the expected data slot, and
-the switch status at every block. If you change the vector scenarios, run the
+the switch status at every block. Every scenario drives a random value on
+``restart_set_i`` in blocks that follow no reset, so the framer must ignore it
+there. If you change the vector scenarios, run the
 script from the repository root to rewrite the vector files.
 
 ``tb_link`` connects a framer with ``CW_PER_SB`` = 1 to ``qph_link`` through a

@@ -289,6 +289,7 @@ module qph_core
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       (thp_restart_set),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (thp_valid),

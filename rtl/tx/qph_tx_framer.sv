@@ -23,6 +23,7 @@ module qph_tx_framer #(
     input logic       thp_commit_i,
     input logic [3:0] thp_commit_set_i,
     input logic [3:0] countdown_len_i,
+    input logic [3:0] restart_set_i,
 
     // Data-symbol requests and the THP return
     output logic               req_valid_o,
@@ -210,7 +211,9 @@ module qph_tx_framer #(
     end
   end
 
-  // Run the switch countdown, one header at a time
+  // Run the switch countdown, one header at a time. The first block after a
+  // reset switches to the restart set, so THP reloads the taps that the
+  // partner still expects.
   assign pending = armed_q || countdown_q != '0;
 
   // A commit in the block start cycle counts as made just after the block start
@@ -221,7 +224,11 @@ module qph_tx_framer #(
     next_set_d   = next_set_q;
     tx_set_d     = tx_set_q;
     switch_blk_d = 1'b0;
-    if (countdown_q == 4'd1) begin
+    if (first_blk_q) begin
+      next_set_d   = restart_set_i;
+      tx_set_d     = restart_set_i;
+      switch_blk_d = 1'b1;
+    end else if (countdown_q == 4'd1) begin
       countdown_d  = '0;
       tx_set_d     = next_set_q;
       switch_blk_d = 1'b1;

@@ -12,11 +12,14 @@ One line per block, all values hexadecimal:
 
     rst state mode pilot_amp hdr_amp offer_valid offer_set link_quality
     fallback_req commit commit_at_start commit_set commit_len clear
-    exp_tx_set exp_switch exp_countdown exp_pending exp_refused
+    restart_set exp_tx_set exp_switch exp_countdown exp_pending exp_refused
     offer_taps header
 
 rst asks for a framer reset late in the previous block. commit_at_start moves
-the commit from the middle of the block to its first cycle. exp_pending and
+the commit from the middle of the block to its first cycle. restart_set is
+the live set that management offers during the block. It is the set in use
+before a reset, or any set at block 0, and a random value elsewhere, which the
+framer must ignore. exp_pending and
 exp_refused are the status at the end of the block. offer_taps holds tap b1 in
 its low 14 bits. header has the first symbol of PHS0 in its most significant
 bit, and a 1 bit is sent as the negative level.
@@ -114,19 +117,24 @@ class FramerModel:
 
     def __init__(self, cw_per_sb):
         self.step = phase_step(cw_per_sb)
-        self.reset()
+        self.reset(0)
 
-    def reset(self):
+    def reset(self, restart_set):
         self.block = 0
         self.armed = None
         self.countdown = 0
-        self.next_set = 0
-        self.tx_set = 0
+        self.next_set = restart_set
+        self.tx_set = restart_set
         self.refused = 0
+        self.first = True
 
     def start_block(self):
         switch = 0
-        if self.countdown == 1:
+        if self.first:
+            # The first block after a reset switches to the restart set
+            self.first = False
+            switch = 1
+        elif self.countdown == 1:
             self.countdown = 0
             self.tx_set = self.next_set
             switch = 1
@@ -177,10 +185,16 @@ def random_inputs(rng, state=None):
 
 def render(blocks, cw_per_sb):
     model = FramerModel(cw_per_sb)
+    restart_rng = random.Random(len(blocks) * 16 + cw_per_sb)
     lines = []
-    for inputs in blocks:
-        if inputs["rst"]:
-            model.reset()
+    for index, inputs in enumerate(blocks):
+        restart_set = restart_rng.randrange(16)
+        if index == 0:
+            restart_set = restart_rng.randrange(1, 16)
+        elif inputs["rst"]:
+            restart_set = model.tx_set
+        if index == 0 or inputs["rst"]:
+            model.reset(restart_set)
         fields, switch = model.start_block()
         fields.update({k: inputs[k] for k in ("state", "offer_set", "offer_taps",
                                               "link_quality", "offer_valid",
@@ -196,7 +210,7 @@ def render(blocks, cw_per_sb):
                                        "offer_valid", "offer_set", "link_quality",
                                        "fallback_req", "commit", "commit_at_start",
                                        "commit_set", "commit_len", "clear")]
-        columns += [fields["tx_set"], switch, fields["countdown"], model.pending(),
+        columns += [restart_set, fields["tx_set"], switch, fields["countdown"], model.pending(),
                     model.refused]
         text = " ".join(f"{c:x}" for c in columns)
         lines.append(f"{text} {taps:056x} {header_value:0448x}")

@@ -32,6 +32,7 @@ module tb_framer_bench #(
   logic thp_commit;
   logic [3:0] thp_commit_set;
   logic [3:0] countdown_len;
+  logic [3:0] restart_set;
   logic req_valid;
   tx_req_t req;
   logic thp_valid;
@@ -62,6 +63,7 @@ module tb_framer_bench #(
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       (restart_set),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (thp_valid),
@@ -92,6 +94,7 @@ module tb_framer_bench #(
   int v_commit_set[MaxBlocks];
   int v_commit_len[MaxBlocks];
   int v_clear[MaxBlocks];
+  int v_restart_set[MaxBlocks];
   int v_tx_set[MaxBlocks];
   int v_switch[MaxBlocks];
   int v_countdown[MaxBlocks];
@@ -152,7 +155,7 @@ module tb_framer_bench #(
   task automatic load_vectors(string path);
     int fd;
     int count;
-    int f[19];
+    int f[20];
     logic [NUM_TAPS*THP_TAP_W-1:0] taps;
     logic [HdrSyms-1:0] header;
     string title;
@@ -171,7 +174,7 @@ module tb_framer_bench #(
     ) && num_blocks < MaxBlocks) begin
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           f[0],
           f[1],
           f[2],
@@ -191,10 +194,11 @@ module tb_framer_bench #(
           f[16],
           f[17],
           f[18],
+          f[19],
           taps,
           header
       );
-      if (count != 21) break;
+      if (count != 22) break;
       v_rst[num_blocks] = f[0];
       v_state[num_blocks] = f[1];
       v_mode[num_blocks] = f[2];
@@ -209,11 +213,12 @@ module tb_framer_bench #(
       v_commit_set[num_blocks] = f[11];
       v_commit_len[num_blocks] = f[12];
       v_clear[num_blocks] = f[13];
-      v_tx_set[num_blocks] = f[14];
-      v_switch[num_blocks] = f[15];
-      v_countdown[num_blocks] = f[16];
-      v_pending[num_blocks] = f[17];
-      v_refused[num_blocks] = f[18];
+      v_restart_set[num_blocks] = f[14];
+      v_tx_set[num_blocks] = f[15];
+      v_switch[num_blocks] = f[16];
+      v_countdown[num_blocks] = f[17];
+      v_pending[num_blocks] = f[18];
+      v_refused[num_blocks] = f[19];
       v_taps[num_blocks] = taps;
       v_header[num_blocks] = header;
       num_blocks++;
@@ -238,6 +243,7 @@ module tb_framer_bench #(
     offer_taps = v_taps[b];
     link_quality = v_link_quality[b][7:0];
     fallback_req = v_fallback_req[b][0];
+    restart_set = v_restart_set[b][3:0];
   endtask
 
   task automatic drive_commit(int b);
@@ -371,6 +377,7 @@ module tb_framer_bench #(
     thp_commit = 1'b0;
     thp_commit_set = '0;
     countdown_len = '0;
+    restart_set = '0;
     thp_valid = 1'b0;
     thp_dac = '0;
     commit_refused_clr = 1'b0;

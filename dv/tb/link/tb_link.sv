@@ -74,6 +74,7 @@ module tb_link;
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       ('0),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (thp_valid),

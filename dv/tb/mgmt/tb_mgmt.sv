@@ -262,6 +262,7 @@ module tb_mgmt;
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       (restart_set),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (req_delay_q[TX_DATA_LEAD-1]),
@@ -515,18 +516,28 @@ module tb_mgmt;
   int unsigned m_at_block_start = 0;
   thp_set_t m_load_taps;
   logic m_load_due = 1'b0;
+  logic m_load_restart = 1'b0;
   thp_set_t m_live_taps = '0;
   logic [3:0] m_live_set = '0;
   int unsigned m_loads = 0;
 
   always @(posedge clk_tx) begin
     logic busy;
+    // A management reset clears the live set
+    if (!rst_mgmt_n) begin
+      m_live_taps = '0;
+      m_live_set  = '0;
+    end
+
+    // The first block after a tx reset switches back to the live set
     if (!m_tx_up_d) begin
-      m_armed    = 1'b0;
-      m_count    = '0;
-      m_tx_set   = '0;
-      m_load_due = 1'b0;
-      busy       = 1'b1;
+      m_armed     = 1'b0;
+      m_count     = '0;
+      m_tx_set    = m_live_set;
+      m_load_taps = m_live_taps;
+      m_load_due  = 1'b1;
+      m_load_restart = 1'b1;
+      busy        = 1'b1;
     end else begin
       busy = m_armed || m_count != '0;
       // Take a block start of the evaluated cycle first
@@ -535,6 +546,9 @@ module tb_mgmt;
           m_tx_set    = m_next_commit.set;
           m_load_taps = m_next_commit.taps;
           m_load_due  = 1'b1;
+          m_load_restart = 1'b0;
+          m_live_taps = m_next_commit.taps;
+          m_live_set  = m_next_commit.set;
           m_count     = '0;
         end else if (m_count != '0) begin
           m_count = m_count - 1'b1;
@@ -581,10 +595,9 @@ module tb_mgmt;
           check(thp_taps == m_load_taps, $sformatf(
                 "THP loads the wrong taps at the switch to set %0d", tx_set));
           check(tx_set == m_tx_set, $sformatf("framer set %0d, model %0d", tx_set, m_tx_set));
-          m_load_due  = 1'b0;
-          m_live_taps = m_load_taps;
-          m_live_set  = m_tx_set;
-          m_loads++;
+          m_load_due = 1'b0;
+          if (m_load_restart) m_load_restart = 1'b0;
+          else m_loads++;
         end
       join_none
     end

@@ -106,12 +106,19 @@ module tb_txchain_bench #(
   logic [3:0] countdown;
   logic commit_refused;
 
-  // Drive the commit fields of the latest commit
+  // Drive the commit fields of the latest commit. Offer the taps of a commit
+  // from the block after it, as management does, and the zero set of the
+  // first block after reset before that.
   assign thp_commit = commit_pulse | reset_commit;
   always_comb begin
     thp_commit_set = 4'(commit_set[active_commit]);
     countdown_len = 4'(commit_len[active_commit]);
-    for (int t = 0; t < 16; t++) taps_next[t] = thp_tap_t'(commit_taps[active_commit][t]);
+    taps_next = '0;
+    for (int i = 0; i < num_commits; i++) begin
+      if (int'(blk_count) > commit_block[i]) begin
+        for (int t = 0; t < 16; t++) taps_next[t] = thp_tap_t'(commit_taps[i][t]);
+      end
+    end
   end
 
   qph_pcs_tx u_pcs (
@@ -183,6 +190,7 @@ module tb_txchain_bench #(
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       ('0),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (thp_valid),
@@ -359,7 +367,9 @@ module tb_txchain_bench #(
     for (int i = 0; i < num_commits; i++) if (block >= switch_block[i]) taps = commit_taps[i];
   endfunction
 
+  // The first block after reset switches to the restart set
   function automatic bit is_switch_block(int block);
+    if (block == 0) return 1'b1;
     for (int i = 0; i < num_commits; i++) if (block == switch_block[i]) return 1'b1;
     return 1'b0;
   endfunction
