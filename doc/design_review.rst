@@ -73,7 +73,7 @@ not exist yet.
      - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
        either side empties both sides, both ports stay not ready until both sides
        are out of reset, and a cut frame leaves with an error.
-     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_rx`` and ``top/reset_rx_a`` pass. ``top/reset_tx`` and ``top/reset_client`` fail and are listed in :doc:`known_issues`.
+     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_tx``, ``top/reset_rx``, ``top/reset_rx_a`` and ``top/reset_client`` pass.
    * - 7
      - medium
      - rx reset alone in forced Data: the rx copies of the taps return to

@@ -44,8 +44,8 @@ instance links with a variant B instance. Both take the parameters
      - in
      - async
      - Active-low reset of each datapath domain, asserted asynchronously.
-       Release is synchronized, and the tx reset is also asserted on a clock
-       edge.
+       Release is synchronized, and the tx and client resets are also asserted
+       on a clock edge.
    * - ``rst_mgmt_n_i``
      - in
      - async

@@ -95,13 +95,6 @@ Failing tests
 
    * - Case
      - Failure
-   * - ``top/reset_tx``
-     - After a reset of the tx domain alone the transmitter comes back with THP
-       set 0 instead of the last live set, so the partner's codewords fail until
-       software commits again.
-   * - ``top/reset_client``
-     - A client reset cuts the frame being delivered on the GMII receive port
-       without ``rx_er``.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes

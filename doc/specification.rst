@@ -681,6 +681,11 @@ assertion could clear a datapath event pulse just before a clock edge and leave
 a management counter or control bit half updated. With a synchronous assertion
 every flop that management samples changes only on a clock edge.
 
+The client datapath reset is also asserted on clock edges. ``rst_client_n_i``
+passes a two-stage synchronizer, and the reset itself follows two cycles later,
+which gives the GMII receive port time to mark a frame that the reset cuts. The
+client clock must therefore run while ``rst_client_n_i`` is low.
+
 .. list-table:: Reset of one domain alone
    :header-rows: 1
 
@@ -704,7 +709,11 @@ every flop that management samples changes only on a clock edge.
    * - ``rst_client_n_i``
      - Both client buffers are flushed. A frame in flight on the line ends with an
        error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
-       variant) until both sides of each buffer are out of reset.
+       variant) until both sides of each buffer are out of reset. A frame that the
+       GMII receive port is still delivering when the reset takes hold ends with a
+       byte that has ``gmii_rx_er_o`` set. From the fifth rising edge of
+       ``clk_client_i`` after ``rst_client_n_i`` falls until it rises again,
+       ``gmii_rx_dv_o`` and ``gmii_rx_er_o`` are low.
    * - ``rst_mgmt_n_i``
      - The registers and the MDIO interface return to their reset values. The
        datapaths keep running, and the new register values reach them through the

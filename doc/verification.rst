@@ -299,7 +299,8 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 15 m, no noise
      - one domain reset of B under traffic with accesses in the first cycle
        after it. After ``reset_rx`` the link returns without any MDIO write and
-       the read-back matches what runs
+       the read-back matches what runs. During ``reset_client`` the GMII receive
+       port of B must be idle from the fifth client edge of the reset
    * - ``reset_rx_a``
      - 1
      - 15 m, 25.01 dB
@@ -354,14 +355,9 @@ RAM wrapper or a domain crossing, before the testbench has done anything.
      - fail
      - on the 50 m channel no header is accepted and every codeword fails, so
        the link never comes up. Both transmitters are bit-exact with the model.
-   * - ``reset_tx``
-     - fail
-     - after the tx reset the transmitter precodes with THP set 0 instead of
-       the committed set 1, and B-to-A traffic does not resume
-   * - ``reset_client``
-     - fail
-     - the frame on B's receive port when its client reset asserts is cut
-       without ``rx_er``
+   * - ``reset_tx``, ``reset_client``
+     - pass
+     - run only under ``dv/run_tests.py``, from random initial state
    * - ``reset_mgmt``
      - fail
      - while B is back in S1-only, A delivers decoded zero data sub-blocks to

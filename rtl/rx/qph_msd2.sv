@@ -14,6 +14,7 @@ module qph_msd2
     input  logic                        rst_rx_ni,
     input  logic                        clk_client_i,
     input  logic                        rst_client_ni,
+    input  logic                        client_stop_i,
     // Corrected level-1 bits from the BCH decoder
     input  logic                        dec_valid_i,
     input  logic      [    L1_BITS-1:0] dec_bits_i,
@@ -230,6 +231,7 @@ module qph_msd2
   ) u_client (
       .clk_i                 (clk_client_i),
       .rst_ni                (rst_client_ni),
+      .stop_i                (client_stop_i),
       .rd_valid_i            (rd_valid),
       .rd_ready_o            (rd_ready),
       .rd_data_i             (rd_entry),

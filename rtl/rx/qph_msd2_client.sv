@@ -10,6 +10,7 @@ module qph_msd2_client
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
+    input  logic              stop_i,
     // Elastic buffer read side
     input  logic              rd_valid_i,
     output logic              rd_ready_o,
@@ -59,6 +60,7 @@ module qph_msd2_client
   logic                     wrap;
   logic                     pop;
   logic                     cut;
+  logic                     stop_cut;
   logic                     last_lane;
   logic                     lost_mark;
   logic                     xrun_mark;
@@ -73,7 +75,7 @@ module qph_msd2_client
 
   // Insert or delete idle bytes only inside a gap, and delete only once the
   // gap already holds its minimum length
-  assign running = mode_q == RD_RUN && !rd_flushed_i;
+  assign running = mode_q == RD_RUN && !rd_flushed_i && !stop_i;
   assign insert = running && !hunt_q && here_idle && pending_q < 0;
   assign delete = running && !hunt_q && here_idle && pending_q > 0 &&
       gap_q >= GAP_W'(MIN_GAP_BYTES) && after_ok;
@@ -88,6 +90,10 @@ module qph_msd2_client
 
   assign wrap = cur_valid_q && pos_sum[POS_W];
   assign cut = mode_q == RD_RUN && rd_flushed_i && out_q.en;
+
+  // End a frame with an error byte ahead of a client reset, unless its last
+  // byte already carries the mark
+  assign stop_cut = stop_i && out_q.en && !out_q.er;
   assign rd_ready_o = running && (!cur_valid_q || !nxt_valid_q);
   assign pop = rd_ready_o && rd_valid_i;
 
@@ -101,7 +107,7 @@ module qph_msd2_client
   // Choose the byte to send
   always_comb begin
     if (!running) begin
-      out_d = cut ? FRAME_ERROR_BYTE : IDLE_BYTE;
+      out_d = cut || stop_cut ? FRAME_ERROR_BYTE : IDLE_BYTE;
     end else if (!cur_valid_q) begin
       out_d = out_q.en ? FRAME_ERROR_BYTE : IDLE_BYTE;
     end else if (insert) begin
@@ -133,13 +139,13 @@ module qph_msd2_client
       nxt_lost_q <= 1'b0;
       pos_q <= '0;
       pending_q <= '0;
-    end else if (rd_flushed_i || mode_q == RD_WAIT) begin
+    end else if (rd_flushed_i || stop_i || mode_q == RD_WAIT) begin
       cur_valid_q <= 1'b0;
       nxt_valid_q <= 1'b0;
       pos_q <= '0;
       pending_q <= '0;
       hunt_q <= 1'b1;
-      mode_q <= !rd_flushed_i && rd_fill_i >= FILL_W'(START_FILL) ? RD_RUN : RD_WAIT;
+      mode_q <= !rd_flushed_i && !stop_i && rd_fill_i >= FILL_W'(START_FILL) ? RD_RUN : RD_WAIT;
     end else begin
       // Hide the frame in progress after a start
       if (cur_valid_q && !byte_here.en) begin
@@ -239,5 +245,7 @@ module qph_msd2_client
   `QPH_ASSERT_NEVER(a_window_order, clk_i, rst_ni, nxt_valid_q && !cur_valid_q)
   `QPH_ASSERT(a_pop_valid, clk_i, rst_ni, pop |-> !$isunknown(rd_data_i))
   `QPH_ASSERT(a_cut_ends_frame, clk_i, rst_ni, cut |=> gmii_rx_dv_o && gmii_rx_er_o)
+  `QPH_ASSERT(a_stop_ends_frame, clk_i, rst_ni, stop_i |=> !gmii_rx_dv_o || gmii_rx_er_o)
+  `QPH_ASSERT_NEVER(a_stop_no_pop, clk_i, rst_ni, stop_i && pop)
 
 endmodule

@@ -52,6 +52,7 @@ module qph_core
   logic rst_tx_request_n;
   logic rst_rx_n;
   logic rst_client_n;
+  logic rst_client_request_n;
   logic sw_rst_tx;
   logic sw_rst_rx;
   logic sw_rst_client;
@@ -209,10 +210,25 @@ module qph_core
       .rst_no  (rst_rx_n)
   );
 
-  qph_reset_sync u_rst_client (
+  // Assert the client datapath reset on clock edges, two cycles after the
+  // request. The receive port needs those cycles to end a frame in flight
+  // with an error byte, because a frame cut short without a mark would pass
+  // as good.
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_client_request (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_n_i),
       .sw_rst_i(sw_rst_client),
+      .rst_no  (rst_client_request_n)
+  );
+
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_client (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_client_request_n),
+      .sw_rst_i(1'b0),
       .rst_no  (rst_client_n)
   );
 
@@ -427,6 +443,7 @@ module qph_core
       .rst_rx_ni             (rst_rx_n),
       .clk_client_i          (clk_client_i),
       .rst_client_ni         (rst_client_n),
+      .client_stop_i         (!rst_client_request_n),
       .dec_valid_i           (dec_valid),
       .dec_bits_i            (dec_bits),
       .dec_first_i           (dec_first),

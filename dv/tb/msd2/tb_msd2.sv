@@ -151,6 +151,7 @@ module tb_msd2 #(
       .rst_rx_ni             (rst_rx_n),
       .clk_client_i          (clk_client),
       .rst_client_ni         (rst_client_n),
+      .client_stop_i         (1'b0),
       .dec_valid_i           (dec_valid),
       .dec_bits_i            (dec_bits),
       .dec_first_i           (dec_first),

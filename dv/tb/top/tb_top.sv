@@ -596,6 +596,28 @@ module tb_top;
     endcase
   endtask
 
+  // The GMII receive port is idle from the fifth client edge after a client
+  // reset is asserted until the reset ends. A frame cut before that carries
+  // rx_er, which the scoreboard checks.
+  task automatic watch_client_port(int inst);
+    int edges = 0;
+    int last_busy = 0;
+    while (!rst_client_n[inst]) begin
+      @(posedge clk_client[inst]);
+      edges++;
+      @(negedge clk_client[inst]);
+      if (rst_client_n[inst]) break;
+      if (rx_dv[inst] || rx_er[inst]) begin
+        last_busy = edges;
+        if (edges >= 5)
+          fail($sformatf("receive port of %s shows rx_dv %0d rx_er %0d %0d client edges into its client reset",
+                         inst_name(inst), rx_dv[inst], rx_er[inst], edges));
+      end
+    end
+    $display("[tb] %0t: receive port of %s idle after client edge %0d of its client reset, checked over %0d edges",
+             $realtime, inst_name(inst), last_busy, edges);
+  endtask
+
   task automatic reset_under_traffic();
     int inst = reset_inst;
     realtime lead_time = 60_000.0 * TX_PERIOD_PS;
@@ -615,6 +637,11 @@ module tb_top;
     assert_time = $realtime;
     set_reset(inst, reset_kind, 1'b0);
     $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
+    if (reset_kind == "client") begin
+      fork
+        watch_client_port(inst);
+      join_none
+    end
     #(reset_cycles * TX_PERIOD_PS);
 
     // Release just after a client clock edge. The client driver puts the first
