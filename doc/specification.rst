@@ -699,7 +699,9 @@ client clock must therefore run while ``rst_client_n_i`` is low.
        The transmitter comes back with the THP set that was last live. Its first
        block carries that set in ``tx_set`` and ``next_set`` with ``countdown``
        0, loads its taps at the first data symbol as a switch does, and a switch
-       that was still pending is dropped.
+       that was still pending is dropped. The block counter and the 65-bit phase
+       of that block are 0, as after power-up, and the partner's receiver treats
+       the new phase as any other mismatch (see Bit stream, phase and scrambler).
    * - ``rst_rx_n_i``
      - Acquisition restarts and the link goes down. The elastic buffer is flushed
        on both sides, a frame cut by the flush leaves the client port with
