@@ -1023,7 +1023,16 @@ Resets
    * - ``CONTROL.SW_RESET``
      - The tx, rx and client datapaths are reset together for 32 ``clk_tx_i``
        cycles, with the effects of the three rows above. The registers are not
-       reset, and the bit reads 0 again by the next frame.
+       reset, and the bit reads 0 again by the next frame. Count the rising
+       edges of ``clk_tx_i`` after the MDC rising edge that samples the last
+       data bit of the write. The request is held from edge 4 to edge 36. The
+       tx datapath reset is asserted at edge 6 and released at edge 40, so edge
+       41 is the first at which the tx datapath runs. The client datapath reset
+       is asserted at the fifth rising edge of ``clk_client_i`` after edge 4 and
+       released at the sixth after edge 36. The rx datapath reset is asserted at
+       the third rising edge of ``clk_rx_i`` after edge 4 and released at the
+       fourth after edge 36. A synchronizer that samples its input as it
+       changes adds one edge to the figures behind it.
 
 An event that a unit counts less than one cycle before its rx or client reset
 asserts can be lost, because the unit's running total is cleared asynchronously.

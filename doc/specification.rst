@@ -722,4 +722,5 @@ client clock must therefore run while ``rst_client_n_i`` is low.
        configuration handshakes.
 
 The three domain resets never clear a register. The software reset bit resets
-the datapaths of all three domains but not the registers.
+the datapaths of all three domains but not the registers. The cycles in which it
+takes effect are given with the register map (Resets).
