@@ -679,7 +679,9 @@ exception: its assertion is also synchronized to ``clk_tx_i``, because the
 management registers share that clock with their own reset. An asynchronous
 assertion could clear a datapath event pulse just before a clock edge and leave
 a management counter or control bit half updated. With a synchronous assertion
-every flop that management samples changes only on a clock edge.
+every flop that management samples changes only on a clock edge. Only while
+``rst_tx_n_i`` and ``rst_mgmt_n_i`` are both low, as at power-up, is the
+transmit datapath reset asserted at once.
 
 The client datapath reset is also asserted on clock edges. ``rst_client_n_i``
 passes a two-stage synchronizer, and the reset itself follows two cycles later,

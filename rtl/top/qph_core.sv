@@ -50,6 +50,7 @@ module qph_core
   logic rst_mgmt_n;
   logic rst_tx_n;
   logic rst_tx_request_n;
+  logic rst_power_n;
   logic rst_rx_n;
   logic rst_client_n;
   logic rst_client_request_n;
@@ -185,8 +186,11 @@ module qph_core
 
   // Assert the tx datapath reset on a clock edge while management runs
   // Management shares clk_tx_i, so an asynchronous assertion could clear a
-  // datapath event just before an edge and leave a register half updated. The
-  // management reset input still resets the datapath at once, as at power-up.
+  // datapath event just before an edge and leave a register half updated. Only
+  // both reset inputs together, as at power-up, reset the datapath at once. A
+  // management reset alone must leave the datapath running.
+  assign rst_power_n = rst_tx_n_i || rst_mgmt_n_i;
+
   qph_reset_sync #(
       .SYNC_ASSERT(1'b1)
   ) u_rst_tx_request (
@@ -198,7 +202,7 @@ module qph_core
 
   qph_reset_sync u_rst_tx (
       .clk_i   (clk_tx_i),
-      .rst_ni  (rst_mgmt_n_i),
+      .rst_ni  (rst_power_n),
       .sw_rst_i(!rst_tx_request_n),
       .rst_no  (rst_tx_n)
   );
