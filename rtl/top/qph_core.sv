@@ -50,8 +50,10 @@ module qph_core
   logic rst_mgmt_n;
   logic rst_tx_n;
   logic rst_tx_request_n;
+  logic rst_power_n;
   logic rst_rx_n;
   logic rst_client_n;
+  logic rst_client_request_n;
   logic sw_rst_tx;
   logic sw_rst_rx;
   logic sw_rst_client;
@@ -184,8 +186,11 @@ module qph_core
 
   // Assert the tx datapath reset on a clock edge while management runs
   // Management shares clk_tx_i, so an asynchronous assertion could clear a
-  // datapath event just before an edge and leave a register half updated. The
-  // management reset input still resets the datapath at once, as at power-up.
+  // datapath event just before an edge and leave a register half updated. Only
+  // both reset inputs together, as at power-up, reset the datapath at once. A
+  // management reset alone must leave the datapath running.
+  assign rst_power_n = rst_tx_n_i || rst_mgmt_n_i;
+
   qph_reset_sync #(
       .SYNC_ASSERT(1'b1)
   ) u_rst_tx_request (
@@ -197,7 +202,7 @@ module qph_core
 
   qph_reset_sync u_rst_tx (
       .clk_i   (clk_tx_i),
-      .rst_ni  (rst_mgmt_n_i),
+      .rst_ni  (rst_power_n),
       .sw_rst_i(!rst_tx_request_n),
       .rst_no  (rst_tx_n)
   );
@@ -209,10 +214,25 @@ module qph_core
       .rst_no  (rst_rx_n)
   );
 
-  qph_reset_sync u_rst_client (
+  // Assert the client datapath reset on clock edges, two cycles after the
+  // request. The receive port needs those cycles to end a frame in flight
+  // with an error byte, because a frame cut short without a mark would pass
+  // as good.
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_client_request (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_n_i),
       .sw_rst_i(sw_rst_client),
+      .rst_no  (rst_client_request_n)
+  );
+
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_client (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_client_request_n),
+      .sw_rst_i(1'b0),
       .rst_no  (rst_client_n)
   );
 
@@ -289,6 +309,7 @@ module qph_core
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
+      .restart_set_i       (thp_restart_set),
       .req_valid_o         (req_valid),
       .req_o               (req),
       .thp_valid_i         (thp_valid),
@@ -426,6 +447,7 @@ module qph_core
       .rst_rx_ni             (rst_rx_n),
       .clk_client_i          (clk_client_i),
       .rst_client_ni         (rst_client_n),
+      .client_stop_i         (!rst_client_request_n),
       .dec_valid_i           (dec_valid),
       .dec_bits_i            (dec_bits),
       .dec_first_i           (dec_first),
