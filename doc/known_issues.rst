@@ -76,12 +76,6 @@ Limits of the design as built
        reset bit does not reach them, and ``tready`` does not show that the tx
        domain is in reset or the link is down. Frames sent then are dropped and
        counted by the core.
-   * - Reference model corners
-     - The model's receive decoder merges two frames when a start block arrives
-       inside a frame, leaves a frame unmarked when its terminate in lane 0 has
-       ``bad`` set, and does not saturate pilot and header amplitudes above 255.
-       The RTL follows the specification in all three. The testbenches that
-       compare with the model work around these corners.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.

@@ -134,6 +134,13 @@ comparison.
   group is sent as an error block. ``tx_er`` outside a frame is ignored.
 * While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
   is 0.
+* ``qph_tx_restart`` models a reset of the transmit domain alone. The set that
+  was live stays live from the first block, a pending switch is dropped, the
+  queued client bytes are flushed, and the block counter and the 65-bit phase
+  start again at 0. The specification leaves the counter and the phase open,
+  so only the set rule is compared with the RTL.
+* Pilot and header amplitudes above the DAC range are sent as +255 and -256.
+  The receiver takes the amplitude register, unsaturated, as the known level.
 
 .. list-table:: Receive side of the 64B/65B code
    :header-rows: 1
@@ -152,14 +159,23 @@ comparison.
      - lane 0 with ``rx_dv`` and ``rx_er``, lanes 1 to 7 idle, frame ends
    * - start in lane ``k``
      - idle below ``k``, 0x55 and data from ``k``, ``rx_er`` on them if ``bad``
-     - ``rx_dv`` and ``rx_er`` below ``k``, the new frame's bytes follow with
-       ``rx_er``, so both frames arrive as one bad frame
+     - as outside a frame, and the open frame ends with ``rx_er`` on its last
+       byte (``k`` > 0) or loses its last byte and gets ``rx_er`` on the byte
+       before it (``k`` = 0)
    * - terminate in lane ``k``
      - 8 bytes of false carrier
-     - data below ``k`` (``rx_er`` if ``bad``), idle from ``k``, frame ends
+     - data below ``k`` (``rx_er`` if ``bad``), idle from ``k``, frame ends,
+       and for ``k`` = 0 with ``bad`` set ``rx_er`` on the last byte of the
+       block before
 
 Idle bytes are data 0 with ``rx_dv`` and ``rx_er`` low. False carrier is 0x0E
 with ``rx_er`` high and ``rx_dv`` low.
+
+Two rows change the last byte of the block before. ``qph_dec65_block`` reports
+this in the decoder's ``fix`` field (1 marks that byte, 2 drops it and marks
+the byte before), and the caller must hold each block's lanes until the next
+block is decoded. The streaming receiver does so, so its bytes come out one
+65-bit block later than the block's last bit.
 
 Equalizer and precoder design
 -----------------------------
@@ -298,6 +314,9 @@ streams run in fixed-point mode.
      - 64B/65B encoder
    * - ``qph_dpi_dec65_create``, ``_block(h, blk[3], error, bytes[24])``, ``_free(h)``
      - 64B/65B decoder, 8 x (data, ``rx_dv``, ``rx_er``)
+   * - ``qph_dpi_dec65_fix(h)``, ``_starts_in_frame(h)``
+     - change to the block before (0 none, 1 mark, 2 drop and mark), starts
+       counted inside a frame
    * - ``qph_dpi_tx_create(cw_per_sb, pilot_amp, hdr_amp, data_scale, phase65, tx_set, taps[16])``
      - streaming transmitter
    * - ``qph_dpi_tx_push_byte(h, data, en, er)``, ``_push_block(h, blk[3])``,
@@ -306,6 +325,8 @@ streams run in fixed-point mode.
    * - ``qph_dpi_tx_pull(h, info[8])``
      - DAC word, with block, index, kind, sub-block, symbol in sub-block,
        encoder symbol, scrambler bit and THP output
+   * - ``qph_dpi_tx_restart(h)``
+     - restart after a reset of the transmit domain alone
    * - ``qph_dpi_tx_announce(h, next_set, taps[16], countdown)``,
        ``_header(h, fields[26])``, ``_trace_blocks(h, on)``, ``_pull_block(h, blk[3])``
      - THP switch, header fields, 65-bit blocks sent

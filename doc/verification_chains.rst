@@ -85,9 +85,7 @@ and commits as the framer. The header fields change at random in every block.
 The bench announces each commit to the model at the block position where it
 drives it, so that both count down from the same block. The model is pulled
 only while two 65-bit blocks wait in its input, which keeps it at most about
-280 words behind the DAC. The model leaves pilot and header words unbounded for
-amplitudes above 255, so the bench saturates them to the 9-bit range as the
-specification requires.
+280 words behind the DAC.
 
 A frame dropped or cut by the PCS fails the case, and so does a refused commit.
 At the end every frame sent must have been decoded, and the number of words,
@@ -228,16 +226,15 @@ traces every block it sends, which gives the first and last block of every
 frame, and the model receiver flags every block that takes bits from a failed
 codeword. A frame whose start lies in the decoded stream must arrive intact at
 the RTL client port exactly when none of its blocks is flagged. Every frame
-without ``rx_er`` must equal the frame sent, in order. A frame that the model
-delivers intact must also be intact at the RTL. In a run without failed
+without ``rx_er`` must equal the frame sent, in order. A frame must be intact
+at the RTL exactly when the model delivers it intact. In a run without failed
 codewords the frames of the RTL must equal those of the model byte for byte,
 and every frame must arrive. A run that expects failures (``+expect_fail``)
 must see at least one failed codeword overlapping a frame.
 
-The model merges the two frames when a start arrives inside a frame, while the
-specification and the RTL end the first frame with ``rx_er`` and deliver the
-second one. The frame check follows the specification, and the bench prints the
-number of such frames.
+A start that arrives inside a frame ends that frame with ``rx_er`` and begins
+the next one, at the model and at the RTL. The bench counts the frames
+delivered intact right after a lost terminate.
 
 At ``CW_PER_SB`` = 1 the client side reads 1 Gb/s from a line that delivers
 0.878 Gb/s, so frames stay below 200 bytes with gaps of up to 200 bytes. A
@@ -294,8 +291,7 @@ instead.
      - fewest frames in the decoded window
    * - ``+min_split``
      - 0
-     - fewest frames intact at the RTL that the model merged after a lost
-       terminate
+     - fewest frames delivered intact right after a lost terminate
 
 Cases
 -----
@@ -438,22 +434,14 @@ No unit boundary of either chain differed from the model.
      - 2 (2)
      - 720 and 23
 
-In ``m15_failures`` one frame and in ``m50_full_merge`` two frames arrive intact
-at the RTL after a lost terminate, where the model delivers them inside a
-merged bad frame.
+In ``m50_full_merge`` 7 frames and in ``m50_full_failures`` 1 frame arrive
+intact right after a lost terminate, at the RTL and at the model alike.
 
 Notes for the model and the design
 ----------------------------------
 
 The runs leave these points open:
 
-* The model merges a frame into the one before it when a start block arrives
-  inside a frame (``doc/model.rst``, receive side of the 64B/65B code). The
-  specification ends the first frame with ``rx_er`` and begins the new one,
-  and the RTL does so.
-* The streaming transmitter of the model does not saturate pilot and header
-  words for amplitudes above 255. The RTL saturates them as the specification
-  requires.
 * At ``CW_PER_SB`` = 1 with a 125 MHz client the sampled fill of the transmit
   client FIFO settles within three entries of full at any load, so frames
   longer than about 160 bytes are cut. Lower load does not help, because the

@@ -302,6 +302,16 @@ void qph_dpi_dec65_block(int handle, const int *blk, int error, int *bytes) {
   }
 }
 
+int qph_dpi_dec65_fix(int handle) {
+  qph_dec65_t *dec = (qph_dec65_t *)lookup(dec_table, handle);
+  return dec ? dec->fix : 0;
+}
+
+int qph_dpi_dec65_starts_in_frame(int handle) {
+  qph_dec65_t *dec = (qph_dec65_t *)lookup(dec_table, handle);
+  return dec ? dec->starts_in_frame : 0;
+}
+
 /* Streaming transmitter */
 int qph_dpi_tx_create(int cw_per_sb, int pilot_amp, int hdr_amp, int data_scale, int phase65, int tx_set,
                       const int *taps) {
@@ -364,6 +374,11 @@ int qph_dpi_tx_pull(int handle, int *info) {
 void qph_dpi_tx_announce(int handle, int next_set, const int *taps, int countdown) {
   qph_tx_t *tx = (qph_tx_t *)lookup(tx_table, handle);
   if (tx) qph_tx_announce(tx, next_set, taps, NULL, countdown);
+}
+
+void qph_dpi_tx_restart(int handle) {
+  qph_tx_t *tx = (qph_tx_t *)lookup(tx_table, handle);
+  if (tx) qph_tx_restart(tx);
 }
 
 void qph_dpi_tx_header(int handle, const int *fields) {

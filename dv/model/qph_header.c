@@ -113,7 +113,7 @@ void qph_hdr_encode(const uint8_t msg[QPH_HDR_MSG_BITS], int amp, int sym[QPH_HD
 
   for (k = 0; k < QPH_NUM_PHS; k++) {
     qph_hdr_phs_bits(k, msg, line);
-    for (i = 0; i < QPH_HDR_CW_BITS; i++) sym[QPH_HDR_CW_BITS * k + i] = line[i] ? -amp : amp;
+    for (i = 0; i < QPH_HDR_CW_BITS; i++) sym[QPH_HDR_CW_BITS * k + i] = qph_pam2_level(line[i], amp);
   }
 }
 

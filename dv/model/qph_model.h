@@ -75,6 +75,8 @@ extern "C" {
 #define QPH_ADC_W 9
 #define QPH_DAC_W 9
 #define QPH_DAC_F 4
+#define QPH_DAC_MAX 255
+#define QPH_DAC_MIN (-256)
 #define QPH_THP_TAP_W 14
 #define QPH_THP_TAP_F 11
 #define QPH_FFE_TAP_W 16
@@ -129,6 +131,7 @@ void qph_position(int cw_per_sb, int n, qph_pos_t *pos);
 
 /* Fixed-point helpers */
 int qph_sat(int64_t x, int width);
+int qph_pam2_level(int bit, int amp);
 int qph_wrap(int64_t x, int width);
 int64_t qph_asr(int64_t x, int shift);
 int qph_quantize(double x, int frac, int width);
@@ -281,10 +284,17 @@ typedef struct {
   int pending_term;
 } qph_enc65_t;
 
+/* Change to the last lane of the block decoded before, which the caller still holds */
+#define QPH_DEC65_FIX_NONE 0
+#define QPH_DEC65_FIX_MARK 1
+#define QPH_DEC65_FIX_DROP 2
+
 typedef struct {
   int in_frame;
   int blocks;
   int errors;
+  int starts_in_frame;
+  int fix;
 } qph_dec65_t;
 
 int qph_type_byte(int kind, int lane, int bad);
@@ -295,6 +305,7 @@ size_t qph_enc65_queued(const qph_enc65_t *enc);
 void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk);
 void qph_dec65_init(qph_dec65_t *dec);
 void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gmii_t out[8]);
+void qph_dec65_apply_fix(int fix, qph_gmii_t prev[8]);
 int qph_blk65_bit(const qph_blk65_t *blk, int index);
 void qph_blk65_set_bit(qph_blk65_t *blk, int index, int bit);
 int qph_blk65_is_idle(const qph_blk65_t *blk);
@@ -336,6 +347,7 @@ size_t qph_tx_queued(const qph_tx_t *tx);
 double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info);
 void qph_tx_announce(qph_tx_t *tx, int next_set, const int taps[QPH_NUM_TAPS],
                      const double *taps_float, int countdown);
+void qph_tx_restart(qph_tx_t *tx);
 void qph_tx_set_header(qph_tx_t *tx, const qph_hdr_fields_t *fields);
 void qph_tx_trace_blocks(qph_tx_t *tx, int enable);
 int qph_tx_pull_block(qph_tx_t *tx, qph_blk65_t *blk);

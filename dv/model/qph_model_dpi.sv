@@ -61,6 +61,9 @@ package qph_model_dpi;
   import "DPI-C" function void qph_dpi_dec65_free(input int handle);
   import "DPI-C" function void qph_dpi_dec65_block(input int handle, input int blk[3], input int error,
                                                    output int bytes[24]);
+  // Change to the last lane of the block before: 0 none, 1 assert rx_er on it, 2 drop it and mark the lane before
+  import "DPI-C" function int qph_dpi_dec65_fix(input int handle);
+  import "DPI-C" function int qph_dpi_dec65_starts_in_frame(input int handle);
 
   // Streaming transmitter
   import "DPI-C" function int qph_dpi_tx_create(input int cw_per_sb, input int pilot_amp, input int hdr_amp,
@@ -74,6 +77,7 @@ package qph_model_dpi;
   import "DPI-C" function int qph_dpi_tx_pull(input int handle, output int info[TX_INFO]);
   import "DPI-C" function void qph_dpi_tx_announce(input int handle, input int next_set, input int taps[16],
                                                    input int countdown);
+  import "DPI-C" function void qph_dpi_tx_restart(input int handle);
   import "DPI-C" function void qph_dpi_tx_header(input int handle, input int fields[HDR_FIELDS]);
   import "DPI-C" function void qph_dpi_tx_trace_blocks(input int handle, input int enable);
   import "DPI-C" function int qph_dpi_tx_pull_block(input int handle, output int blk[3]);

@@ -147,6 +147,15 @@ static void fill(qph_gmii_t out[8], int from, int data, int dv, int er) {
   for (lane = from; lane < 8; lane++) set_lane(&out[lane], data, dv, er);
 }
 
+void qph_dec65_apply_fix(int fix, qph_gmii_t prev[8]) {
+  if (fix == QPH_DEC65_FIX_MARK) {
+    prev[7].er |= prev[7].en;
+  } else if (fix == QPH_DEC65_FIX_DROP) {
+    set_lane(&prev[7], 0, 0, 0);
+    prev[6].er |= prev[6].en;
+  }
+}
+
 void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gmii_t out[8]) {
   int type = (int)(blk->payload & 0xFF);
   int lane = type & 7;
@@ -155,6 +164,7 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
   int i;
 
   dec->blocks++;
+  dec->fix = QPH_DEC65_FIX_NONE;
   if (!error && blk->ctrl == 0) {
     if (dec->in_frame) {
       for (i = 0; i < 8; i++) set_lane(&out[i], (int)((blk->payload >> (8 * i)) & 0xFF), 1, 0);
@@ -185,13 +195,13 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
       }
       break;
     case QPH_CK_START:
+      /* End the open frame on its last byte, or drop that byte to leave a gap before a start in lane 0 */
       if (dec->in_frame) {
         dec->errors++;
-        fill(out, 0, 0, 1, 1);
-        bad = 1;
-      } else {
-        fill(out, 0, 0, 0, 0);
+        dec->starts_in_frame++;
+        dec->fix = lane == 0 ? QPH_DEC65_FIX_DROP : QPH_DEC65_FIX_MARK;
       }
+      fill(out, 0, 0, 0, 0);
       set_lane(&out[lane], QPH_GMII_PREAMBLE, 1, bad);
       for (i = lane + 1; i < 8; i++) set_lane(&out[i], (int)((blk->payload >> (8 * (i - lane))) & 0xFF), 1, bad);
       dec->in_frame = 1;
@@ -204,6 +214,7 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
       }
       fill(out, 0, 0, 0, 0);
       for (i = 0; i < lane; i++) set_lane(&out[i], (int)((blk->payload >> (8 + 8 * i)) & 0xFF), 1, bad);
+      if (lane == 0 && bad) dec->fix = QPH_DEC65_FIX_MARK;
       dec->in_frame = 0;
       break;
   }

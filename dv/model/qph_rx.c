@@ -90,6 +90,8 @@ struct qph_rx {
   int acc_bits;
   int acc_error;
   qph_dec65_t dec65;
+  qph_gmii_t held[8];
+  int held_valid;
 
   qph_fifo_t bytes;
   qph_fifo_t cws;
@@ -194,7 +196,14 @@ static void payload_bit(qph_rx_t *rx, int bit, int error) {
     qph_gmii_t out[8];
     int lane;
     qph_dec65_block(&rx->dec65, &rx->acc, rx->acc_error, out);
-    for (lane = 0; lane < 8; lane++) qph_fifo_push(&rx->bytes, &out[lane]);
+
+    /* Hold each block's lanes until the next block, which may still mark or drop its last byte */
+    if (rx->held_valid) {
+      qph_dec65_apply_fix(rx->dec65.fix, rx->held);
+      for (lane = 0; lane < 8; lane++) qph_fifo_push(&rx->bytes, &rx->held[lane]);
+    }
+    memcpy(rx->held, out, sizeof(rx->held));
+    rx->held_valid = 1;
     if (rx->trace & QPH_TRACE_BLK) {
       qph_rx_blk_t rec;
       rec.blk = rx->acc;

@@ -103,6 +103,23 @@ void qph_tx_announce(qph_tx_t *tx, int next_set, const int taps[QPH_NUM_TAPS], c
   tx->switch_block = tx->next_start + (countdown & 15);
 }
 
+/* Restart after a reset of the transmit domain alone. The live THP set stays and a pending switch is dropped.
+   The client bytes and the partial 65-bit block are flushed, and the bit stream starts again at phase 0. */
+void qph_tx_restart(qph_tx_t *tx) {
+  qph_enc65_free(&tx->enc);
+  qph_enc65_init(&tx->enc);
+  qph_fifo_free(&tx->blocks_in);
+  qph_fifo_init(&tx->blocks_in, sizeof(qph_blk65_t));
+  tx->pending = 0;
+  tx->index = 0;
+  tx->block = 0;
+  tx->next_start = 0;
+  tx->cfg.blk_count = 0;
+  tx->phase = 0;
+  tx->current_bit = 65;
+  tx->current.ctrl = -1;
+}
+
 void qph_tx_set_header(qph_tx_t *tx, const qph_hdr_fields_t *fields) { tx->header = *fields; }
 
 void qph_tx_trace_blocks(qph_tx_t *tx, int enable) { tx->trace_blocks = enable; }
@@ -177,9 +194,9 @@ double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info) {
     int active = pos.sym - QPH_GUARD_LEN;
     if (active >= 0 && active < QPH_PILOT_LEN) {
       if (pos.kind == QPH_SB_S1)
-        dac = tx->s1[active] ? -tx->cfg.pilot_amp : tx->cfg.pilot_amp;
+        dac = qph_pam2_level(tx->s1[active], tx->cfg.pilot_amp);
       else if (pos.kind == QPH_SB_S2)
-        dac = tx->s2[QPH_PILOT_LEN * pos.small_index + active] ? -tx->cfg.pilot_amp : tx->cfg.pilot_amp;
+        dac = qph_pam2_level(tx->s2[QPH_PILOT_LEN * pos.small_index + active], tx->cfg.pilot_amp);
       else
         dac = tx->hdr_sym[QPH_PILOT_LEN * pos.small_index + active];
     }

@@ -40,6 +40,14 @@ void qph_position(int cw_per_sb, int n, qph_pos_t *pos) {
   }
 }
 
+/* Pilot and header level of one bit, with amplitudes above the DAC range saturated */
+int qph_pam2_level(int bit, int amp) {
+  int level = bit ? -amp : amp;
+  if (level > QPH_DAC_MAX) return QPH_DAC_MAX;
+  if (level < QPH_DAC_MIN) return QPH_DAC_MIN;
+  return level;
+}
+
 int qph_sat(int64_t x, int width) {
   int64_t hi = ((int64_t)1 << (width - 1)) - 1;
   int64_t lo = -((int64_t)1 << (width - 1));

@@ -334,6 +334,54 @@ module tb_model;
     endcase
   endtask
 
+  function automatic int type_byte(int kind, int lane, int bad);
+    int value = lane | (kind << 3) | (bad << 6);
+    return value | (($countones(value) & 1) << 7);
+  endfunction
+
+  // Decode one control block and return the lanes and the fix for the block before
+  function automatic int decode_control(int dec, int kind, int lane, int bad, output int out[24]);
+    int blk[3] = '{type_byte(kind, lane, bad) | 32'h1100, 0, 1};
+    qph_dpi_dec65_block(dec, blk, 0, out);
+    return qph_dpi_dec65_fix(dec);
+  endfunction
+
+  // Receive corners: start inside a frame, bad terminate in lane 0, amplitude saturation
+  task automatic test_pcs_corners();
+    int dec = qph_dpi_dec65_create();
+    int data_blk[3] = '{32'h0403_0201, 32'h0807_0605, 0};
+    int out[24];
+    int fix;
+    int fields[HDR_FIELDS];
+    int msg[1582];
+    int sym[1792];
+    int over = 0;
+
+    $display("pcs: receive corners");
+    void'(decode_control(dec, int'(CK_START), 2, 0, out));
+    qph_dpi_dec65_block(dec, data_blk, 0, out);
+    fix = decode_control(dec, int'(CK_START), 3, 0, out);
+    check(fix == 1, "start in lane 3 inside a frame does not mark the last byte before it");
+    check(out[1] == 0 && out[4] == 0 && out[7] == 0, "lanes below a start inside a frame are not idle");
+    check(out[10] == 1 && out[11] == 0 && out[9] == int'(GMII_PREAMBLE), "new frame after a start inside a frame");
+    qph_dpi_dec65_block(dec, data_blk, 0, out);
+    fix = decode_control(dec, int'(CK_START), 0, 0, out);
+    check(fix == 2, "start in lane 0 inside a frame does not drop the last byte before it");
+    check(out[1] == 1 && out[2] == 0, "frame after a start in lane 0 inside a frame");
+    fix = decode_control(dec, int'(CK_TERM), 0, 1, out);
+    check(fix == 1, "bad terminate in lane 0 does not mark the last byte before it");
+    for (int lane = 0; lane < 8; lane++) check(out[3*lane+1] == 0, "lane after a terminate in lane 0 in the frame");
+    fix = decode_control(dec, int'(CK_TERM), 0, 0, out);
+    check(fix == 0, "terminate outside a frame changes the block before it");
+    qph_dpi_dec65_free(dec);
+
+    foreach (fields[i]) fields[i] = 0;
+    fields[0] = int'(LS_DATA);
+    qph_dpi_hdr_encode(fields, 511, msg, sym);
+    foreach (sym[i]) over += sym[i] != 255 && sym[i] != -256;
+    check(over == 0, $sformatf("%0d header symbols at amplitude 511 not saturated", over));
+  endtask
+
   task automatic test_pcs();
     int enc = qph_dpi_enc65_create();
     int dec = qph_dpi_dec65_create();
@@ -525,6 +573,60 @@ module tb_model;
   //--------------------------------------------------------------------------
   // Precoder and receive arithmetic against the specification's formulas
   //--------------------------------------------------------------------------
+  // Pull one block of a model transmitter and decode its header
+  task automatic pull_tx_block(int tx, int cw_per_sb, output int dac[], output int fields[HDR_FIELDS]);
+    int length = int'(block_len(cw_per_sb));
+    int period = int'(SMALL_LEN + data_sb_len(cw_per_sb));
+    int info[TX_INFO];
+    int phs[1792];
+    int msg[1582];
+    int fail_mask;
+    int corrected;
+    dac = new[length];
+    for (int n = 0; n < length; n++) dac[n] = qph_dpi_tx_pull(tx, info);
+    for (int k = 0; k < int'(NUM_PHS); k++)
+      for (int i = 0; i < int'(PILOT_LEN); i++) phs[PILOT_LEN*k+i] = dac[(2*k+1)*period+GUARD_LEN+i];
+    check(qph_dpi_hdr_decode(phs, fields, msg, fail_mask, corrected) != 0, "model transmitter header not valid");
+  endtask
+
+  // Restart of the transmitter: the live set stays, a pending switch is dropped
+  task automatic test_tx_restart();
+    int taps[3][16];
+    int tx;
+    int fresh;
+    int dac[];
+    int expected[];
+    int fields[HDR_FIELDS];
+    int differ = 0;
+
+    $display("thp: restart of the transmitter with the last live set");
+    for (int s = 0; s < 3; s++) foreach (taps[s][i]) taps[s][i] = rand_range(-1500, 1500) >>> i;
+    tx = qph_dpi_tx_create(1, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), 0, 1, taps[0]);
+    qph_dpi_tx_announce(tx, 2, taps[1], 1);
+    pull_tx_block(tx, 1, dac, fields);
+    check(fields[3] == 1 && fields[4] == 2 && fields[5] == 1, "countdown to set 2 before the restart");
+    pull_tx_block(tx, 1, dac, fields);
+    check(fields[3] == 2 && fields[5] == 0, "set 2 live before the restart");
+    qph_dpi_tx_announce(tx, 3, taps[2], 2);
+    pull_tx_block(tx, 1, dac, fields);
+    check(fields[3] == 2 && fields[4] == 3 && fields[5] == 2, "countdown to set 3 before the restart");
+    qph_dpi_tx_restart(tx);
+    pull_tx_block(tx, 1, dac, fields);
+    check(fields[3] == 2 && fields[4] == 2 && fields[5] == 0,
+          $sformatf("first block after the restart carries set %0d, next %0d, countdown %0d", fields[3], fields[4],
+                    fields[5]));
+
+    // The same block from a transmitter started fresh with the live set
+    fresh = qph_dpi_tx_create(1, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), 0, 2, taps[1]);
+    pull_tx_block(fresh, 1, expected, fields);
+    foreach (dac[n]) differ += dac[n] != expected[n];
+    check(differ == 0, $sformatf("%0d words of the first block after the restart differ from set 2", differ));
+    repeat (3) pull_tx_block(tx, 1, dac, fields);
+    check(fields[3] == 2 && fields[5] == 0, "dropped switch to set 3 went live");
+    qph_dpi_tx_free(tx);
+    qph_dpi_tx_free(fresh);
+  endtask
+
   task automatic test_thp();
     int v[500];
     int x[500];
@@ -860,9 +962,15 @@ module tb_model;
       "seq": test_seq();
       "bch": test_bch();
       "hdr": test_hdr();
-      "pcs": test_pcs();
+      "pcs": begin
+        test_pcs_corners();
+        test_pcs();
+      end
       "mlcc": test_mlcc();
-      "thp": test_thp();
+      "thp": begin
+        test_thp();
+        test_tx_restart();
+      end
       "link": test_link();
       "chan": test_chan();
       "galois": test_program({"python3 dv/model/check_bch_galois.py --lib ", BUILD_DIR, "/model/libqph_model.so"});

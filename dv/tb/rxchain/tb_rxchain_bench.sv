@@ -946,7 +946,7 @@ module tb_rxchain_bench #(
     int hit_frames = 0;
     int hit_clean_start = 0;
     int window = 0;
-    int extra_good = 0;
+    int split = 0;
     int stats[RX_STATS];
     int chan_stats[4];
 
@@ -994,16 +994,20 @@ module tb_rxchain_bench #(
         mismatch("client port", $sformatf("frame %0d (blocks %0d to %0d) %s", id, frame_first_blk[id],
                                           frame_last_blk[id], hit ? "overlaps a failed codeword" : "is clean"),
                  cycle, !hit, rtl_good.exists(id));
-      if (model_good.exists(id) && !rtl_good.exists(id))
-        mismatch("client port", $sformatf("frame %0d intact at the model", id), cycle, 1, 0);
-      if (rtl_good.exists(id) && !model_good.exists(id)) extra_good++;
+      if (model_good.exists(id) != rtl_good.exists(id))
+        mismatch("client port", $sformatf("frame %0d intact at the model", id), cycle, model_good.exists(id),
+                 rtl_good.exists(id));
+
+      // Count intact frames whose start met the lost terminate of the frame before
+      if (id > 0 && frame_last_blk.exists(id - 1) && blk_hit.exists(frame_last_blk[id-1]) && !hit &&
+          rtl_good.exists(id))
+        split++;
     end
     $display("rxchain: frames %0d to %0d decoded, %0d overlap failed codewords (%0d with a clean start)", first_id,
              first_id + window - 1, hit_frames, hit_clean_start);
-    if (extra_good > 0) $display("rxchain: %0d frames intact at the RTL that the model merged into a bad frame",
-                                 extra_good);
+    if (split > 0) $display("rxchain: %0d frames intact after a lost terminate", split);
     if (window < min_frames) fail($sformatf("only %0d frames in the decoded window", window));
-    if (extra_good < min_split) fail($sformatf("only %0d starts after a lost terminate", extra_good));
+    if (split < min_split) fail($sformatf("only %0d starts after a lost terminate", split));
     if (hit_clean_start > 0 && rtl_frames_bad == 0) fail("no frame with rx_er although failed codewords overlap frames");
     if (expect_fail && (dec_failed == 0 || hit_frames == 0)) fail("no failed codeword overlapped a frame");
     if (!expect_fail && dec_failed != 0) fail($sformatf("%0d codewords failed", dec_failed));

@@ -477,8 +477,18 @@ package tb_top_pkg;
       words[2] = int'(blk[0]);
       qph_dpi_dec65_block(dec65, words, 0, lanes);
 
-      // A terminate with bad set in lane 0 leaves no byte to carry the mark, so take it from the type byte
-      if (blk[0] && blk[6:4] == 3'(CK_TERM) && blk[7] && line_in_frame) line_bad = 1'b1;
+      // Mark or cut the open frame as the decoder asks, ending it before a start in lane 0
+      case (qph_dpi_dec65_fix(dec65))
+        1: line_bad |= line_in_frame;
+        2:
+        if (line_in_frame) begin
+          void'(line_bytes.pop_back());
+          line_bad = 1'b1;
+          line_frame_end();
+          line_in_frame = 1'b0;
+        end
+        default: ;
+      endcase
 
       for (int lane = 0; lane < 8; lane++) begin
         int data = lanes[3*lane];

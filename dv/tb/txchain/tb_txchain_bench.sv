@@ -434,6 +434,9 @@ module tb_txchain_bench #(
 
     // Decode and rebuild the client frames
     qph_dpi_dec65_block(dec65, blk, 0, bytes);
+    if (qph_dpi_dec65_fix(dec65) != 0)
+      mismatch("PCS to encoder", $sformatf("65-bit block %0d ends the frame before it with an error", blocks65 - 1),
+               cycle, 0, qph_dpi_dec65_fix(dec65));
     for (int lane = 0; lane < 8; lane++) begin
       int data = bytes[3*lane];
       int dv = bytes[3*lane+1];
@@ -654,9 +657,6 @@ module tb_txchain_bench #(
 
       expected = qph_dpi_tx_pull(model_tx, info);
 
-      // Saturate pilot and header words, which the model leaves unbounded for amplitudes above 255
-      if (expected > 255) expected = 255;
-      if (expected < -256) expected = -256;
       if (obs.blk_start !== (index == 0))
         mismatch("framer DAC", $sformatf("blk_start_o at block %0d position %0d", block, index), obs.cycle,
                  index == 0, obs.blk_start);
