@@ -209,6 +209,77 @@ window may be lost or carry ``rx_er``. Outside it the rules above hold, and at
 least a given number of frames per direction must arrive intact after the
 window. A tx reset moves the block schedule of that transmitter, so its line
 checker searches S1 again, and its DAC word must be 0 while the reset is held.
+After a tx reset alone or a software reset the first header that the line
+checker decodes must carry the THP set that was live before the reset, with
+``next_set`` equal to it and ``countdown`` 0.
+
+The reset is asserted while the client of the instance is inside a frame.
+``+reset=all`` asserts the four reset inputs of the instance together, and the
+testbench then loads the sets again and forces Data, as a host would after a
+power cycle of the partner. ``+reset=sw`` writes ``CONTROL.SW_RESET`` instead
+of driving an input. Its end cannot be seen at the ports, so the frame that it
+cuts gives the client port its access in the first cycle after the reset, and
+the MDIO frame right after the write reads ``CONTROL``, whose ``SW_RESET`` bit
+must read 0.
+
+.. list-table:: Reset cases
+   :header-rows: 1
+
+   * - Reset
+     - Case
+     - Access right after the reset
+   * - ``rst_tx_n_i`` of B
+     - ``reset_tx``
+     - GMII frame start and MDIO read
+   * - ``rst_rx_n_i`` of B and of A
+     - ``reset_rx``, ``reset_rx_a``
+     - GMII frame start and MDIO read
+   * - ``rst_client_n_i`` of B
+     - ``reset_client``
+     - GMII frame start and MDIO read
+   * - ``rst_mgmt_n_i`` of B
+     - ``reset_mgmt``
+     - MDIO frame whose first MDC rising edge is in the first ``clk_tx_i``
+       cycle, GMII frame start
+   * - ``CONTROL.SW_RESET`` of B
+     - ``reset_sw``
+     - bytes of the cut frame, MDIO read of ``CONTROL``
+   * - all four inputs of B together
+     - ``partner_reset``
+     - GMII frame start and MDIO read
+
+THP change under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the ``thp_change`` cases A commits a second THP set (set 2) with a countdown
+of 4 blocks while B arms the matching FFE and feedback set with
+``FFE_COMMIT.ARM`` for set 2. The second set comes from the first by filtering
+B's FFE with 1 + z^-1/4, which keeps the main cursor and turns the post-cursors
+``b`` into ``b * (1 + z^-1/4)``. B therefore fails codewords whenever it runs
+one set against the other. B arms before A's commit (``+thp_arm=a``), after it
+sees A's countdown in ``PARTNER_SETS`` (``b``), or one block after it sees set
+2 live (``c``). The line checker decodes A's data with the set that each header
+names and checks the countdown from block to block, and at least one block
+must be decoded with set 2. B must report the commit in ``EQ_STATUS`` within
+the link time.
+
+In cases a and b no codeword or header may fail and every frame must arrive
+intact. In case c the codewords between the switch and B's application fail,
+so a loss window runs from two blocks before B sees the switch until one block
+after B runs the new set. At least one codeword must fail inside it, no
+codeword may fail after it, and frames after it must arrive intact.
+
+Clock step under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ppm_step_full`` runs at full size with back-to-back 64-byte and 1,522-byte
+frames both ways. B's transmit clock and client clock start at -100 ppm and
+step to +100 ppm in the middle of a frame on both client ports. No frame may be
+lost or marked, and ``FRAME_DROP``, ``CLIENT_FRAME_CUT``, ``TX_FRAME_CUT`` and
+``EBUF_BAD_FRAME`` must read 0. A task reads ``TX_FILL`` and ``EBUF_FILL`` of
+both instances over MDIO throughout the traffic (about one sample per data
+sub-block) and every sample must lie between 1 and the depth (32 and 64
+entries).
 
 Cases
 ~~~~~
@@ -243,9 +314,14 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        share of frames sent with ``tx_er``
    * - ``+traffic_blocks=N``
      - duration of traffic in blocks
-   * - ``+reset=tx|rx|client|mgmt``, ``+reset_inst=0|1``, ``+reset_at=N``
+   * - ``+reset=tx|rx|client|mgmt|sw|all``, ``+reset_inst=0|1``, ``+reset_at=N``
      - reset under traffic, its instance and its time in blocks after traffic
        starts
+   * - ``+thp_arm=a|b|c``, ``+thp_at=N``
+     - THP change of A and the point at which B arms, time of the change in
+       blocks after traffic starts
+   * - ``+step_at=N``, ``+tx_ppm_step_b``, ``+client_ppm_step_b``
+     - clock step of B in blocks after traffic starts, and the offsets after it
    * - ``+min_frames``, ``+min_after``, ``+min_cross``, ``+latency_limit``
      - least intact frames per direction, least intact frames after a reset
        window, least frames crossing each kind of small sub-block, latency
@@ -300,6 +376,19 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - one domain reset of B under traffic with accesses in the first cycle
        after it. After ``reset_rx`` the link returns without any MDIO write and
        the read-back matches what runs
+   * - ``reset_sw``
+     - 1
+     - 15 m, no noise
+     - software reset of B under traffic
+   * - ``partner_reset``
+     - 1
+     - 15 m, no noise
+     - all four resets of B together under traffic, sets loaded again
+   * - ``thp_change_a``, ``thp_change_b``, ``thp_change_c``
+     - 1
+     - 15 m, no noise
+     - THP change of A under traffic with B arming before the commit, inside
+       the countdown, or one block after the switch
    * - ``reset_rx_a``
      - 1
      - 15 m, 25.01 dB
@@ -308,6 +397,11 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 8
      - 15 m, 25.01 dB
      - ADC-to-client latency below 3,250 rx cycles (10 µs)
+   * - ``ppm_step_full``
+     - 8
+     - 15 m, 25.01 dB
+     - clock step of B from -100 to +100 ppm under back-to-back frames, fill
+       samples inside the depth of both buffers
 
 ``dv/tb/top/cases_long.txt`` holds the throughput target, whose runs take
 several minutes each and are left out of ``make test``:

@@ -17,6 +17,7 @@ module tb_top;
   localparam logic [15:0] MODE_LOOP_HOLD = 16'h0002;
   localparam logic [15:0] MODE_AGC_HOLD = 16'h0004;
   localparam int THP_SET = 1;
+  localparam int NEW_SET = 2;
   localparam int GAIN_UNITY = PGA_UNITY;
 
   //--------------------------------------------------------------------------
@@ -54,6 +55,13 @@ module tb_top;
   int ffe_shift = 0;
   int acq_threshold = -1;
   real client_rate = 1.0;
+  string thp_arm = "none";
+  real thp_at = 0.5;
+  real step_at = -1.0;
+  real tx_ppm_step = 0.0;
+  real client_ppm_step = 0.0;
+  int client_step_inst = 1;
+  int own_set[2] = '{THP_SET, THP_SET};
 
   int block_cycles;
   realtime block_time;
@@ -425,7 +433,7 @@ module tb_top;
     words = {};
     for (int i = 0; i < 16; i++) words.push_back(16'(coef_ffe[in][i]));
     words.push_back(16'(coef_delay[in]));
-    words.push_back(16'(THP_SET));
+    words.push_back(16'(own_set[in]));
     ext_write_burst(inst, EXT_FFE_TAP, words);
     words = {};
     for (int i = 0; i < 16; i++) words.push_back(16'(coef_fb[in][i] & 16'h3FFF));
@@ -434,7 +442,7 @@ module tb_top;
 
     words = {};
     for (int i = 0; i < 16; i++) words.push_back(16'(coef_fb[inst][i] & 16'h3FFF));
-    words.push_back(16'(THP_SET));
+    words.push_back(16'(own_set[inst]));
     words.push_back(16'h0001);
     ext_write_burst(inst, EXT_THP_TAP, words);
 
@@ -451,7 +459,7 @@ module tb_top;
     realtime limit = $realtime + (countdown_len + 3) * block_time;
     forever begin
       ext_read(inst, EXT_TX_STATUS, status);
-      if (int'(status[3:0]) == THP_SET && !status[8]) break;
+      if (int'(status[3:0]) == own_set[inst] && !status[8]) break;
       if ($realtime > limit) begin
         $display("[tb] %s: THP set still pending before forced Data (TX_STATUS 0x%04h)", inst_name(inst), status);
         break;
@@ -592,35 +600,58 @@ module tb_top;
       "rx": rst_rx_n[inst] = value;
       "client": rst_client_n[inst] = value;
       "mgmt": rst_mgmt_n[inst] = value;
+      "all": begin
+        rst_tx_n[inst] = value;
+        rst_rx_n[inst] = value;
+        rst_client_n[inst] = value;
+        rst_mgmt_n[inst] = value;
+      end
       default: ;
     endcase
   endtask
+
+  function automatic bit resets_tx(string kind);
+    return kind == "tx" || kind == "all" || kind == "sw";
+  endfunction
 
   task automatic reset_under_traffic();
     int inst = reset_inst;
     realtime lead_time = 60_000.0 * TX_PERIOD_PS;
     logic [15:0] id1;
+    logic [15:0] control;
     bit up;
     realtime assert_time;
     realtime client_period;
 
     #((reset_at * block_time) + ($urandom % 1000) * TX_PERIOD_PS);
+
+    // Wait for a frame on the client port of the instance
+    while (!tx_en[inst]) @(posedge clk_client[inst]);
+    repeat (int'($urandom % 40)) @(posedge clk_client[inst]);
     for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
-    if (reset_kind == "tx") line[inst].allow_restart(1'b1);
-    if (reset_kind == "mgmt") configured[inst] = 1'b0;
-    if (reset_kind == "rx") configured[inst] = 1'b0;
+    if (resets_tx(reset_kind)) line[inst].allow_restart(1'b1, reset_kind != "all");
+    if (reset_kind != "tx" && reset_kind != "client") configured[inst] = 1'b0;
 
     // Assert between clock edges
     #(($urandom % 997) * 1.0);
     assert_time = $realtime;
-    set_reset(inst, reset_kind, 1'b0);
-    $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
-    #(reset_cycles * TX_PERIOD_PS);
+    if (reset_kind == "sw") begin
+      // The software reset starts when the write frame ends and lasts 32 tx cycles
+      c22_write(inst, C22_CONTROL, 16'h8000);
+      $display("[tb] %0t: software reset of %s written", $realtime, inst_name(inst));
+    end else begin
+      set_reset(inst, reset_kind, 1'b0);
+      $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
+      #(reset_cycles * TX_PERIOD_PS);
+    end
 
     // Release just after a client clock edge. The client driver puts the first
     // byte of a frame on the port for the first client edge after the release,
     // and the station's first MDC rising edge follows the release within a tx
-    // cycle, so both ports see an access in their first cycle.
+    // cycle, so both ports see an access in their first cycle. A software reset
+    // ends unseen at the ports while the client port still carries the frame it
+    // cut, so that frame gives the client access and the MDIO read follows the
+    // write at once.
     if (inst == 0) u_gmii_tx_a.hold = 1'b1;
     else u_gmii_tx_b.hold = 1'b1;
     while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
@@ -631,6 +662,11 @@ module tb_top;
       begin
         #(6.0 * client_period + 1100.0 - mdc_ns * 500.0);
         c22_read(inst, C22_PHY_ID1, id1);
+        if (reset_kind == "sw") begin
+          c22_read(inst, C22_CONTROL, control);
+          if (control[15]) fail($sformatf("CONTROL of %s reads 0x%04h after the software reset", inst_name(inst),
+                                          control));
+        end
       end
       begin
         #(5.5 * client_period);
@@ -639,7 +675,7 @@ module tb_top;
       end
       begin
         #(6.0 * client_period + 100.0);
-        set_reset(inst, reset_kind, 1'b1);
+        if (reset_kind != "sw") set_reset(inst, reset_kind, 1'b1);
         $display("[tb] %0t: %s reset of %s released after %0.0f ns", $realtime, reset_kind, inst_name(inst),
                  ($realtime - assert_time) / 1000.0);
         if (inst == 0) u_gmii_tx_a.hold = 1'b0;
@@ -650,7 +686,7 @@ module tb_top;
       fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
 
     // Registers come back only from software after a management reset
-    if (reset_kind == "mgmt") begin
+    if (reset_kind == "mgmt" || reset_kind == "all") begin
       load_sets(inst);
       wait_thp_live(inst);
       ext_write(inst, EXT_MODE, mode_word(1'b1));
@@ -663,11 +699,167 @@ module tb_top;
     if (!up) begin
       fail($sformatf("link did not return within %0d blocks after the %s reset", link_blocks, reset_kind));
     end else begin
-      if (reset_kind == "rx") configured[inst] = 1'b1;
+      configured[inst] = 1'b1;
       for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
       $display("[tb] %0t: loss windows close at %0t", $realtime, $realtime + block_time);
     end
-    line[inst].allow_restart(1'b0);
+    line[inst].allow_restart(1'b0, 1'b0);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // THP change of A under traffic, with B arming the matching FFE set
+  //--------------------------------------------------------------------------
+  int new_ffe[16];
+  int new_fb[16];
+  longint thp_fail_settled = -1;
+  realtime thp_recovered;
+
+  // Filter the FFE of B by 1 + z^-1/4. The combined response keeps its main
+  // cursor and its post-cursors become b * (1 + z^-1/4), which gives a second
+  // THP set far enough from the first that a mismatch fails codewords.
+  function automatic void derive_second_set();
+    for (int i = 0; i < 16; i++) begin
+      new_ffe[i] = coef_ffe[0][i] + (i > 0 ? (coef_ffe[0][i-1] + 2) >>> 2 : 0);
+      new_fb[i] = coef_fb[0][i] + (i > 0 ? (coef_fb[0][i-1] + 2) >>> 2 : 512);
+      if (new_ffe[i] < -32768 || new_ffe[i] > 32767 || new_fb[i] < -8192 || new_fb[i] > 8191)
+        fail($sformatf("tap %0d of the second set out of range", i));
+    end
+    $display("[tb] second THP set of A: %p", new_fb);
+  endfunction
+
+  task automatic arm_b(output int seq);
+    logic [15:0] value;
+    ext_write(1, EXT_FFE_COMMIT, 16'h0001);
+    ext_read(1, EXT_FFE_COMMIT, value);
+    seq = int'(value[15:8]);
+    $display("[tb] %0t: B arms FFE commit %0d for set %0d (FFE_COMMIT 0x%04h)", $realtime, seq, NEW_SET, value);
+  endtask
+
+  task automatic read_counter(int inst, logic [15:0] addr, output longint value);
+    logic [15:0] words[$];
+    ext_read_burst(inst, addr, 2, words);
+    value = longint'({words[1], words[0]});
+  endtask
+
+  task automatic thp_change();
+    logic [15:0] words[$];
+    logic [15:0] value;
+    int seq = -1;
+    longint fail_before;
+    longint fail_after;
+    realtime limit;
+
+    derive_second_set();
+    line[0].set_thp(NEW_SET, new_fb);
+    #(thp_at * block_time);
+
+    // Load the shadows of both ends, which commits nothing
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(new_ffe[i]));
+    words.push_back(16'(coef_delay[0]));
+    words.push_back(16'(NEW_SET));
+    ext_write_burst(1, EXT_FFE_TAP, words);
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(new_fb[i] & 16'h3FFF));
+    ext_write_burst(1, EXT_FB_TAP, words);
+    words = {};
+    for (int i = 0; i < 16; i++) words.push_back(16'(new_fb[i] & 16'h3FFF));
+    words.push_back(16'(NEW_SET));
+    ext_write_burst(0, EXT_THP_TAP, words);
+    read_counter(1, EXT_CW_FAIL_LO, fail_before);
+
+    // Arm before the commit, inside the countdown, or one block after the switch
+    if (thp_arm == "a") arm_b(seq);
+    ext_write(0, EXT_THP_COMMIT, 16'h0001);
+    ext_read(0, EXT_THP_COMMIT, value);
+    $display("[tb] %0t: A commits THP set %0d (THP_COMMIT 0x%04h)", $realtime, NEW_SET, value);
+    if (value[2] || !value[1] || int'(value[7:4]) != NEW_SET) fail($sformatf("THP commit of A reads 0x%04h", value));
+    limit = $realtime + (countdown_len + 4) * block_time;
+    if (thp_arm == "b") begin
+      do begin
+        ext_read(1, EXT_PARTNER_SETS, value);
+      end while (!(value[8] && int'(value[7:4]) == NEW_SET) && $realtime < limit);
+      if (!value[8]) fail($sformatf("B never saw the countdown of A (PARTNER_SETS 0x%04h)", value));
+      else arm_b(seq);
+    end
+
+    // Wait for the switch as B reports it
+    do begin
+      ext_read(1, EXT_PARTNER_SETS, value);
+    end while (!(int'(value[3:0]) == NEW_SET && !value[8]) && $realtime < limit);
+    if (int'(value[3:0]) != NEW_SET) fail($sformatf("B never saw set %0d go live (PARTNER_SETS 0x%04h)", NEW_SET, value));
+    $display("[tb] %0t: B reports set %0d live at A", $realtime, NEW_SET);
+    if (thp_arm == "c") begin
+      for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - 2 * block_time);
+      #(block_time);
+      arm_b(seq);
+    end
+
+    // Wait until B runs the armed set
+    limit = $realtime + link_blocks * block_time;
+    do begin
+      ext_read(1, EXT_EQ_STATUS, value);
+    end while (int'(value[7:0]) != seq && $realtime < limit);
+    if (int'(value[7:0]) != seq) begin
+      fail($sformatf("B never applied FFE commit %0d (EQ_STATUS 0x%04h)", seq, value));
+    end else begin
+      thp_recovered = $realtime;
+      $display("[tb] %0t: B runs FFE commit %0d", $realtime, seq);
+    end
+    coef_ffe[0] = new_ffe;
+    coef_fb[0] = new_fb;
+    own_set[0] = NEW_SET;
+
+    // The link recovers and no codeword fails once the set is live at both ends
+    #(block_time);
+    read_counter(1, EXT_CW_FAIL_LO, fail_after);
+    thp_fail_settled = fail_after;
+    $display("[tb] %0t: B counted %0d failed codewords across the switch", $realtime, fail_after - fail_before);
+    if (thp_arm == "c") begin
+      if (fail_after == fail_before) fail("no codeword failed while B ran the old FFE against the new THP set");
+      for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Clock step of B and the fills of the rate adapters
+  //--------------------------------------------------------------------------
+  bit fill_watch;
+  int fill_watchers;
+  int fill_min[2][2] = '{'{999, 999}, '{999, 999}};
+  int fill_max[2][2];
+  int fill_reads[2];
+
+  task automatic ppm_step();
+    #(step_at * block_time);
+    while (!tx_en[1] || !tx_en[0]) @(posedge clk_client[1]);
+    tx_half[1] = TX_PERIOD_PS / (1.0 + tx_ppm_step * 1.0e-6) / 2.0;
+    client_half[client_step_inst] = CLIENT_PERIOD_PS / client_rate / (1.0 + client_ppm_step * 1.0e-6) / 2.0;
+    $display("[tb] %0t: tx clock of B steps from %0.1f to %0.1f ppm, client clock of %s from %0.1f to %0.1f ppm",
+             $realtime, tx_ppm[1], tx_ppm_step, inst_name(client_step_inst), client_ppm[client_step_inst],
+             client_ppm_step);
+  endtask
+
+  // Read the fill samples of the client FIFO (32 entries) and the elastic buffer (64 entries)
+  task automatic watch_fills(int inst);
+    logic [15:0] value;
+    int fill[2];
+    fill_watchers++;
+    while (fill_watch) begin
+      ext_read(inst, EXT_TX_FILL, value);
+      fill[0] = int'(value[5:0]);
+      ext_read(inst, EXT_EBUF_FILL, value);
+      fill[1] = int'(value[6:0]);
+      fill_reads[inst]++;
+      for (int k = 0; k < 2; k++) begin
+        if (fill[k] < fill_min[inst][k]) fill_min[inst][k] = fill[k];
+        if (fill[k] > fill_max[inst][k]) fill_max[inst][k] = fill[k];
+      end
+      if (fill[0] == 0 || fill[0] > 32) fail($sformatf("client FIFO fill sample %0d of %s", fill[0], inst_name(inst)));
+      if (fill[1] == 0 || fill[1] > 64)
+        fail($sformatf("elastic buffer fill sample %0d of %s", fill[1], inst_name(inst)));
+    end
+    fill_watchers--;
   endtask
 
   //--------------------------------------------------------------------------
@@ -687,7 +879,7 @@ module tb_top;
     ext_read_burst(inst, EXT_FFE_TAP, 18, words);
     for (int i = 0; i < 16; i++)
       if (words[i] != 16'(coef_ffe[in][i])) fail($sformatf("%s FFE tap %0d reads 0x%04h", who, i, words[i]));
-    if (words[16][3:0] != 4'(coef_delay[in]) || words[17][3:0] != 4'(THP_SET))
+    if (words[16][3:0] != 4'(coef_delay[in]) || words[17][3:0] != 4'(own_set[in]))
       fail($sformatf("%s main-tap delay %0d and partner set %0d read back", who, words[16], words[17]));
     ext_read_burst(inst, EXT_FB_TAP, 16, words);
     for (int i = 0; i < 16; i++)
@@ -695,8 +887,8 @@ module tb_top;
     ext_read_burst(inst, EXT_THP_TAP, 18, words);
     for (int i = 0; i < 16; i++)
       if (words[i][13:0] != 14'(coef_fb[inst][i])) fail($sformatf("%s THP tap %0d reads 0x%04h", who, i, words[i]));
-    if (words[16][3:0] != 4'(THP_SET)) fail($sformatf("%s THP_SET reads %0d", who, words[16]));
-    if (words[17][2] || words[17][1] || int'(words[17][7:4]) != THP_SET)
+    if (words[16][3:0] != 4'(own_set[inst])) fail($sformatf("%s THP_SET reads %0d", who, words[16]));
+    if (words[17][2] || words[17][1] || int'(words[17][7:4]) != own_set[inst])
       fail($sformatf("%s THP_COMMIT reads 0x%04h", who, words[17]));
 
     // Status of what runs
@@ -707,9 +899,9 @@ module tb_top;
     if (int'(value[7:0]) != ffe_seq[inst] || value[8] || !value[9])
       fail($sformatf("%s EQ_STATUS 0x%04h, last commit %0d", who, value, ffe_seq[inst]));
     ext_read(inst, EXT_TX_STATUS, value);
-    if (int'(value[3:0]) != THP_SET || value[8]) fail($sformatf("%s TX_STATUS reads 0x%04h", who, value));
+    if (int'(value[3:0]) != own_set[inst] || value[8]) fail($sformatf("%s TX_STATUS reads 0x%04h", who, value));
     ext_read(inst, EXT_PARTNER_SETS, value);
-    if (int'(value[3:0]) != THP_SET || value[8]) fail($sformatf("%s PARTNER_SETS reads 0x%04h", who, value));
+    if (int'(value[3:0]) != own_set[in] || value[8]) fail($sformatf("%s PARTNER_SETS reads 0x%04h", who, value));
     ext_read(inst, EXT_LINK_STATUS, value);
     if (value[2:0] != 3'(LS_DATA) || !value[3] || value[10:8] != 3'(LS_DATA))
       fail($sformatf("%s LINK_STATUS reads 0x%04h", who, value));
@@ -835,12 +1027,18 @@ module tb_top;
     void'($value$plusargs("mdc_ns=%d", mdc_ns));
     void'($value$plusargs("link_blocks=%d", link_blocks));
     void'($value$plusargs("settle_blocks=%f", settle_blocks));
+    void'($value$plusargs("thp_arm=%s", thp_arm));
+    void'($value$plusargs("thp_at=%f", thp_at));
+    void'($value$plusargs("step_at=%f", step_at));
+    void'($value$plusargs("tx_ppm_step_b=%f", tx_ppm_step));
+    void'($value$plusargs("client_ppm_step=%f", client_ppm_step));
+    void'($value$plusargs("client_step_inst=%d", client_step_inst));
     if (cw_per_sb != 1 && cw_per_sb != 8) begin
       $display("ERROR: only 1 and 8 codewords a sub-block are built");
       $display("TEST FAILED");
       $finish;
     end
-    clean = reset_kind == "none";
+    clean = reset_kind == "none" && thp_arm != "c";
 
     block_cycles = int'(block_len(cw_per_sb));
     if (client_match)
@@ -950,9 +1148,22 @@ module tb_top;
       if (directions & 1) run_traffic(0);
       if (directions & 2) run_traffic(1);
     join_none
+    if (step_at >= 0.0) begin
+      fill_watch = 1'b1;
+      fork
+        watch_fills(0);
+        watch_fills(1);
+        ppm_step();
+      join_none
+    end
     if (reset_kind != "none") begin
       reset_under_traffic();
       #(traffic_blocks * block_time);
+    end else if (thp_arm != "none") begin
+      fork
+        thp_change();
+        #(traffic_blocks * block_time);
+      join
     end else begin
       #(traffic_blocks * block_time);
     end
@@ -960,6 +1171,8 @@ module tb_top;
     traffic_stop = $realtime;
     $display("[tb] %0t: traffic stops, draining", $realtime);
     drain();
+    fill_watch = 1'b0;
+    wait (fill_watchers == 0);
 
     // Read back what runs and the counters
     fork
@@ -977,7 +1190,8 @@ module tb_top;
       sent = scoreboard[d].started_count();
       if ((directions >> d) & 1) scoreboard[d].finish(min_frames);
       else scoreboard[d].finish(0);
-      if (reset_kind != "none" && ((directions >> d) & 1) && scoreboard[d].intact_after_windows < min_after)
+      if ((reset_kind != "none" || thp_arm == "c") && ((directions >> d) & 1) &&
+          scoreboard[d].intact_after_windows < min_after)
         fail($sformatf("%s: only %0d intact frames after the reset window", scoreboard[d].name,
                        scoreboard[d].intact_after_windows));
       measure_latency(d);
@@ -1010,6 +1224,21 @@ module tb_top;
         if (counters[i]["HDR_GOOD"] == 0 || counters[i]["HDR_GOOD"] > line[1-i].blocks_header)
           fail($sformatf("%s counted %0d good headers, %0d were sent", who, counters[i]["HDR_GOOD"],
                          line[1-i].blocks_header));
+      end
+    end
+    if (thp_arm != "none") begin
+      if (line[0].set_blocks[NEW_SET] == 0) fail($sformatf("no block of A with THP set %0d compared", NEW_SET));
+      if (thp_fail_settled < 0 || counters[1]["CW_FAIL"] != thp_fail_settled)
+        fail($sformatf("B counted %0d failed codewords after set %0d was live at both ends",
+                       counters[1]["CW_FAIL"] - thp_fail_settled, NEW_SET));
+      $display("[tb] blocks of A with set %0d: %0d, with set %0d: %0d", THP_SET, line[0].set_blocks[THP_SET], NEW_SET,
+               line[0].set_blocks[NEW_SET]);
+    end
+    if (step_at >= 0.0) begin
+      for (int i = 0; i < 2; i++) begin
+        $display("[tb] %s fill samples (%0d reads): client FIFO %0d to %0d of 32, elastic buffer %0d to %0d of 64",
+                 inst_name(i), fill_reads[i], fill_min[i][0], fill_max[i][0], fill_min[i][1], fill_max[i][1]);
+        if (fill_reads[i] < 10) fail($sformatf("only %0d fill samples of %s", fill_reads[i], inst_name(i)));
       end
     end
     if (min_cross > 0) begin

@@ -113,6 +113,9 @@ package tb_top_pkg;
     int cross_s2;
     int last_state = -1;
     int last_tx_set = -1;
+    int set_blocks[16];
+    int restart_set = -1;
+    bit restart_header;
 
     function new(string line_name, int cw, realtime tx_period);
       int s1_raw[128];
@@ -153,9 +156,12 @@ package tb_top_pkg;
 
     // A tx restart of this instance moves the block schedule, so the block in
     // which the reset begins is dropped and S1 is searched again
-    function void allow_restart(bit allow);
+    function void allow_restart(bit allow, bit check_set);
       restart_allowed = allow;
-      if (allow) restart_time = $realtime;
+      if (allow) begin
+        restart_time = $realtime;
+        restart_set = check_set ? last_tx_set : -1;
+      end
     endfunction
 
     function void unlock();
@@ -271,8 +277,12 @@ package tb_top_pkg;
       // A transmitter that restarted inside this block leaves it broken, so search S1 again
       if (bad_s1 || (restart_allowed && (bad_guards != 0 ||
                                  (time0 <= restart_time && time0 + block_length * period > restart_time)))) begin
-        if (restart_allowed) restarts++;
-        else error($sformatf("S1 missing at the start of block %0d", block_seq));
+        if (restart_allowed) begin
+          restarts++;
+          restart_header = restart_set >= 0;
+        end else begin
+          error($sformatf("S1 missing at the start of block %0d", block_seq));
+        end
         $display("%0t: line %s: block schedule lost after block %0d, searching S1", $realtime, name, block_seq);
         unlock();
         return;
@@ -341,6 +351,15 @@ package tb_top_pkg;
       if (fields[5] == 0 && fields[4] != fields[3])
         error($sformatf("next set %0d differs from set %0d with no switch pending", fields[4], fields[3]));
 
+      // The first header after a tx restart carries the set that was live, with no switch pending
+      if (restart_header) begin
+        restart_header = 1'b0;
+        if (fields[3] != restart_set || fields[4] != fields[3] || fields[5] != 0)
+          error($sformatf("first header after the restart carries set %0d, next set %0d, countdown %0d; set %0d was live",
+                          fields[3], fields[4], fields[5], restart_set));
+        else $display("%0t: line %s: restarted with set %0d", $realtime, name, fields[3]);
+      end
+
       if (fields[0] != last_state || fields[3] != last_tx_set)
         $display("%0t: line %s: block %0d state %0d, THP set %0d, countdown %0d", $realtime, name, block_seq,
                  fields[0], fields[3], fields[5]);
@@ -364,6 +383,7 @@ package tb_top_pkg;
       end
       data_started = 1'b1;
       blocks_data++;
+      set_blocks[fields[3]]++;
       decode_data(fields);
       prev_fields = fields;
       prev_valid = 1'b1;
