@@ -28,7 +28,7 @@ not exist yet.
      - Client FIFO of 32 entries of 8 bytes. Idle insertion and deletion decided
        on the fill sampled once per data sub-block at a fixed schedule point. Gaps
        never shortened below 8 bytes.
-     - Unit cases ``pcs_tx/b2b64_fast``, ``b2b64_slow``, ``b2b1522_fast`` and ``b2b1522_slow`` (±200 ppm) (FIFO level assertions on). Top-level ``top/throughput_15m`` and ``top/throughput_50m`` at full size, 100 ppm apart, and ``top/straddle`` for frames across every kind of small sub-block.
+     - Unit cases ``pcs_tx/b2b64_fast``, ``b2b64_slow``, ``b2b1522_fast`` and ``b2b1522_slow`` (±200 ppm) (FIFO level assertions on). Top-level ``top/throughput_15m`` and ``top/throughput_50m`` at full size, 100 ppm apart, ``top/straddle`` for frames across every kind of small sub-block, and ``top/ppm_step_full`` and ``top/ppm_step_full_a`` at full size with a step from -100 to +100 ppm under back-to-back frames.
    * - 2
      - high
      - Header symbols are BPSK and not precoded. After an FFE trained as the
@@ -55,7 +55,7 @@ not exist yet.
        against A's old THP for up to a block.
      - An FFE commit only arms the set. ``qph_eq`` applies it at the block the
        partner's header names.
-     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). A top-level THP change under traffic with the partner's commit at different points of the countdown does not exist yet.
+     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). Top-level ``top/thp_change_a`` (B arms before A's commit) and ``top/thp_change_b`` (B arms inside the countdown) pass with no failed codeword or header. ``top/thp_change_c`` (B arms one block after the switch) fails and is listed in :doc:`known_issues`.
    * - 5
      - medium
      - An elastic buffer set point sized as a ceiling underflows in the long gap
@@ -63,7 +63,7 @@ not exist yet.
        sub-block.
      - A floor of 36 entries at the start of the long gap, fill sampled at a fixed
        schedule point, peak inside 64 entries.
-     - ``msd2/ppm_fast`` and ``msd2/ppm_slow`` (fill 38 to 42 entries at the start of the long gap, floor 7 to 9, peak 42 of 64), with level assertions on. ``top/latency_full`` measures ADC to client in the same kind of run.
+     - ``msd2/ppm_fast`` and ``msd2/ppm_slow`` (fill 38 to 42 entries at the start of the long gap, floor 7 to 9, peak 42 of 64), with level assertions on. ``top/latency_full`` measures ADC to client in the same kind of run. ``top/ppm_step_full`` reads the elastic buffer fill samples of both ends through a step from -100 to +100 ppm.
    * - 6
      - high
      - Client reset alone mid-traffic: the elastic buffer's read pointer returns
@@ -73,7 +73,7 @@ not exist yet.
      - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
        either side empties both sides, both ports stay not ready until both sides
        are out of reset, and a cut frame leaves with an error.
-     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_rx`` and ``top/reset_rx_a`` pass. ``top/reset_tx`` and ``top/reset_client`` fail and are listed in :doc:`known_issues`.
+     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. At the top level every reset of B is asserted in mid-frame with an access in the first cycle after it: ``top/reset_tx``, ``top/reset_rx`` (and ``top/reset_rx_a`` on A), ``top/reset_client``, ``top/reset_mgmt``, ``top/reset_sw`` for the software reset and ``top/partner_reset`` for all four inputs together. :doc:`verification` lists which access each case makes, and :doc:`known_issues` the cases that fail.
    * - 7
      - medium
      - rx reset alone in forced Data: the rx copies of the taps return to
@@ -83,7 +83,7 @@ not exist yet.
      - A separate management reset for the registers. Domain resets never clear a
        register. Every configuration handshake sends its word again when its
        destination leaves reset.
-     - ``top/reset_rx``: the link returns with the loaded taps and no MDIO write, and read-back matches what runs. ``mgmt/rx_reset`` and ``mgmt/tx_reset`` check that registers survive.
+     - ``top/reset_rx``: the link returns with the loaded taps and no MDIO write, and read-back matches what runs. ``top/reset_tx`` and ``top/reset_sw`` check that the transmitter returns with the set that was live. ``mgmt/rx_reset`` and ``mgmt/tx_reset`` check that registers survive.
    * - 8
      - medium
      - The full-size top-level runs that the targets need are about 95 blocks of
@@ -123,7 +123,7 @@ not exist yet.
      - The FFE commit names the partner set number it belongs to and stays armed
        until the partner's header brings that set live. Immediate application is a
        separate command.
-     - ``eq/arming`` (a commit for a set the partner never announces stays armed, and an immediate commit applies at the next block start) and ``mgmt/ffe_commit``.
+     - ``eq/arming`` (a commit for a set the partner never announces stays armed, and an immediate commit applies at the next block start) and ``mgmt/ffe_commit``. ``top/thp_change_a`` arms B's set before A's commit under traffic.
    * - 13
      - medium
      - An asynchronous tx datapath reset clears an event pulse just before a clock

@@ -96,6 +96,21 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
+   * - ``top/reset_sw``
+     - After the software reset the transmitter comes back with THP set 0, as
+       after a tx reset alone, and the frame on B's GMII receive port is cut
+       without ``rx_er``, as after a client reset alone.
+   * - ``top/partner_reset``
+     - With all four resets of B asserted together, the frame on B's GMII
+       receive port is cut without ``rx_er``, and while B restarts A passes
+       three short frames without ``rx_er`` that match no frame sent (as in
+       ``top/reset_mgmt``).
+   * - ``top/thp_change_c``
+     - An FFE commit armed for set 2 after the partner's switch to set 2 stays
+       armed, so B keeps the old FFE, codewords fail until the end and A-to-B
+       traffic does not recover. The specification does not say whether an armed
+       set whose number the partner already runs applies at the next block
+       start. The test expects it to, because the link must recover.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes

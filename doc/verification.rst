@@ -231,6 +231,9 @@ must read 0.
    * - ``rst_tx_n_i`` of B
      - ``reset_tx``
      - GMII frame start and MDIO read
+   * - ``rst_tx_n_i`` of A inside a THP countdown
+     - ``thp_reset_tx``
+     - GMII frame start and MDIO read
    * - ``rst_rx_n_i`` of B and of A
      - ``reset_rx``, ``reset_rx_a``
      - GMII frame start and MDIO read
@@ -262,6 +265,12 @@ sees A's countdown in ``PARTNER_SETS`` (``b``), or one block after it sees set
 names and checks the countdown from block to block, and at least one block
 must be decoded with set 2. B must report the commit in ``EQ_STATUS`` within
 the link time.
+
+``thp_reset_tx`` arms B as in case a and resets the tx domain of A alone once B
+sees the countdown. The switch must be dropped: the first header after the
+restart carries set 1 with ``countdown`` 0, no block of A is precoded with set
+2, ``THP_COMMIT`` reads no pending switch with ``LAST_SET`` 2, ``TX_STATUS``
+reads set 1, and B must still run its first commit.
 
 In cases a and b no codeword or header may fail and every frame must arrive
 intact. In case c the codewords between the switch and B's application fail,
@@ -389,6 +398,10 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 15 m, no noise
      - THP change of A under traffic with B arming before the commit, inside
        the countdown, or one block after the switch
+   * - ``thp_reset_tx``
+     - 1
+     - 15 m, no noise
+     - tx reset of A inside its THP countdown, the switch is dropped
    * - ``reset_rx_a``
      - 1
      - 15 m, 25.01 dB

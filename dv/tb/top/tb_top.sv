@@ -62,6 +62,13 @@ module tb_top;
   real client_ppm_step = 0.0;
   int client_step_inst = 1;
   int own_set[2] = '{THP_SET, THP_SET};
+  int shadow_ffe[2][16];
+  int shadow_fb[2][16];
+  int shadow_thp[2][16];
+  int shadow_set[2] = '{THP_SET, THP_SET};
+  int shadow_partner_set[2] = '{THP_SET, THP_SET};
+  int live_seq[2];
+  bit switch_dropped;
 
   int block_cycles;
   realtime block_time;
@@ -451,6 +458,12 @@ module tb_top;
     if (status[2]) fail($sformatf("%s refused the THP commit", inst_name(inst)));
     ext_read(inst, EXT_FFE_COMMIT, status);
     ffe_seq[inst] = int'(status[15:8]);
+    live_seq[inst] = ffe_seq[inst];
+    shadow_ffe[inst] = coef_ffe[in];
+    shadow_fb[inst] = coef_fb[in];
+    shadow_thp[inst] = coef_fb[inst];
+    shadow_set[inst] = own_set[inst];
+    shadow_partner_set[inst] = own_set[in];
   endtask
 
   // Wait until the committed THP set is live at the transmitter
@@ -766,6 +779,11 @@ module tb_top;
     for (int i = 0; i < 16; i++) words.push_back(16'(new_fb[i] & 16'h3FFF));
     words.push_back(16'(NEW_SET));
     ext_write_burst(0, EXT_THP_TAP, words);
+    shadow_ffe[1] = new_ffe;
+    shadow_fb[1] = new_fb;
+    shadow_partner_set[1] = NEW_SET;
+    shadow_thp[0] = new_fb;
+    shadow_set[0] = NEW_SET;
     read_counter(1, EXT_CW_FAIL_LO, fail_before);
 
     // Arm before the commit, inside the countdown, or one block after the switch
@@ -781,6 +799,27 @@ module tb_top;
       end while (!(value[8] && int'(value[7:4]) == NEW_SET) && $realtime < limit);
       if (!value[8]) fail($sformatf("B never saw the countdown of A (PARTNER_SETS 0x%04h)", value));
       else arm_b(seq);
+    end
+
+    // A tx reset of A inside the countdown drops the switch, and set 1 stays live at both ends
+    if (reset_kind == "tx") begin
+      do begin
+        ext_read(1, EXT_PARTNER_SETS, value);
+      end while (!value[8] && $realtime < limit);
+      if (!value[8]) fail($sformatf("B never saw the countdown of A (PARTNER_SETS 0x%04h)", value));
+      reset_inst = 0;
+      reset_at = 0.0;
+      switch_dropped = 1'b1;
+      reset_under_traffic();
+      ext_read(0, EXT_THP_COMMIT, value);
+      if (value[1] || value[2] || int'(value[7:4]) != NEW_SET)
+        fail($sformatf("THP_COMMIT of A reads 0x%04h after the tx reset", value));
+      ext_read(0, EXT_TX_STATUS, value);
+      if (int'(value[3:0]) != THP_SET || value[8]) fail($sformatf("TX_STATUS of A reads 0x%04h after the tx reset", value));
+      #(block_time);
+      read_counter(1, EXT_CW_FAIL_LO, fail_after);
+      thp_fail_settled = fail_after;
+      return;
     end
 
     // Wait for the switch as B reports it
@@ -878,26 +917,35 @@ module tb_top;
       fail($sformatf("%s FREQ and GAIN read %p", who, words));
     ext_read_burst(inst, EXT_FFE_TAP, 18, words);
     for (int i = 0; i < 16; i++)
-      if (words[i] != 16'(coef_ffe[in][i])) fail($sformatf("%s FFE tap %0d reads 0x%04h", who, i, words[i]));
-    if (words[16][3:0] != 4'(coef_delay[in]) || words[17][3:0] != 4'(own_set[in]))
+      if (words[i] != 16'(shadow_ffe[inst][i])) fail($sformatf("%s FFE tap %0d reads 0x%04h", who, i, words[i]));
+    if (words[16][3:0] != 4'(coef_delay[in]) || words[17][3:0] != 4'(shadow_partner_set[inst]))
       fail($sformatf("%s main-tap delay %0d and partner set %0d read back", who, words[16], words[17]));
     ext_read_burst(inst, EXT_FB_TAP, 16, words);
     for (int i = 0; i < 16; i++)
-      if (words[i][13:0] != 14'(coef_fb[in][i])) fail($sformatf("%s feedback tap %0d reads 0x%04h", who, i, words[i]));
+      if (words[i][13:0] != 14'(shadow_fb[inst][i]))
+        fail($sformatf("%s feedback tap %0d reads 0x%04h", who, i, words[i]));
     ext_read_burst(inst, EXT_THP_TAP, 18, words);
     for (int i = 0; i < 16; i++)
-      if (words[i][13:0] != 14'(coef_fb[inst][i])) fail($sformatf("%s THP tap %0d reads 0x%04h", who, i, words[i]));
-    if (words[16][3:0] != 4'(own_set[inst])) fail($sformatf("%s THP_SET reads %0d", who, words[16]));
-    if (words[17][2] || words[17][1] || int'(words[17][7:4]) != own_set[inst])
+      if (words[i][13:0] != 14'(shadow_thp[inst][i])) fail($sformatf("%s THP tap %0d reads 0x%04h", who, i, words[i]));
+    if (words[16][3:0] != 4'(shadow_set[inst])) fail($sformatf("%s THP_SET reads %0d", who, words[16]));
+    if (words[17][2] || words[17][1] || int'(words[17][7:4]) != shadow_set[inst])
       fail($sformatf("%s THP_COMMIT reads 0x%04h", who, words[17]));
 
     // Status of what runs
+    // After a dropped switch B still holds the commit for the set that never went live
     ext_read(inst, EXT_FFE_COMMIT, value);
-    if (!value[5] || value[4]) fail($sformatf("%s FFE_COMMIT reads 0x%04h (live, nothing armed expected)", who, value));
     ffe_seq[inst] = int'(value[15:8]);
-    ext_read(inst, EXT_EQ_STATUS, value);
-    if (int'(value[7:0]) != ffe_seq[inst] || value[8] || !value[9])
-      fail($sformatf("%s EQ_STATUS 0x%04h, last commit %0d", who, value, ffe_seq[inst]));
+    if (switch_dropped && inst == 1) begin
+      ext_read(inst, EXT_EQ_STATUS, value);
+      if (int'(value[7:0]) != live_seq[inst])
+        fail($sformatf("%s EQ_STATUS 0x%04h, commit %0d expected to run", who, value, live_seq[inst]));
+    end else begin
+      if (!value[5] || value[4])
+        fail($sformatf("%s FFE_COMMIT reads 0x%04h (live, nothing armed expected)", who, value));
+      ext_read(inst, EXT_EQ_STATUS, value);
+      if (int'(value[7:0]) != ffe_seq[inst] || value[8] || !value[9])
+        fail($sformatf("%s EQ_STATUS 0x%04h, last commit %0d", who, value, ffe_seq[inst]));
+    end
     ext_read(inst, EXT_TX_STATUS, value);
     if (int'(value[3:0]) != own_set[inst] || value[8]) fail($sformatf("%s TX_STATUS reads 0x%04h", who, value));
     ext_read(inst, EXT_PARTNER_SETS, value);
@@ -1156,14 +1204,14 @@ module tb_top;
         ppm_step();
       join_none
     end
-    if (reset_kind != "none") begin
-      reset_under_traffic();
-      #(traffic_blocks * block_time);
-    end else if (thp_arm != "none") begin
+    if (thp_arm != "none") begin
       fork
         thp_change();
         #(traffic_blocks * block_time);
       join
+    end else if (reset_kind != "none") begin
+      reset_under_traffic();
+      #(traffic_blocks * block_time);
     end else begin
       #(traffic_blocks * block_time);
     end
@@ -1227,7 +1275,11 @@ module tb_top;
       end
     end
     if (thp_arm != "none") begin
-      if (line[0].set_blocks[NEW_SET] == 0) fail($sformatf("no block of A with THP set %0d compared", NEW_SET));
+      if (switch_dropped && line[0].set_blocks[NEW_SET] != 0)
+        fail($sformatf("%0d blocks of A with THP set %0d after the switch was dropped", line[0].set_blocks[NEW_SET],
+                       NEW_SET));
+      if (!switch_dropped && line[0].set_blocks[NEW_SET] == 0)
+        fail($sformatf("no block of A with THP set %0d compared", NEW_SET));
       if (thp_fail_settled < 0 || counters[1]["CW_FAIL"] != thp_fail_settled)
         fail($sformatf("B counted %0d failed codewords after set %0d was live at both ends",
                        counters[1]["CW_FAIL"] - thp_fail_settled, NEW_SET));

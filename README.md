@@ -89,8 +89,12 @@ shortened line's byte rate.
 
 | Top-level cases | Codewords per sub-block |
 |---|---|
-| `ideal_random`, `short_frames`, `b2b_short`, `ch15_clean`, `ch15_snr`, `ch50_clean`, `ch50_snr`, `hdr_crc_50m`, `straddle`, every `reset_*` case | 1 |
-| `latency_full`, `throughput_15m`, `throughput_50m` | 8 |
+| `ideal_random`, `short_frames`, `b2b_short`, `ch15_clean`, `ch15_snr`, `ch50_clean`, `ch50_snr`, `hdr_crc_50m`, `straddle`, every `reset_*` case, `partner_reset`, `thp_change_a`, `thp_change_b`, `thp_change_c` | 1 |
+| `latency_full`, `throughput_15m`, `throughput_50m`, `ppm_step_full`, `ppm_step_full_a` | 8 |
+
+The clock-step cases run at full size although they measure no target,
+because the shortened block needs the client clocks matched to its rate and
+would hide the client FIFO's rate adaptation.
 
 On an 8-core machine `make -j4 test` took 8 minutes 16 seconds of wall time
 (35 minutes of CPU) for 194 cases. A 2-core machine has not been measured.
