@@ -105,6 +105,10 @@ Failing tests
        receive port is cut without ``rx_er``, and while B restarts A passes
        three short frames without ``rx_er`` that match no frame sent (as in
        ``top/reset_mgmt``).
+   * - ``top/thp_reset_tx``
+     - After a tx reset of A inside its countdown the pending switch is dropped
+       and B cancels its armed set as it should, but A comes back with THP set 0
+       instead of set 1, as in ``top/reset_tx``.
    * - ``top/thp_change_c``
      - An FFE commit armed for set 2 after the partner's switch to set 2 stays
        armed, so B keeps the old FFE, codewords fail until the end and A-to-B

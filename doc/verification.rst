@@ -266,8 +266,10 @@ names and checks the countdown from block to block, and at least one block
 must be decoded with set 2. B must report the commit in ``EQ_STATUS`` within
 the link time.
 
-``thp_reset_tx`` arms B as in case a and resets the tx domain of A alone once B
-sees the countdown. The switch must be dropped: the first header after the
+``thp_reset_tx`` arms B as in case a, with a countdown of 10 blocks, and resets
+the tx domain of A alone once B sees the countdown. A is back in Data with
+headers about two blocks later, so B gets a good header with ``countdown`` 0
+long before the announced block and must cancel the switch. It must be dropped: the first header after the
 restart carries set 1 with ``countdown`` 0, no block of A is precoded with set
 2, ``THP_COMMIT`` reads no pending switch with ``LAST_SET`` 2, ``TX_STATUS``
 reads set 1, and B must still run its first commit.
