@@ -89,13 +89,6 @@ Failing tests
 
    * - Case
      - Failure
-   * - ``top/reset_tx``
-     - After a reset of the tx domain alone the transmitter comes back with THP
-       set 0 instead of the last live set, so the partner's codewords fail until
-       software commits again.
-   * - ``top/reset_client``
-     - A client reset cuts the frame being delivered on the GMII receive port
-       without ``rx_er``.
    * - ``top/reset_sw``
      - After the software reset the transmitter comes back with THP set 0, as
        after a tx reset alone, and the frame on B's GMII receive port is cut
