@@ -76,12 +76,6 @@ Limits of the design as built
        reset bit does not reach them, and ``tready`` does not show that the tx
        domain is in reset or the link is down. Frames sent then are dropped and
        counted by the core.
-   * - Reference model corners
-     - The model's receive decoder merges two frames when a start block arrives
-       inside a frame, leaves a frame unmarked when its terminate in lane 0 has
-       ``bad`` set, and does not saturate pilot and header amplitudes above 255.
-       The RTL follows the specification in all three. The testbenches that
-       compare with the model work around these corners.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
@@ -95,6 +89,25 @@ Failing tests
 
    * - Case
      - Failure
+   * - ``top/reset_sw``
+     - After the software reset the transmitter comes back with THP set 0, as
+       after a tx reset alone, and the frame on B's GMII receive port is cut
+       without ``rx_er``, as after a client reset alone.
+   * - ``top/partner_reset``
+     - With all four resets of B asserted together, the frame on B's GMII
+       receive port is cut without ``rx_er``, and while B restarts A passes
+       three short frames without ``rx_er`` that match no frame sent (as in
+       ``top/reset_mgmt``).
+   * - ``top/thp_reset_tx``
+     - After a tx reset of A inside its countdown the pending switch is dropped
+       and B cancels its armed set as it should, but A comes back with THP set 0
+       instead of set 1, as in ``top/reset_tx``.
+   * - ``top/thp_change_c``
+     - An FFE commit armed for set 2 after the partner's switch to set 2 stays
+       armed, so B keeps the old FFE, codewords fail until the end and A-to-B
+       traffic does not recover. The specification does not say whether an armed
+       set whose number the partner already runs applies at the next block
+       start. The test expects it to, because the link must recover.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes
