@@ -102,11 +102,6 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
-   * - ``top/reset_mgmt``
-     - While the partner falls back to S1-only after its management reset, the
-       receiver keeps the last good header's state for the partner and passes
-       decoded zero data sub-blocks to its client as false carrier and bad frames,
-       with three short frames that carry no mark.
 
 Missed targets
 --------------

@@ -622,9 +622,89 @@ handshake. The framer owns the switch countdown.
      - switches to data mode at the block the partner named
      - see fallback and relink
 
-The link is up when the state is Data, the partner reports Data, and a run of
-codewords without failure has been received. Before the link is up the
-transmitter discards client frames and counts them.
+Startup machine
+~~~~~~~~~~~~~~~
+
+The machine runs on its own while ``LINK_CTRL.AUTO_START`` is set. Setting the
+bit restarts it from S1-only (this is not counted as a relink). While the bit is
+clear, the state is Data when ``MODE.FORCE_DATA`` is set and S1-only
+otherwise, the equalizer mode is Fixed, no offer is sent and nothing is loaded.
+The bit is clear after reset because the adaptive equalizer and the closed
+timing loop that the machine drives are not part of this release (see the
+known issues).
+
+The machine moves at most one state a cycle:
+
+* S1-only to Train when timing lock and block timing are both present.
+  ``train_restart`` is pulsed in the cycle the machine enters Train.
+* Train to Offer when the equalizer reports both ``converged`` and
+  ``offer_valid`` and the last header message from the partner was good. The
+  offered taps are taken from the report and numbered one above the partner's
+  live set (``tx_set`` of its headers, modulo 16).
+* Offer to Data in the cycle after the machine loads the partner's offer.
+
+In Offer and Data the header carries ``offer_valid`` with the set offered last.
+In Data ``dd_enable`` is asserted for the timing loop. The equalizer mode is
+Train in Train and Offer, and in Data it is Data once the partner's live set is
+the offered set number (Train before that, Fallback during a fallback).
+
+Each state other than S1-only has a timeout in receive blocks, counted at the
+block start tags at the equalizer output from the cycle the state is entered:
+``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in
+Data, where the count is held at zero while the link is up. A count that
+reaches a non-zero timeout relinks.
+
+THP exchange
+~~~~~~~~~~~~
+
+In Offer and Data the machine loads an offer from a good partner header that
+reports Offer or Data with ``offer_valid`` set, when it has loaded nothing since
+it left S1-only or when the header's ``offer_set`` differs from the set it
+loaded last. The load passes ``offer_set`` and ``offer_taps`` to the own
+transmitter as a THP commit. The framer announces the switch with the countdown
+of ``MODE.COUNTDOWN_LEN`` and THP takes the taps at the announced block. The
+partner's equalizer applies the matching FFE set at the same block through the
+countdown in the headers, as for a commit over management. Software must not
+commit THP sets while the machine runs on its own, because a commit from
+management and a load share the framer's single pending switch and one of them
+is refused.
+
+Link up
+~~~~~~~
+
+The link is up while every one of these conditions holds:
+
+* the local state is Data and block timing is locked;
+* the partner's last good header reports Data;
+* the header failure run (see below) is below ``RELINK.HDR_FAIL``;
+* no silent codeword is waiting in the decoder;
+* at least ``LINK_UP_RUN`` codewords in a row have been released by the decoder
+  without failure while the first three conditions held.
+
+A codeword breaks the run when the decoder fails it or when it was silent. The
+link goes down in the cycle after any condition stops holding, and it comes back
+only with a new run. While the link is down every released codeword is decoded
+as failed, so a frame in flight leaves the client port with ``rx_er``. Before
+the link is up the transmitter discards client frames and counts them.
+
+A codeword is silent when fewer than 256 of its 988 symbols leave the equalizer
+with a magnitude of 2 symbol units or more (``|Z| >= 256`` in the FFE output
+format). A codeword that is cut by a loss of block timing is silent as well. A
+partner in Data sends symbols whose magnitude is 1 or more and mostly 3 or
+more, while a partner in S1-only or Train, or one that has stopped sending,
+leaves only noise. This check is needed because the all-zero word belongs to
+the level-1 code. Zero data sub-blocks therefore decode without failure, and
+after the descrambler they carry the scrambler sequence, which can look like
+frames. Silence is decided at the last symbol of the codeword, and the link
+goes down within three cycles. The decoder releases the codeword at least 600
+cycles later, so no codeword of a silent partner reaches the client.
+
+The header failure run counts failed header messages in a row. It is held at
+zero while block timing is lost and, when the machine runs on its own, while it
+is in S1-only. It counts only after the first good header since it was last
+held, and it returns to zero with every good header. A run at
+``RELINK.HDR_FAIL`` (0 is taken as 1) holds the link down until the next good
+header.
 
 Header failures and partner resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -633,29 +713,74 @@ An end that is ahead in startup waits for its partner. Two rules keep the
 relink triggers from firing during normal startup, when the partner may still
 be in S1-only and send no header at all:
 
-* Header failures are counted towards relink only after the first good header
-  since the local machine left S1-only. Before that, a missing or bad header is
-  normal and changes nothing.
-* A partner reset is detected by comparing the partner's reported state with
-  its own previous report. A report of an earlier state than the partner's last
-  one (for example Data followed by Train) is a partner reset. A partner that
-  reports a state behind the local one is simply behind and is waited for.
+* Header failures count towards the run only after the first good header since
+  the local machine left S1-only (see Link up). Before that, a missing or bad
+  header is normal and changes nothing.
+* A partner reset is a good header that reports an earlier state than the
+  previous good header since the local machine left S1-only (for example Data
+  followed by Train). A partner that reports a state behind the local one, but
+  not behind its own previous report, is simply behind and is waited for.
 
-Fallback and relink
-~~~~~~~~~~~~~~~~~~~
+Fallback
+~~~~~~~~
 
-Fallback keeps timing and traffic. When the link-quality monitor, which sums
-BCH corrections and failures per block, crosses its threshold, the receiver
-retrains, offers a new set, and the partner switches at an announced block.
-``qph_eq`` keeps two banks of FFE and feedback taps for this. The live bank
-serves data and header symbols. The training bank is used and adapted only at
-S2 positions during fallback. Both switch at the block that the partner's
-countdown names, so live traffic never runs on a half-trained pair.
+Fallback keeps timing and traffic. The link-quality monitor sums, over the
+codewords that the decoder releases from one receive block start (the block
+start tag at the equalizer output) up to the cycle before the next, the
+corrected bits of every good codeword and 32 for every failed or silent
+codeword. At each block start the sum ``E`` of the block just ended gives the
+link-quality figure ``255 - min(255, floor(E / 16))``, which is sent in the
+header and shown in ``LINK_MONITOR.QUALITY``. The figure is 255 after a reset
+and the sum restarts while block timing is lost.
 
-Relink restarts from S1-only on loss of timing lock, on S1 missing for the
-configured number of blocks, on a run of header failures counted as above, or on
-a partner reset. S1 is sent in every state, so neither side waits for the other
-to relock.
+A fallback starts at a block start whose figure is below
+``QUALITY_THRESHOLD``, when the machine runs on its own, is in Data with the
+link up, ``LINK_CTRL.FALLBACK_ENABLE`` is set and no fallback is in progress.
+It has two steps, and the state stays Data throughout:
+
+#. Retrain. The equalizer mode is Fallback and ``train_restart`` is pulsed.
+   ``qph_eq`` adapts its training bank on S2 while the live bank serves data.
+   The header carries ``fallback_req``. The step ends when the equalizer
+   reports an offer, which is taken as the new offer with a set number one
+   above the partner's live set.
+#. Offer. The header offers the new set. The partner loads it (see THP
+   exchange) and announces the switch with its countdown. The fallback is
+   complete at the block where the partner's live set becomes the new set
+   number, and ``FALLBACK_COUNT`` counts it.
+
+A step that lasts ``TRAIN_TIMEOUT`` (retrain) or ``OFFER_TIMEOUT`` (offer)
+receive blocks without ending abandons the fallback, and the link keeps its
+live sets. ``qph_eq`` keeps two banks of FFE and feedback taps for this. The
+live bank serves data and header symbols. The training bank is used and
+adapted only at S2 positions during fallback. Both switch at the block that the
+partner's countdown names, so live traffic never runs on a half-trained pair.
+
+Relink
+~~~~~~
+
+When the machine runs on its own and is not in S1-only, it returns to S1-only
+in the cycle after the first of these triggers holds, and ``LINK_MONITOR.CAUSE``
+takes the code of the first one in this order:
+
+.. list-table:: Relink triggers
+   :header-rows: 1
+
+   * - Code
+     - Trigger
+   * - 1
+     - timing lock is low, or the timing loop pulses loss of lock
+   * - 2
+     - block timing is lost, which ``qph_acq`` reports after ``RELINK.S1_MISS``
+       blocks without S1
+   * - 3
+     - the header failure run reaches ``RELINK.HDR_FAIL``
+   * - 4
+     - a partner reset
+   * - 5
+     - the timeout of the current state (see Startup machine)
+
+Every relink increments ``RELINK_COUNT``. S1 is sent in every state, so neither
+side waits for the other to relock.
 
 Coefficient sets under management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,8 +14,15 @@ module qph_link #(
     input qph_pkg::rx_tag_t  eq_tag_i,
     input logic              locked_i,
 
+    // Codewords released by the decoder, flagged on their first point
+    input logic       cw_valid_i,
+    input logic       cw_fail_i,
+    input logic [1:0] cw_num_lsb_i,
+
     // Management
-    input logic force_data_i,
+    input logic       force_data_i,
+    input logic [3:0] hdr_fail_limit_i,
+    input logic [7:0] link_up_run_i,
 
     // Partner header
     output logic                       hdr_valid_o,
@@ -42,6 +49,11 @@ module qph_link #(
   import qph_pkg::*;
 
   localparam logic [6:0] PhaseLimit = 7'd65;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned Slots = 1 << SlotW;
+  localparam int unsigned LoudW = 9;
+  localparam ffe_out_t LoudLevel = ffe_out_t'(2 << FFE_OUT_F);
+  localparam logic [LoudW-1:0] LoudMin = LoudW'(256);
 
   if (CW_PER_SB < 1 || CW_PER_SB > 8) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
@@ -66,6 +78,28 @@ module qph_link #(
   logic seen_good_q;
   logic [31:0] good_count_q;
   logic [31:0] corrected_count_q;
+
+  // Silent codewords
+  logic data_sym;
+  logic loud;
+  logic [SlotW-1:0] slot;
+  logic sym_valid_q;
+  logic sym_first_q;
+  logic sym_last_q;
+  logic sym_loud_q;
+  logic [SlotW-1:0] sym_slot_q;
+  logic [LoudW-1:0] loud_count_q;
+  logic [LoudW-1:0] loud_count_d;
+  logic [Slots-1:0] silent_q;
+  logic cw_silent;
+  logic cw_bad;
+
+  // Link up
+  logic [3:0] hdr_run_q;
+  logic [3:0] hdr_limit;
+  logic hdr_lost;
+  logic data_ok;
+  logic [7:0] cw_run_q;
 
   qph_hdr_receiver u_hdr_receiver (
       .clk_i          (clk_i),
@@ -116,11 +150,100 @@ module qph_link #(
   // Take the local state from management
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= LS_S1_ONLY;
+      state_q <= LS_S1_ONLY;
+    end else begin
+      state_q <= force_data_i ? LS_DATA : LS_S1_ONLY;
+    end
+  end
+
+  // Find silent codewords by their count of symbols at 2 or more in magnitude
+  assign data_sym = eq_valid_i && eq_tag_i.kind == SB_DATA;
+  assign loud = eq_i >= LoudLevel || eq_i <= -LoudLevel;
+  assign slot = SlotW'(eq_tag_i.sb_index * CW_PER_SB) + SlotW'(eq_tag_i.cw);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_valid_q <= 1'b0;
+      sym_first_q <= 1'b0;
+      sym_last_q  <= 1'b0;
+      sym_loud_q  <= 1'b0;
+      sym_slot_q  <= '0;
+    end else begin
+      sym_valid_q <= data_sym;
+      sym_first_q <= eq_tag_i.cw_sym == '0;
+      sym_last_q  <= eq_tag_i.cw_sym == 10'(CW_SYMS - 1);
+      sym_loud_q  <= loud;
+      sym_slot_q  <= slot;
+    end
+  end
+
+  always_comb begin
+    loud_count_d = loud_count_q;
+    if (sym_first_q) begin
+      loud_count_d = LoudW'(sym_loud_q);
+    end else if (loud_count_q < LoudMin) begin
+      loud_count_d = loud_count_q + LoudW'(sym_loud_q);
+    end
+  end
+
+  // A silent codeword holds the link down until the decoder has released it,
+  // because the decoder passes an all-zero codeword as valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loud_count_q <= '0;
+      silent_q     <= '0;
+    end else begin
+      if (sym_valid_q) begin
+        loud_count_q <= loud_count_d;
+      end
+      if (!locked_i) begin
+        silent_q <= '0;
+      end else begin
+        if (cw_valid_i) begin
+          silent_q[cw_num_lsb_i] <= 1'b0;
+        end
+        if (sym_valid_q && sym_last_q) begin
+          silent_q[sym_slot_q] <= loud_count_d < LoudMin;
+        end
+      end
+    end
+  end
+
+  assign cw_silent = silent_q[cw_num_lsb_i];
+  assign cw_bad = cw_fail_i || cw_silent;
+
+  // Count header failures in a row once a good header has been seen
+  assign hdr_limit = (hdr_fail_limit_i == '0) ? 4'd1 : hdr_fail_limit_i;
+  assign hdr_lost = hdr_run_q >= hdr_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_run_q <= '0;
+    end else if (!locked_i || hdr_valid) begin
+      hdr_run_q <= '0;
+    end else if (hdr_fail && seen_good_q && hdr_run_q != '1) begin
+      hdr_run_q <= hdr_run_q + 1'b1;
+    end
+  end
+
+  // Bring the link up after a run of good codewords from a partner in Data
+  assign data_ok = state_q == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cw_run_q <= '0;
+    end else if (!data_ok || (cw_valid_i && cw_bad)) begin
+      cw_run_q <= '0;
+    end else if (cw_valid_i && cw_run_q != '1) begin
+      cw_run_q <= cw_run_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       link_up_q <= 1'b0;
     end else begin
-      state_q   <= force_data_i ? LS_DATA : LS_S1_ONLY;
-      link_up_q <= force_data_i && locked_i && partner_state_q == LS_DATA;
+      link_up_q <= data_ok && cw_run_q >= link_up_run_i && silent_q == '0;
     end
   end
 

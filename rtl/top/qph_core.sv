@@ -50,6 +50,7 @@ module qph_core
   logic rst_mgmt_n;
   logic rst_tx_n;
   logic rst_tx_request_n;
+  logic rst_tx_power_n;
   logic rst_rx_n;
   logic rst_client_n;
   logic sw_rst_tx;
@@ -136,6 +137,7 @@ module qph_core
   qph_bch_dec_pkg::bch_count_t dec_count;
   cw_tag_t dec_tag;
   logic [1:0] dec_slot;
+  logic cw_released;
   logic l2_rd_en;
   logic [1:0] l2_rd_slot;
   logic [8:0] l2_rd_point;
@@ -184,8 +186,9 @@ module qph_core
 
   // Assert the tx datapath reset on a clock edge while management runs
   // Management shares clk_tx_i, so an asynchronous assertion could clear a
-  // datapath event just before an edge and leave a register half updated. The
-  // management reset input still resets the datapath at once, as at power-up.
+  // datapath event just before an edge and leave a register half updated. Only
+  // both reset inputs together, as at power-up, reset the datapath at once, so
+  // a management reset alone leaves the transmitter running.
   qph_reset_sync #(
       .SYNC_ASSERT(1'b1)
   ) u_rst_tx_request (
@@ -195,9 +198,11 @@ module qph_core
       .rst_no  (rst_tx_request_n)
   );
 
+  assign rst_tx_power_n = rst_mgmt_n_i || rst_tx_n_i;
+
   qph_reset_sync u_rst_tx (
       .clk_i   (clk_tx_i),
-      .rst_ni  (rst_mgmt_n_i),
+      .rst_ni  (rst_tx_power_n),
       .sw_rst_i(!rst_tx_request_n),
       .rst_no  (rst_tx_n)
   );
@@ -456,6 +461,8 @@ module qph_core
   );
 
   // Link controller
+  assign cw_released = dec_valid && dec_first;
+
   qph_link #(
       .CW_PER_SB(CW_PER_SB)
   ) u_link (
@@ -465,7 +472,12 @@ module qph_core
       .eq_i                 (eq_out),
       .eq_tag_i             (eq_tag),
       .locked_i             (locked),
+      .cw_valid_i           (cw_released),
+      .cw_fail_i            (dec_fail),
+      .cw_num_lsb_i         (dec_tag.cw_num[1:0]),
       .force_data_i         (rx_cfg.force_data),
+      .hdr_fail_limit_i     (rx_cfg.hdr_fail_limit),
+      .link_up_run_i        (rx_cfg.link_up_run),
       .hdr_valid_o          (hdr_valid),
       .hdr_msg_o            (hdr_msg),
       .hdr_fail_o           (hdr_fail),

@@ -120,7 +120,12 @@ module tb_link;
       .eq_i                 (eq),
       .eq_tag_i             (eq_tag),
       .locked_i             (locked),
+      .cw_valid_i           (1'b0),
+      .cw_fail_i            (1'b0),
+      .cw_num_lsb_i         ('0),
       .force_data_i         (force_data),
+      .hdr_fail_limit_i     (4'd15),
+      .link_up_run_i        (8'd64),
       .hdr_valid_o          (hdr_valid),
       .hdr_msg_o            (hdr_msg),
       .hdr_fail_o           (hdr_fail),
@@ -497,8 +502,9 @@ module tb_link;
            k_state
            ));
     end
+    // No codeword is released here, so the run that brings the link up never starts
     expect_state = force_data ? LS_DATA : LS_S1_ONLY;
-    if (state != expect_state || link_up != (force_data && locked && k_state == LS_DATA)) begin
+    if (state != expect_state || link_up) begin
       fail($sformatf(
            "block %0d: state %0d link_up %0d with force %0d", b, state, link_up, force_data));
     end
