@@ -107,7 +107,7 @@ not exist yet.
      - Header failures count towards relink only after the first good header since
        S1-only. A partner reset is a partner state earlier than the partner's own
        previous report.
-     - The rule is in the specification (Link controller and startup). The startup machine is not built, so no test exists yet.
+     - ``link/apart`` (the partner stays in S1-only for ten blocks while this end waits in Train), ``link/partner`` (a partner reset under traffic, and a partner behind in Train while this end offers) and ``link/relink`` (header failures count only after a good header).
    * - 11
      - high
      - Fallback retrains the FFE and feedback filter that live traffic uses, while
@@ -115,7 +115,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - The rule is in the specification. The second bank is not built, so no test exists yet.
+     - The rule is in the specification. ``link/fallback`` covers the startup machine's side (Fallback mode for the equalizer, a new offer and the end of the fallback at the partner's switch). The second bank of ``qph_eq`` is not built, so the data path of a fallback has no test yet.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next

@@ -368,10 +368,16 @@ starts may have been missed.
 Link state and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Until the startup machine is added, ``state_o`` is ``LS_DATA`` while
-``force_data_i`` is high and ``LS_S1_ONLY`` otherwise. ``link_up_o`` is high
-when ``force_data_i`` and ``locked_i`` are high and the last good header
-reported the partner in ``LS_DATA``. Both are registered.
+The startup machine sits in ``qph_link_fsm`` inside ``qph_link``. Its states,
+the link-up rule with the silent-codeword check, the THP exchange, fallback and
+relink follow the specification (Link controller and startup). While
+``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when ``force_data_i`` is high
+and ``LS_S1_ONLY`` otherwise. ``qph_link`` takes the first point of every
+codeword that the decoder releases (``cw_valid_i`` with its failure flag,
+corrected-bit count and the two low bits of its number), and it sends the header
+offer, the link-quality figure and THP loads to its own transmitter as one word
+(``qph_pkg::link_tx_t``). A load is marked by a new ``load_seq``, which the
+coefficient unit in management turns into a THP commit.
 
 .. list-table:: Counters (32 bits, wrapping, cleared by reset)
    :header-rows: 1
@@ -414,7 +420,7 @@ the other receive units and only range-checked.
    * - ``eq_i``
      - in
      - ``qph_pkg::ffe_out_t``
-     - feedback-filtered equalizer output, 7 fractional bits
+     - equalizer output, feedback-filtered at small sub-block positions, 7 fractional bits
    * - ``eq_tag_i``
      - in
      - ``qph_pkg::rx_tag_t``
@@ -423,10 +429,86 @@ the other receive units and only range-checked.
      - in
      - ``logic``
      - block timing found
+   * - ``timing_lock_i``
+     - in
+     - ``logic``
+     - timing loop locked
+   * - ``lock_lost_i``
+     - in
+     - ``logic``
+     - pulse, the timing loop lost lock
+   * - ``cw_valid_i``
+     - in
+     - ``logic``
+     - pulse, first point of a codeword released by the decoder
+   * - ``cw_fail_i``
+     - in
+     - ``logic``
+     - the released codeword failed
+   * - ``cw_corrected_i``
+     - in
+     - ``logic [4:0]``
+     - corrected bits of the released codeword
+   * - ``cw_num_lsb_i``
+     - in
+     - ``logic [1:0]``
+     - two low bits of the released codeword's number in its block
+   * - ``eq_mode_o``
+     - out
+     - ``qph_pkg::eq_mode_e``
+     - equalizer adaptation mode
+   * - ``train_restart_o``
+     - out
+     - ``logic``
+     - pulse, the equalizer restarts training
+   * - ``eq_report_i``
+     - in
+     - ``qph_pkg::eq_report_t``
+     - convergence and offered THP taps of the equalizer
+   * - ``dd_enable_o``
+     - out
+     - ``logic``
+     - decision-directed timing allowed (state Data)
    * - ``force_data_i``
      - in
      - ``logic``
      - management forces the local state to ``LS_DATA``
+   * - ``auto_start_i``
+     - in
+     - ``logic``
+     - ``LINK_CTRL.AUTO_START``
+   * - ``fallback_enable_i``
+     - in
+     - ``logic``
+     - ``LINK_CTRL.FALLBACK_ENABLE``
+   * - ``hdr_fail_limit_i``
+     - in
+     - ``logic [3:0]``
+     - ``RELINK.HDR_FAIL``
+   * - ``link_up_run_i``
+     - in
+     - ``logic [7:0]``
+     - ``LINK_UP_RUN``
+   * - ``quality_threshold_i``
+     - in
+     - ``logic [7:0]``
+     - ``QUALITY_THRESHOLD``
+   * - ``train_timeout_i``
+     - in
+     - ``logic [7:0]``
+     - ``TRAIN_TIMEOUT``
+   * - ``offer_timeout_i``
+     - in
+     - ``logic [7:0]``
+     - ``OFFER_TIMEOUT``
+   * - ``data_timeout_i``
+     - in
+     - ``logic [7:0]``
+     - ``DATA_TIMEOUT``
+   * - ``tx_o``
+     - out
+     - ``qph_pkg::link_tx_t``
+     - header offer, link quality, fallback request and THP load for the own transmitter
    * - ``hdr_valid_o``
      - out
      - ``logic``
@@ -475,6 +557,26 @@ the other receive units and only range-checked.
      - out
      - ``logic``
      - link up
+   * - ``fallback_o``
+     - out
+     - ``logic``
+     - a fallback is in progress
+   * - ``link_quality_o``
+     - out
+     - ``logic [7:0]``
+     - link-quality figure of the last block
+   * - ``relink_count_o``
+     - out
+     - ``logic [15:0]``
+     - relinks, wrapping
+   * - ``fallback_count_o``
+     - out
+     - ``logic [15:0]``
+     - completed fallbacks, wrapping
+   * - ``relink_cause_o``
+     - out
+     - ``qph_pkg::relink_cause_e``
+     - cause of the last relink
    * - ``hdr_fail_count_o``
      - out
      - ``logic [31:0]``
@@ -538,3 +640,33 @@ the testbench.
    * - ``link/reset``
      - a link reset in the middle of a header gives no pulse, clears the
        counters and the partner status, and the next header is accepted
+   * - ``link/linkup``
+     - forced Data: codewords with 255, 256 and 257 loud symbols, failed
+       codewords and a partner that reports S1-only or Train bring the link down
+       and up as the link-up rule says
+   * - ``link/startup``
+     - S1-only to Data with the partner behind in Train while this end offers,
+       load of the partner's offer, equalizer modes and link up
+   * - ``link/apart``
+     - the partner stays in S1-only for ten blocks while this end waits in
+       Train, with no header failure counted
+   * - ``link/partner``
+     - a partner reset under traffic (Data followed by Train) relinks, and the
+       link returns
+   * - ``link/relink``
+     - loss of timing lock, a run of header failures and loss of block timing,
+       each with its cause code
+   * - ``link/timeout``
+     - Train and Offer timeouts, repeated
+   * - ``link/fallback``
+     - a low link-quality figure starts a fallback, a new offer follows, and the
+       fallback completes at the partner's switch
+
+In the machine cases the testbench stands in for the timing loop (lock level
+and loss pulse), the equalizer (a report some blocks after each restart) and the
+decoder (every codeword released 700 cycles after its last symbol, with
+scripted failures and corrections), and it plays the partner through the
+framer's state and offer inputs and its THP commits. A model written from the
+specification's rules follows the same inputs, and the state, link up,
+equalizer mode, offer, load, relink count and cause, fallback and link-quality
+figure are compared with it twice a block.

@@ -907,6 +907,102 @@ sample that the rate adaptation took.
      - 0x0
      - Last elastic buffer fill sample of the receiver in entries
 
+Startup machine
+~~~~~~~~~~~~~~~
+
+These registers set and watch the startup machine of ``qph_link``. The rules
+they refer to are in the specification (Link controller and startup). The
+settings reach the rx domain with the other rx settings, and the status comes
+from the rx snapshot. ``RELINK.S1_MISS``, ``RELINK.HDR_FAIL``, ``LINK_UP_RUN``
+and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
+
+.. list-table:: Startup machine registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0540
+     - ``LINK_CTRL``
+     - 0
+     - ``AUTO_START``
+     - rw
+     - 0
+     - Runs the startup machine from S1-only on its own. While 0 the state follows ``MODE.FORCE_DATA``
+   * -
+     -
+     - 1
+     - ``FALLBACK_ENABLE``
+     - rw
+     - 1
+     - Lets a low link-quality figure start a fallback in Data
+   * - 0x0541
+     - ``TRAIN_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x10
+     - Receive blocks in Train before a relink (0 never)
+   * - 0x0542
+     - ``OFFER_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x08
+     - Receive blocks in Offer before a relink (0 never)
+   * - 0x0543
+     - ``DATA_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x08
+     - Receive blocks in Data without link up before a relink (0 never)
+   * - 0x0548
+     - ``RELINK_COUNT``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0
+     - Relinks since the management reset, wrapping
+   * - 0x0549
+     - ``FALLBACK_COUNT``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0
+     - Completed fallbacks since the management reset, wrapping
+   * - 0x054A
+     - ``LINK_MONITOR``
+     - 7:0
+     - ``QUALITY``
+     - ro
+     - 0
+     - Own link-quality figure of the last receive block (0 worst, 255 best)
+   * -
+     -
+     - 10:8
+     - ``CAUSE``
+     - ro
+     - 0
+     - Cause of the last relink (0 none; 1 timing lock; 2 S1 missing; 3 header failures; 4 partner reset; 5 timeout)
+   * -
+     -
+     - 11
+     - ``FALLBACK``
+     - ro
+     - 0
+     - A fallback is in progress
+
+While ``AUTO_START`` is set the machine commits the THP sets that it loads from
+the partner's offers, and these commits show in ``THP_COMMIT`` and
+``TX_STATUS`` like commits over MDIO. Do not commit THP sets over MDIO then,
+because both kinds of commit use the framer's single pending switch.
+
 Coefficient commits
 -------------------
 

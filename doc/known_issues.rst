@@ -15,11 +15,16 @@ Features not built yet
 
    * - Feature
      - State
-   * - Startup machine
-     - ``qph_link`` reports S1-only or, when management forces it, Data. The
-       Train and Offer states, the THP offer exchange, fallback and relink are
-       specified (Link controller and startup) but not built, so the rules for
-       header failures during startup and for partner resets have no test yet.
+   * - Autonomous startup
+     - The startup machine, the THP offer exchange, fallback, relink and the
+       link-quality monitor are built in ``qph_link`` and tested against the
+       specification in the link testbench, which stands in for the equalizer,
+       the timing loop and the decoder. ``qph_eq`` has no mode, restart or report
+       ports yet and ``qph_timing`` has no loss-of-lock pulse or
+       decision-directed enable, so in ``qph_core`` the machine sees an equalizer
+       that never converges. ``LINK_CTRL.AUTO_START`` is therefore 0 after reset,
+       the top-level cases force Data over MDIO, and no top-level case runs the
+       machine on its own.
    * - Equalizer adaptation
      - The FFE and feedback sets come from management. LMS training on S2, the
        decision-directed update, the channel estimate, the computation of the

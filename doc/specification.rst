@@ -636,7 +636,7 @@ known issues).
 The machine moves at most one state a cycle:
 
 * S1-only to Train when timing lock and block timing are both present.
-  ``train_restart`` is pulsed in the cycle the machine enters Train.
+  ``train_restart`` is pulsed for one cycle as the machine moves to Train.
 * Train to Offer when the equalizer reports both ``converged`` and
   ``offer_valid`` and the last header message from the partner was good. The
   offered taps are taken from the report and numbered one above the partner's
@@ -689,15 +689,15 @@ the link is up the transmitter discards client frames and counts them.
 
 A codeword is silent when fewer than 256 of its 988 symbols leave the equalizer
 with a magnitude of 2 symbol units or more (``|Z| >= 256`` in the FFE output
-format). A codeword that is cut by a loss of block timing is silent as well. A
-partner in Data sends symbols whose magnitude is 1 or more and mostly 3 or
-more, while a partner in S1-only or Train, or one that has stopped sending,
-leaves only noise. This check is needed because the all-zero word belongs to
+format). A partner in Data sends symbols whose magnitude is 1 or more and
+mostly 3 or more, while a partner in S1-only or Train, or one that has stopped
+sending, leaves only noise. This check is needed because the all-zero word belongs to
 the level-1 code. Zero data sub-blocks therefore decode without failure, and
 after the descrambler they carry the scrambler sequence, which can look like
 frames. Silence is decided at the last symbol of the codeword, and the link
 goes down within three cycles. The decoder releases the codeword at least 600
-cycles later, so no codeword of a silent partner reaches the client.
+cycles later, so no codeword of a silent partner reaches the client. While
+block timing is lost no codeword is waiting, because the link is down anyway.
 
 The header failure run counts failed header messages in a row. It is held at
 zero while block timing is lost and, when the machine runs on its own, while it

@@ -48,9 +48,11 @@ specification.
      - What it must show
    * - Ends that start apart
      - Release B four blocks after A with a header-failure limit of 4. Neither
-       end relinks, and both reach Data within 16 blocks.
+       end relinks, and both reach Data within 16 blocks. The link controller's
+       side is covered by ``link/apart``.
    * - Partner state behind the local one
      - A reaches Offer while B still reports Train. A waits and does not relink.
+       The link controller's side is covered by ``link/startup``.
    * - Fallback under traffic
      - Change the channel in Data so that fallback retrains. No frame is lost or
        marked bad while the training bank adapts, and both banks switch at the

@@ -60,3 +60,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv"
 // The synchronized reset also feeds the assertion macros of every unit
 lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"
+// Assertions in the startup machine disable on the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link_fsm.sv" -match "*rst_ni*"
+// The equalizer mode, training restart and decision-directed enable wait for their ports on qph_eq and qph_timing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*eq_mode*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*eq_train_restart*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*timing_dd_enable*"
+// The coefficient unit takes only the load fields of the startup machine's word; the framer takes the rest
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/qph_mgmt_coef.sv" -match "*link_tx_i*"

@@ -42,6 +42,7 @@ rtl/tx/qph_hdr_builder.sv
 rtl/tx/qph_tx_framer.sv
 rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link_fsm.sv
 rtl/rx/qph_link.sv
 rtl/mgmt/qph_mgmt_counter.sv
 rtl/mgmt/qph_rx_stats.sv

@@ -55,6 +55,7 @@ rtl/tx/qph_tx_framer.sv
 // unit: qph_link
 rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link_fsm.sv
 rtl/rx/qph_link.sv
 // unit: qph_mgmt
 rtl/mgmt/qph_regs_pkg.sv

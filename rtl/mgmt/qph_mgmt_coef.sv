@@ -27,6 +27,10 @@ module qph_mgmt_coef
     output thp_set_t       thp_taps_o,
     output logic     [3:0] restart_set_o,
 
+    // THP load from the startup machine, tx domain
+    input logic     link_updated_i,
+    input link_tx_t link_tx_i,
+
     // Equalizer commit and its state in the rx snapshot
     output eq_cfg_t eq_cfg_o,
     input  logic    eq_armed_i,
@@ -50,6 +54,9 @@ module qph_mgmt_coef
   logic [3:0] tap;
   logic ffe_commit;
   logic thp_commit;
+  logic mdio_commit;
+  logic link_commit;
+  logic [3:0] link_seq_q;
 
   ffe_set_t ffe_q;
   main_delay_t main_delay_q;
@@ -80,7 +87,20 @@ module qph_mgmt_coef
 
   assign tap = req_i.addr[3:0];
   assign ffe_commit = req_i.wr && req_i.addr == EXT_FFE_COMMIT && req_i.wdata[1:0] != '0;
-  assign thp_commit = req_i.wr && req_i.addr == EXT_THP_COMMIT && req_i.wdata[0];
+  assign mdio_commit = req_i.wr && req_i.addr == EXT_THP_COMMIT && req_i.wdata[0];
+
+  // Commit a set that the startup machine loads, once per load number. A word
+  // sent again after a tx reset carries the number already seen.
+  assign link_commit = link_updated_i && link_tx_i.load_valid && link_tx_i.load_seq != link_seq_q;
+  assign thp_commit = mdio_commit || link_commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_seq_q <= '0;
+    end else if (link_updated_i) begin
+      link_seq_q <= link_tx_i.load_seq;
+    end
+  end
 
   // Shadow registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,7 +161,10 @@ module qph_mgmt_coef
   // copy has no reset, because it must survive a management reset while its
   // switch is pending, and a commit may be taken as the tx reset ends.
   always_ff @(posedge clk_i) begin
-    if (thp_commit && !due_q) begin
+    if (link_commit && !due_q) begin
+      stage_q     <= link_tx_i.load_taps;
+      stage_set_q <= link_tx_i.load_set;
+    end else if (thp_commit && !due_q) begin
       stage_q     <= thp_q;
       stage_set_q <= thp_set_q;
     end

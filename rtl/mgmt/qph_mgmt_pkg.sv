@@ -60,6 +60,11 @@ package qph_mgmt_pkg;
     logic [7:0] acq_threshold;
     logic [7:0] agc_target;
     logic [3:0] main_lag;
+    logic       auto_start;
+    logic       fallback_enable;
+    logic [7:0] train_timeout;
+    logic [7:0] offer_timeout;
+    logic [7:0] data_timeout;
   } rx_cfg_t;
 
   // Register settings, with the amplitudes used in both directions
@@ -84,7 +89,12 @@ package qph_mgmt_pkg;
       quality_threshold: 8'd64,
       acq_threshold: 8'd64,
       agc_target: 8'd64,
-      main_lag: 4'd2
+      main_lag: 4'd2,
+      auto_start: 1'b0,
+      fallback_enable: 1'b1,
+      train_timeout: 8'd16,
+      offer_timeout: 8'd8,
+      data_timeout: 8'd8
   };
 
   localparam settings_t SETTINGS_RESET = '{
@@ -142,6 +152,11 @@ package qph_mgmt_pkg;
     logic                    eq_live;
     qph_eq_pkg::commit_seq_t eq_active_seq;
     ebuf_fill_t              ebuf_fill;
+    logic [15:0]             relink_count;
+    logic [15:0]             fallback_count;
+    logic [7:0]              link_quality;
+    relink_cause_e           relink_cause;
+    logic                    fallback;
   } rx_status_t;
 
   typedef struct packed {

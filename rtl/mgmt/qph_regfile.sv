@@ -37,6 +37,7 @@ module qph_regfile
   localparam logic [7:0] SettingsPage = EXT_MODE[15:8];
   localparam logic [7:0] CoefPage = EXT_FFE_TAP[15:8];
   localparam logic [7:0] StatusPage = EXT_LINK_STATUS[15:8];
+  localparam logic [7:0] LinkPage = EXT_LINK_CTRL[15:8];
 
   settings_t settings_q;
   logic [15:0] freq_lo_q;
@@ -59,6 +60,7 @@ module qph_regfile
 
   logic [15:0] settings_rdata;
   logic [15:0] status_rdata;
+  logic [15:0] link_rdata;
   logic [15:0] local_rdata_q;
   logic local_sel_q;
   logic coef_sel_q;
@@ -164,22 +166,29 @@ module qph_regfile
           settings_q.test_mode     <= test_mode_e'(ext_q.wdata[6:4]);
           settings_q.countdown_len <= ext_q.wdata[11:8];
         end
-        EXT_FREQ_LO: freq_lo_q <= ext_q.wdata;
-        EXT_FREQ_HI: settings_q.rx.freq_word <= {ext_q.wdata[7:0], freq_lo_q};
-        EXT_GAIN: settings_q.rx.gain <= ext_q.wdata[GAIN_W-1:0];
-        EXT_PILOT_AMP: settings_q.rx.pilot_amp <= ext_q.wdata[AMP_W-1:0];
-        EXT_HDR_AMP: settings_q.rx.hdr_amp <= ext_q.wdata[AMP_W-1:0];
-        EXT_DATA_SCALE: settings_q.data_scale <= ext_q.wdata[SCALE_W-1:0];
+        EXT_FREQ_LO:           freq_lo_q <= ext_q.wdata;
+        EXT_FREQ_HI:           settings_q.rx.freq_word <= {ext_q.wdata[7:0], freq_lo_q};
+        EXT_GAIN:              settings_q.rx.gain <= ext_q.wdata[GAIN_W-1:0];
+        EXT_PILOT_AMP:         settings_q.rx.pilot_amp <= ext_q.wdata[AMP_W-1:0];
+        EXT_HDR_AMP:           settings_q.rx.hdr_amp <= ext_q.wdata[AMP_W-1:0];
+        EXT_DATA_SCALE:        settings_q.data_scale <= ext_q.wdata[SCALE_W-1:0];
         EXT_RELINK: begin
           settings_q.rx.s1_miss_limit  <= ext_q.wdata[3:0];
           settings_q.rx.hdr_fail_limit <= ext_q.wdata[7:4];
         end
-        EXT_LINK_UP_RUN: settings_q.rx.link_up_run <= ext_q.wdata[7:0];
+        EXT_LINK_UP_RUN:       settings_q.rx.link_up_run <= ext_q.wdata[7:0];
         EXT_QUALITY_THRESHOLD: settings_q.rx.quality_threshold <= ext_q.wdata[7:0];
-        EXT_ACQ_THRESHOLD: settings_q.rx.acq_threshold <= ext_q.wdata[7:0];
-        EXT_AGC_TARGET: settings_q.rx.agc_target <= ext_q.wdata[7:0];
-        EXT_MAIN_LAG: settings_q.rx.main_lag <= ext_q.wdata[3:0];
-        default: ;
+        EXT_ACQ_THRESHOLD:     settings_q.rx.acq_threshold <= ext_q.wdata[7:0];
+        EXT_AGC_TARGET:        settings_q.rx.agc_target <= ext_q.wdata[7:0];
+        EXT_MAIN_LAG:          settings_q.rx.main_lag <= ext_q.wdata[3:0];
+        EXT_LINK_CTRL: begin
+          settings_q.rx.auto_start      <= ext_q.wdata[0];
+          settings_q.rx.fallback_enable <= ext_q.wdata[1];
+        end
+        EXT_TRAIN_TIMEOUT:     settings_q.rx.train_timeout <= ext_q.wdata[7:0];
+        EXT_OFFER_TIMEOUT:     settings_q.rx.offer_timeout <= ext_q.wdata[7:0];
+        EXT_DATA_TIMEOUT:      settings_q.rx.data_timeout <= ext_q.wdata[7:0];
+        default:               ;
       endcase
     end
   end
@@ -207,6 +216,25 @@ module qph_regfile
       EXT_AGC_TARGET: settings_rdata[7:0] = settings_q.rx.agc_target;
       EXT_MAIN_LAG: settings_rdata[3:0] = settings_q.rx.main_lag;
       default: settings_rdata = '0;
+    endcase
+  end
+
+  // Startup machine settings and status
+  always_comb begin
+    link_rdata = '0;
+    case (ext_q.addr)
+      EXT_LINK_CTRL: link_rdata[1:0] = {settings_q.rx.fallback_enable, settings_q.rx.auto_start};
+      EXT_TRAIN_TIMEOUT: link_rdata[7:0] = settings_q.rx.train_timeout;
+      EXT_OFFER_TIMEOUT: link_rdata[7:0] = settings_q.rx.offer_timeout;
+      EXT_DATA_TIMEOUT: link_rdata[7:0] = settings_q.rx.data_timeout;
+      EXT_RELINK_COUNT: link_rdata = rx_status_i.relink_count;
+      EXT_FALLBACK_COUNT: link_rdata = rx_status_i.fallback_count;
+      EXT_LINK_MONITOR: begin
+        link_rdata[7:0]  = rx_status_i.link_quality;
+        link_rdata[10:8] = rx_status_i.relink_cause;
+        link_rdata[11]   = rx_status_i.fallback;
+      end
+      default: link_rdata = '0;
     endcase
   end
 
@@ -306,7 +334,8 @@ module qph_regfile
       counter_sel_q <= ext_q.rd && counter_hit;
       if (ext_q.rd) begin
         local_rdata_q  <= ext_q.addr[15:8] == SettingsPage ? settings_rdata :
-            ext_q.addr[15:8] == StatusPage ? status_rdata : '0;
+            ext_q.addr[15:8] == StatusPage ? status_rdata :
+            ext_q.addr[15:8] == LinkPage ? link_rdata : '0;
         counter_idx_q <= counter_idx;
         counter_high_q <= counter_high;
         counter_q <= counters_i[counter_idx];

@@ -74,5 +74,12 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TX_BLOCK_COUNT = 16'h0304;
   localparam logic [15:0] EXT_TX_FILL = 16'h0305;
   localparam logic [15:0] EXT_EBUF_FILL = 16'h0306;
+  localparam logic [15:0] EXT_LINK_CTRL = 16'h0540;
+  localparam logic [15:0] EXT_TRAIN_TIMEOUT = 16'h0541;
+  localparam logic [15:0] EXT_OFFER_TIMEOUT = 16'h0542;
+  localparam logic [15:0] EXT_DATA_TIMEOUT = 16'h0543;
+  localparam logic [15:0] EXT_RELINK_COUNT = 16'h0548;
+  localparam logic [15:0] EXT_FALLBACK_COUNT = 16'h0549;
+  localparam logic [15:0] EXT_LINK_MONITOR = 16'h054A;
 
 endpackage

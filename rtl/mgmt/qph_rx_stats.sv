@@ -12,18 +12,23 @@ module qph_rx_stats
     input logic rst_stats_ni, // management reset in this clock domain
 
     // Status
-    input link_state_e       link_state_i,
-    input logic              link_up_i,
-    input logic              locked_i,
-    input logic              phase_locked_i,
-    input link_state_e       partner_state_i,
-    input logic        [3:0] partner_tx_set_i,
-    input logic        [3:0] partner_next_set_i,
-    input logic              partner_switch_pending_i,
-    input logic              eq_armed_i,
-    input logic              eq_live_i,
-    input commit_seq_t       eq_active_seq_i,
-    input ebuf_fill_t        ebuf_fill_i,
+    input link_state_e          link_state_i,
+    input logic                 link_up_i,
+    input logic                 locked_i,
+    input logic                 phase_locked_i,
+    input link_state_e          partner_state_i,
+    input logic          [ 3:0] partner_tx_set_i,
+    input logic          [ 3:0] partner_next_set_i,
+    input logic                 partner_switch_pending_i,
+    input logic                 eq_armed_i,
+    input logic                 eq_live_i,
+    input commit_seq_t          eq_active_seq_i,
+    input ebuf_fill_t           ebuf_fill_i,
+    input logic          [15:0] relink_count_i,
+    input logic          [15:0] fallback_count_i,
+    input logic          [ 7:0] link_quality_i,
+    input relink_cause_e        relink_cause_i,
+    input logic                 fallback_i,
 
     // Running totals of the units
     input count_t hdr_fail_count_i,
@@ -87,6 +92,11 @@ module qph_rx_stats
       status_q.eq_active_seq          <= eq_active_seq_i;
       status_q.ebuf_fill              <= ebuf_fill_i;
       status_q.link_drops             <= drops_q;
+      status_q.relink_count           <= relink_count_i;
+      status_q.fallback_count         <= fallback_count_i;
+      status_q.link_quality           <= link_quality_i;
+      status_q.relink_cause           <= relink_cause_i;
+      status_q.fallback               <= fallback_i;
       if (status_q.link_up && !link_up_i) drops_q <= drops_q + 1'b1;
     end
   end

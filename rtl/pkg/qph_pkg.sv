@@ -234,6 +234,36 @@ package qph_pkg;
     thp_set_t offer_taps;
   } eq_report_t;
 
+  // Header fields and THP load from the link controller to its own transmitter
+  typedef struct packed {
+    logic       offer_valid;
+    logic [3:0] offer_set;
+    thp_set_t   offer_taps;
+    logic [7:0] link_quality;
+    logic       fallback_req;
+    logic       load_valid;
+    logic [3:0] load_seq;
+    logic [3:0] load_set;
+    thp_set_t   load_taps;
+  } link_tx_t;
+
+  // Cause of the last relink of the startup machine
+  typedef enum logic [2:0] {
+    RELINK_NONE    = 3'd0,
+    RELINK_TIMING  = 3'd1,
+    RELINK_S1      = 3'd2,
+    RELINK_HEADER  = 3'd3,
+    RELINK_PARTNER = 3'd4,
+    RELINK_TIMEOUT = 3'd5
+  } relink_cause_e;
+
+  // Step of a fallback inside Data
+  typedef enum logic [1:0] {
+    FB_IDLE  = 2'd0,
+    FB_TRAIN = 2'd1,
+    FB_OFFER = 2'd2
+  } fallback_e;
+
   // Header message, bit 0 first on the line
   typedef struct packed {
     logic [15:0] crc;

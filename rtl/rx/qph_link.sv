@@ -8,21 +8,39 @@ module qph_link #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Equalizer output at small sub-block positions
+    // Equalizer output and block timing
     input logic              eq_valid_i,
     input qph_pkg::ffe_out_t eq_i,
     input qph_pkg::rx_tag_t  eq_tag_i,
     input logic              locked_i,
+    input logic              timing_lock_i,
+    input logic              lock_lost_i,
 
     // Codewords released by the decoder, flagged on their first point
     input logic       cw_valid_i,
     input logic       cw_fail_i,
+    input logic [4:0] cw_corrected_i,
     input logic [1:0] cw_num_lsb_i,
+
+    // Equalizer and timing loop
+    output qph_pkg::eq_mode_e   eq_mode_o,
+    output logic                train_restart_o,
+    input  qph_pkg::eq_report_t eq_report_i,
+    output logic                dd_enable_o,
 
     // Management
     input logic       force_data_i,
+    input logic       auto_start_i,
+    input logic       fallback_enable_i,
     input logic [3:0] hdr_fail_limit_i,
     input logic [7:0] link_up_run_i,
+    input logic [7:0] quality_threshold_i,
+    input logic [7:0] train_timeout_i,
+    input logic [7:0] offer_timeout_i,
+    input logic [7:0] data_timeout_i,
+
+    // Header fields and THP load for the own transmitter
+    output qph_pkg::link_tx_t tx_o,
 
     // Partner header
     output logic                       hdr_valid_o,
@@ -37,8 +55,13 @@ module qph_link #(
     output logic                 [3:0] partner_tx_set_o,
 
     // Local state
-    output qph_pkg::link_state_e state_o,
-    output logic                 link_up_o,
+    output qph_pkg::link_state_e          state_o,
+    output logic                          link_up_o,
+    output logic                          fallback_o,
+    output logic                   [ 7:0] link_quality_o,
+    output logic                   [15:0] relink_count_o,
+    output logic                   [15:0] fallback_count_o,
+    output qph_pkg::relink_cause_e        relink_cause_o,
 
     // Counters
     output logic [31:0] hdr_fail_count_o,
@@ -54,6 +77,9 @@ module qph_link #(
   localparam int unsigned LoudW = 9;
   localparam ffe_out_t LoudLevel = ffe_out_t'(2 << FFE_OUT_F);
   localparam logic [LoudW-1:0] LoudMin = LoudW'(256);
+  localparam int unsigned ErrorW = 13;
+  localparam logic [ErrorW-1:0] FailWeight = ErrorW'(32);
+  localparam logic [ErrorW-1:0] ErrorMax = ErrorW'(255 << 4);
 
   if (CW_PER_SB < 1 || CW_PER_SB > 8) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
@@ -72,10 +98,16 @@ module qph_link #(
   logic [3:0] psw_set_base;
   link_state_e partner_state_q;
   logic [3:0] partner_tx_set_q;
-  link_state_e state_q;
+  link_state_e state;
   logic link_up_q;
   logic [31:0] fail_count_q;
   logic seen_good_q;
+  logic seen_start_q;
+  logic hdr_good_q;
+  logic restart;
+  logic prev_valid_q;
+  link_state_e prev_state_q;
+  logic partner_reset;
   logic [31:0] good_count_q;
   logic [31:0] corrected_count_q;
 
@@ -100,6 +132,14 @@ module qph_link #(
   logic hdr_lost;
   logic data_ok;
   logic [7:0] cw_run_q;
+
+  // Link quality
+  logic [ErrorW-1:0] error_sum_q;
+  logic [ErrorW-1:0] error_step;
+  logic [ErrorW-1:0] error_sum;
+  logic [7:0] quality_d;
+  logic [7:0] quality_q;
+  logic quality_low_q;
 
   qph_hdr_receiver u_hdr_receiver (
       .clk_i          (clk_i),
@@ -144,15 +184,6 @@ module qph_link #(
       end else if (hdr_valid) begin
         partner_tx_set_q <= hdr_msg.tx_set;
       end
-    end
-  end
-
-  // Take the local state from management
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= LS_S1_ONLY;
-    end else begin
-      state_q <= force_data_i ? LS_DATA : LS_S1_ONLY;
     end
   end
 
@@ -212,22 +243,22 @@ module qph_link #(
   assign cw_silent = silent_q[cw_num_lsb_i];
   assign cw_bad = cw_fail_i || cw_silent;
 
-  // Count header failures in a row once a good header has been seen
+  // Count header failures in a row once a good header has been seen since the start
   assign hdr_limit = (hdr_fail_limit_i == '0) ? 4'd1 : hdr_fail_limit_i;
   assign hdr_lost = hdr_run_q >= hdr_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_run_q <= '0;
-    end else if (!locked_i || hdr_valid) begin
+    end else if (restart || hdr_valid) begin
       hdr_run_q <= '0;
-    end else if (hdr_fail && seen_good_q && hdr_run_q != '1) begin
+    end else if (hdr_fail && seen_start_q && hdr_run_q != '1) begin
       hdr_run_q <= hdr_run_q + 1'b1;
     end
   end
 
   // Bring the link up after a run of good codewords from a partner in Data
-  assign data_ok = state_q == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
+  assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,6 +278,9 @@ module qph_link #(
     end
   end
 
+  // Start over when block timing is lost or the machine is in S1-only
+  assign restart = !locked_i || (auto_start_i && state == LS_S1_ONLY);
+
   // Note a good header since block timing was found
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,6 +291,107 @@ module qph_link #(
       seen_good_q <= 1'b1;
     end
   end
+
+  // Note a good header since the start and whether the last one was good
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_start_q <= 1'b0;
+      hdr_good_q   <= 1'b0;
+    end else if (restart) begin
+      seen_start_q <= 1'b0;
+      hdr_good_q   <= 1'b0;
+    end else if (hdr_valid) begin
+      seen_start_q <= 1'b1;
+      hdr_good_q   <= 1'b1;
+    end else if (hdr_fail) begin
+      hdr_good_q <= 1'b0;
+    end
+  end
+
+  // Take a report of an earlier state than the partner's previous one as a partner reset
+  assign partner_reset = hdr_valid && prev_valid_q && hdr_msg.state < prev_state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_state_q <= LS_S1_ONLY;
+    end else if (restart) begin
+      prev_valid_q <= 1'b0;
+    end else if (hdr_valid) begin
+      prev_valid_q <= 1'b1;
+      prev_state_q <= hdr_msg.state;
+    end
+  end
+
+  // Sum corrections and failures of the codewords released in each block
+  assign error_step = cw_bad ? FailWeight : ErrorW'(cw_corrected_i);
+  assign error_sum  = (error_sum_q >= ErrorMax) ? ErrorMax : error_sum_q;
+  assign quality_d  = 8'hFF - 8'(error_sum >> 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_sum_q   <= '0;
+      quality_q     <= 8'hFF;
+      quality_low_q <= 1'b0;
+    end else begin
+      quality_low_q <= 1'b0;
+      if (!locked_i) begin
+        error_sum_q <= '0;
+      end else if (blk_start) begin
+        error_sum_q   <= cw_valid_i ? error_step : '0;
+        quality_q     <= quality_d;
+        quality_low_q <= quality_d < quality_threshold_i;
+      end else if (cw_valid_i && error_sum_q < ErrorMax) begin
+        error_sum_q <= error_sum_q + error_step;
+      end
+    end
+  end
+
+  // Startup machine
+  qph_link_fsm u_fsm (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .auto_start_i     (auto_start_i),
+      .force_data_i     (force_data_i),
+      .fallback_enable_i(fallback_enable_i),
+      .train_timeout_i  (train_timeout_i),
+      .offer_timeout_i  (offer_timeout_i),
+      .data_timeout_i   (data_timeout_i),
+      .blk_start_i      (blk_start),
+      .locked_i         (locked_i),
+      .timing_lock_i    (timing_lock_i),
+      .lock_lost_i      (lock_lost_i),
+      .hdr_good_i       (hdr_good_q),
+      .hdr_lost_i       (hdr_lost),
+      .partner_reset_i  (partner_reset),
+      .hdr_valid_i      (hdr_valid),
+      .hdr_state_i      (hdr_msg.state),
+      .hdr_offer_valid_i(hdr_msg.offer_valid),
+      .hdr_offer_set_i  (hdr_msg.offer_set),
+      .hdr_offer_taps_i (hdr_msg.offer_taps),
+      .partner_tx_set_i (partner_tx_set_q),
+      .link_up_i        (link_up_q),
+      .quality_low_i    (quality_low_q),
+      .eq_report_i      (eq_report_i),
+      .eq_mode_o        (eq_mode_o),
+      .train_restart_o  (train_restart_o),
+      .dd_enable_o      (dd_enable_o),
+      .offer_valid_o    (tx_o.offer_valid),
+      .offer_set_o      (tx_o.offer_set),
+      .offer_taps_o     (tx_o.offer_taps),
+      .fallback_req_o   (tx_o.fallback_req),
+      .load_valid_o     (tx_o.load_valid),
+      .load_seq_o       (tx_o.load_seq),
+      .load_set_o       (tx_o.load_set),
+      .load_taps_o      (tx_o.load_taps),
+      .state_o          (state),
+      .fallback_o       (fallback_o),
+      .relink_count_o   (relink_count_o),
+      .fallback_count_o (fallback_count_o),
+      .relink_cause_o   (relink_cause_o)
+  );
+
+  assign tx_o.link_quality = quality_q;
 
   // Count header outcomes and corrections
   // A partner still in S1-only sends no header, so failures and corrections
@@ -289,7 +424,8 @@ module qph_link #(
   assign phase65_o = hdr_msg.phase65;
   assign partner_state_o = partner_state_q;
   assign partner_tx_set_o = partner_tx_set_q;
-  assign state_o = state_q;
+  assign state_o = state;
+  assign link_quality_o = quality_q;
   assign link_up_o = link_up_q;
   assign hdr_fail_count_o = fail_count_q;
   assign hdr_good_count_o = good_count_q;

@@ -157,6 +157,17 @@ module qph_core
   link_state_e link_state;
   logic link_up;
   logic phase_locked;
+  eq_mode_e eq_mode;
+  logic eq_train_restart;
+  eq_report_t eq_report;
+  logic timing_lock_lost;
+  logic timing_dd_enable;
+  link_tx_t link_tx;
+  logic link_fallback;
+  logic [7:0] link_quality;
+  logic [15:0] relink_count;
+  logic [15:0] fallback_count;
+  relink_cause_e relink_cause;
 
   // Receive counters
   count_t hdr_fail_count;
@@ -173,6 +184,8 @@ module qph_core
 
   // Crossings
   logic [2:0] link_state_tx;
+  link_tx_t link_tx_tx;
+  logic link_tx_updated;
   link_state_e tx_state;
   logic link_up_client;
 
@@ -286,11 +299,11 @@ module qph_core
       .test_mode_i         (test_mode),
       .pilot_amp_i         (pilot_amp),
       .hdr_amp_i           (hdr_amp),
-      .offer_valid_i       (1'b0),
-      .offer_set_i         ('0),
-      .offer_taps_i        ('0),
-      .link_quality_i      ('0),
-      .fallback_req_i      (1'b0),
+      .offer_valid_i       (link_tx_tx.offer_valid),
+      .offer_set_i         (link_tx_tx.offer_set),
+      .offer_taps_i        (link_tx_tx.offer_taps),
+      .link_quality_i      (link_tx_tx.link_quality),
+      .fallback_req_i      (link_tx_tx.fallback_req),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
@@ -463,6 +476,12 @@ module qph_core
   // Link controller
   assign cw_released = dec_valid && dec_first;
 
+  // Equalizer report and loss-of-lock pulse for the startup machine. qph_eq and
+  // qph_timing do not have these ports yet, so the machine sees an equalizer
+  // that never converges and takes loss of lock from the lock level alone.
+  assign eq_report = '0;
+  assign timing_lock_lost = 1'b0;
+
   qph_link #(
       .CW_PER_SB(CW_PER_SB)
   ) u_link (
@@ -472,12 +491,26 @@ module qph_core
       .eq_i                 (eq_out),
       .eq_tag_i             (eq_tag),
       .locked_i             (locked),
+      .timing_lock_i        (timing_lock),
+      .lock_lost_i          (timing_lock_lost),
       .cw_valid_i           (cw_released),
       .cw_fail_i            (dec_fail),
+      .cw_corrected_i       (dec_count),
       .cw_num_lsb_i         (dec_tag.cw_num[1:0]),
+      .eq_mode_o            (eq_mode),
+      .train_restart_o      (eq_train_restart),
+      .eq_report_i          (eq_report),
+      .dd_enable_o          (timing_dd_enable),
       .force_data_i         (rx_cfg.force_data),
+      .auto_start_i         (rx_cfg.auto_start),
+      .fallback_enable_i    (rx_cfg.fallback_enable),
       .hdr_fail_limit_i     (rx_cfg.hdr_fail_limit),
       .link_up_run_i        (rx_cfg.link_up_run),
+      .quality_threshold_i  (rx_cfg.quality_threshold),
+      .train_timeout_i      (rx_cfg.train_timeout),
+      .offer_timeout_i      (rx_cfg.offer_timeout),
+      .data_timeout_i       (rx_cfg.data_timeout),
+      .tx_o                 (link_tx),
       .hdr_valid_o          (hdr_valid),
       .hdr_msg_o            (hdr_msg),
       .hdr_fail_o           (hdr_fail),
@@ -490,6 +523,11 @@ module qph_core
       .partner_tx_set_o     (partner_tx_set),
       .state_o              (link_state),
       .link_up_o            (link_up),
+      .fallback_o           (link_fallback),
+      .link_quality_o       (link_quality),
+      .relink_count_o       (relink_count),
+      .fallback_count_o     (fallback_count),
+      .relink_cause_o       (relink_cause),
       .hdr_fail_count_o     (hdr_fail_count),
       .hdr_good_count_o     (hdr_good_count),
       .hdr_corrected_count_o(hdr_corrected_count)
@@ -512,6 +550,21 @@ module qph_core
   );
 
   assign tx_state = link_state_e'(link_state_tx);
+
+  // Carry the header offer and THP loads to the tx domain
+  qph_cdc_handshake #(
+      .WIDTH($bits(link_tx_t))
+  ) u_link_to_tx (
+      .clk_src_i    (clk_rx_i),
+      .rst_src_ni   (rst_rx_n),
+      .src_data_i   (link_tx),
+      .src_send_i   (1'b0),
+      .src_busy_o   (),
+      .clk_dst_i    (clk_tx_i),
+      .rst_dst_ni   (rst_tx_n),
+      .dst_data_o   (link_tx_tx),
+      .dst_updated_o(link_tx_updated)
+  );
 
   // Carry link up to the client writer
   qph_sync u_link_up_to_client (
@@ -547,6 +600,8 @@ module qph_core
       .thp_restart_set_o       (thp_restart_set),
       .thp_refused_clr_o       (commit_refused_clr),
       .thp_refused_i           (commit_refused),
+      .link_updated_i          (link_tx_updated),
+      .link_tx_i               (link_tx_tx),
       .blk_start_i             (blk_start),
       .blk_count_i             (blk_count),
       .tx_set_i                (tx_set),
@@ -573,6 +628,11 @@ module qph_core
       .partner_next_set_i      (psw_set),
       .partner_switch_pending_i(psw_pending),
       .ebuf_fill_i             (ebuf_fill),
+      .relink_count_i          (relink_count),
+      .fallback_count_i        (fallback_count),
+      .link_quality_i          (link_quality),
+      .relink_cause_i          (relink_cause),
+      .fallback_i              (link_fallback),
       .hdr_fail_count_i        (hdr_fail_count),
       .hdr_good_count_i        (hdr_good_count),
       .hdr_corrected_count_i   (hdr_corrected_count),

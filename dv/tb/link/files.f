@@ -4,5 +4,7 @@ rtl/tx/qph_hdr_builder.sv
 rtl/tx/qph_tx_framer.sv
 rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
+rtl/rx/qph_link_fsm.sv
 rtl/rx/qph_link.sv
+-Idv/tb/link
 dv/tb/link/tb_link.sv

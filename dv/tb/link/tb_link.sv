@@ -111,6 +111,34 @@ module tb_link;
   logic [31:0] good_count;
   logic [31:0] corrected_count;
 
+  // Settings under test
+  logic auto_start;
+  logic fallback_enable;
+  logic [3:0] hdr_fail_limit;
+  logic [7:0] link_up_run;
+  logic [7:0] quality_threshold;
+  logic [7:0] train_timeout;
+  logic [7:0] offer_timeout;
+  logic [7:0] data_timeout;
+
+  // Stand-ins for the timing loop, the equalizer and the decoder
+  logic timing_lock;
+  logic lock_lost;
+  eq_report_t eq_report;
+  eq_mode_e eq_mode;
+  logic train_restart;
+  logic dd_enable;
+  logic cw_valid;
+  logic cw_fail;
+  logic [4:0] cw_corrected;
+  logic [1:0] cw_num_lsb;
+  link_tx_t link_tx;
+  logic dut_fallback;
+  logic [7:0] dut_quality;
+  logic [15:0] dut_relinks;
+  logic [15:0] dut_fallbacks;
+  relink_cause_e dut_cause;
+
   qph_link #(
       .CW_PER_SB(CwPerSb)
   ) u_dut (
@@ -120,12 +148,26 @@ module tb_link;
       .eq_i                 (eq),
       .eq_tag_i             (eq_tag),
       .locked_i             (locked),
-      .cw_valid_i           (1'b0),
-      .cw_fail_i            (1'b0),
-      .cw_num_lsb_i         ('0),
+      .timing_lock_i        (timing_lock),
+      .lock_lost_i          (lock_lost),
+      .cw_valid_i           (cw_valid),
+      .cw_fail_i            (cw_fail),
+      .cw_corrected_i       (cw_corrected),
+      .cw_num_lsb_i         (cw_num_lsb),
+      .eq_mode_o            (eq_mode),
+      .train_restart_o      (train_restart),
+      .eq_report_i          (eq_report),
+      .dd_enable_o          (dd_enable),
       .force_data_i         (force_data),
-      .hdr_fail_limit_i     (4'd15),
-      .link_up_run_i        (8'd64),
+      .auto_start_i         (auto_start),
+      .fallback_enable_i    (fallback_enable),
+      .hdr_fail_limit_i     (hdr_fail_limit),
+      .link_up_run_i        (link_up_run),
+      .quality_threshold_i  (quality_threshold),
+      .train_timeout_i      (train_timeout),
+      .offer_timeout_i      (offer_timeout),
+      .data_timeout_i       (data_timeout),
+      .tx_o                 (link_tx),
       .hdr_valid_o          (hdr_valid),
       .hdr_msg_o            (hdr_msg),
       .hdr_fail_o           (hdr_fail),
@@ -138,6 +180,11 @@ module tb_link;
       .partner_tx_set_o     (partner_tx_set),
       .state_o              (state),
       .link_up_o            (link_up),
+      .fallback_o           (dut_fallback),
+      .link_quality_o       (dut_quality),
+      .relink_count_o       (dut_relinks),
+      .fallback_count_o     (dut_fallbacks),
+      .relink_cause_o       (dut_cause),
       .hdr_fail_count_o     (fail_count),
       .hdr_good_count_o     (good_count),
       .hdr_corrected_count_o(corrected_count)
@@ -196,6 +243,13 @@ module tb_link;
   int switches_checked;
   int blind_switches;
   logic line_valid[Lead];
+
+  int dut_restarts = 0;
+
+  `include "tb_link_machine.svh"
+
+  // Count training restarts where the link samples them
+  always @(posedge clk) if (rx_rst_n && train_restart) dut_restarts++;
 
   task automatic fail(string msg);
     errors++;
@@ -309,12 +363,13 @@ module tb_link;
     msg.link_quality = 8'($urandom_range(255));
     msg.offer_valid = 1'($urandom_range(1));
     msg.fallback_req = 1'($urandom_range(1));
+    p_commit[b] = 0;
+    if (machine_case()) plan_machine(b, msg);
     msg.crc = {<<{crc16(msg)}};
     p_msg[b] = msg;
     m_block++;
 
     // Commit a new set during the block when the countdown allows it
-    p_commit[b] = 0;
     if ((case_name == "countdown" || case_name == "reset") && m_armed == 0 && m_countdown == 0 &&
         $urandom_range(
             99
@@ -392,6 +447,20 @@ module tb_link;
           end
         end
       end
+      "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback": begin
+        // A partner in S1-only sends no header, and a scripted run of headers fails
+        if (p_state[b] == 0) p_outcome[b] = OutFail;
+        if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from && b < ps_fail_hdr_from + int'(hdr_fail_limit)) begin
+          p_flip[b][$urandom_range(int'(NUM_PHS) - 1)] = random_errors(3);
+          p_outcome[b] = OutFail;
+        end
+        if (s_block_lock[b] == 0) begin
+          p_outcome[b] = OutFail;
+          p_event[b] = EvUnlock;
+          p_event_pos[b] = MidPos;
+          p_event_len[b] = 400;
+        end
+      end
       "reset": begin
         if (b % 3 == 1) begin
           p_event[b] = EvReset;
@@ -417,8 +486,11 @@ module tb_link;
 
   // Update what the receiver should know once block b's header has been decoded
   task automatic learn_block(int b);
-    // Failures and corrections count only after a good header since lock
+    // Failures and corrections count only after a good header since lock. A
+    // partner in S1-only leaves noise in the PHS, and the corrections in those of
+    // its PHS that happen to decode cannot be foreseen, so they are taken as read.
     if (p_outcome[b] != OutNone && k_seen_good) k_corrected += p_corrections[b];
+    if (p_state[b] == 0 && k_seen_good) k_corrected = corrected_count;
     if (p_outcome[b] == OutFail && k_seen_good) k_fail++;
     if (p_outcome[b] == OutValid) begin
       k_seen_good = 1;
@@ -504,7 +576,7 @@ module tb_link;
     end
     // No codeword is released here, so the run that brings the link up never starts
     expect_state = force_data ? LS_DATA : LS_S1_ONLY;
-    if (state != expect_state || link_up) begin
+    if (!machine_case() && (state != expect_state || link_up)) begin
       fail($sformatf(
            "block %0d: state %0d link_up %0d with force %0d", b, state, link_up, force_data));
     end
@@ -536,7 +608,7 @@ module tb_link;
     max_cycles = (num_blocks + 2) * BlkLen;
     $display("link bench: case %0s, %0d blocks of %0d symbols", case_name, num_blocks, BlkLen);
     if (!(case_name inside {"roundtrip", "correct", "detect", "crc", "countdown", "timing",
-                            "reset"})) begin
+                            "reset"}) && !machine_case()) begin
       $display("ERROR: unknown case %0s", case_name);
       $display("TEST FAILED");
       $fatal(1, "bad case");
@@ -565,6 +637,25 @@ module tb_link;
     eq_tag = '0;
     locked = 1'b0;
     force_data = 1'b0;
+    auto_start = 1'b0;
+    fallback_enable = 1'b0;
+    hdr_fail_limit = 4'd15;
+    link_up_run = 8'd64;
+    quality_threshold = 8'd0;
+    train_timeout = 8'd0;
+    offer_timeout = 8'd0;
+    data_timeout = 8'd0;
+    timing_lock = 1'b0;
+    lock_lost = 1'b0;
+    eq_report = '0;
+    cw_valid = 1'b0;
+    cw_fail = 1'b0;
+    cw_corrected = '0;
+    cw_num_lsb = '0;
+    machine_checks = 0;
+    link_ups_seen = 0;
+    model_reset();
+    if (machine_case()) machine_setup();
     for (int i = 0; i < Lead; i++) line_valid[i] = 1'b0;
     for (int i = 0; i < ChannelDelay; i++) begin
       d_valid[i] = 1'b0;
@@ -603,7 +694,7 @@ module tb_link;
       if (p == 0 && b + 1 < MaxBlocks) begin
         plan_block(b + 1);
         apply_block(b + 1);
-        force_data = p_force[b][0];
+        if (!machine_case()) force_data = p_force[b][0];
       end
       if (p == BlkLen / 2 && p_commit[b] != 0) begin
         thp_commit = 1'b1;
@@ -632,6 +723,10 @@ module tb_link;
         phs = int'(tag.small_index);
         code_index = int'(tag.sym) - int'(GUARD_LEN);
         if (p_flip[b][phs][code_index]) value = -value;
+      end
+      if (machine_case() && tag.kind == SB_DATA) begin
+        value = data_value(int'(tag.cw_sym) < s_loud[b][tag.sb_index]);
+        if (s_loud[b][tag.sb_index] == 0) value = 0;
       end
       sym_valid  = 1'b1;
       sym_locked = 1'b1;
@@ -691,6 +786,7 @@ module tb_link;
       lp = d_pos[ChannelDelay-1];
       if (lb < 0) continue;
 
+      if (machine_case()) machine_cycle(lb, lp);
       if (lp == 0 && eq_valid) check_block_start(lb);
       if (lp == ModelPos) learn_block(lb);
       if (lp == WindowPos && lb > 0) begin
@@ -743,6 +839,7 @@ module tb_link;
       fail("no partner switch was checked");
     end
     if (case_name == "countdown" && blind_switches == 0) fail("no switch followed a lost header");
+    if (machine_case()) machine_final();
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -168,6 +168,11 @@ module tb_mgmt;
   logic [3:0] partner_next_set = '0;
   logic partner_switch_pending = 1'b0;
   qph_msd2_pkg::fill_t ebuf_fill = '0;
+  logic [15:0] relink_count = '0;
+  logic [15:0] fallback_count = '0;
+  logic [7:0] link_quality = '0;
+  relink_cause_e relink_cause = RELINK_NONE;
+  logic link_fallback = 1'b0;
   count_t rx_total[7];
   logic frame_drop;
   logic frame_cut;
@@ -203,6 +208,8 @@ module tb_mgmt;
       .thp_restart_set_o       (restart_set),
       .thp_refused_clr_o       (refused_clr),
       .thp_refused_i           (refused),
+      .link_updated_i          (1'b0),
+      .link_tx_i               ('0),
       .blk_start_i             (blk_start),
       .blk_count_i             (blk_count),
       .tx_set_i                (tx_set),
@@ -229,6 +236,11 @@ module tb_mgmt;
       .partner_next_set_i      (partner_next_set),
       .partner_switch_pending_i(partner_switch_pending),
       .ebuf_fill_i             (ebuf_fill),
+      .relink_count_i          (relink_count),
+      .fallback_count_i        (fallback_count),
+      .link_quality_i          (link_quality),
+      .relink_cause_i          (relink_cause),
+      .fallback_i              (link_fallback),
       .hdr_fail_count_i        (rx_total[0]),
       .hdr_good_count_i        (rx_total[1]),
       .hdr_corrected_count_i   (rx_total[2]),
@@ -841,6 +853,11 @@ module tb_mgmt;
     bad += !(rx_cfg.acq_threshold == 8'(field_of(v, "ACQ_THRESHOLD", "VALUE")));
     bad += !(rx_cfg.agc_target == 8'(field_of(v, "AGC_TARGET", "VALUE")));
     bad += !(rx_cfg.main_lag == 4'(field_of(v, "MAIN_LAG", "VALUE")));
+    bad += !(rx_cfg.auto_start == 1'(field_of(v, "LINK_CTRL", "AUTO_START")));
+    bad += !(rx_cfg.fallback_enable == 1'(field_of(v, "LINK_CTRL", "FALLBACK_ENABLE")));
+    bad += !(rx_cfg.train_timeout == 8'(field_of(v, "TRAIN_TIMEOUT", "VALUE")));
+    bad += !(rx_cfg.offer_timeout == 8'(field_of(v, "OFFER_TIMEOUT", "VALUE")));
+    bad += !(rx_cfg.data_timeout == 8'(field_of(v, "DATA_TIMEOUT", "VALUE")));
     if (bad != 0 && why != "")
       check(1'b0, $sformatf(
             "%s: %0d rx settings differ (freq 0x%06h, expected 0x%06h)",

@@ -705,6 +705,11 @@ task automatic case_status();
     partner_next_set <= 4'($urandom);
     partner_switch_pending <= 1'($urandom);
     ebuf_fill <= qph_msd2_pkg::fill_t'($urandom_range(64));
+    relink_count <= 16'($urandom);
+    fallback_count <= 16'($urandom);
+    link_quality <= 8'($urandom);
+    relink_cause <= relink_cause_e'($urandom_range(5));
+    link_fallback <= 1'($urandom);
     settle();
     expect_field("LINK_STATUS", "STATE", link_state, "rx status");
     expect_field("LINK_STATUS", "LINK_UP", link_up, "rx status");
@@ -715,6 +720,11 @@ task automatic case_status();
     expect_field("PARTNER_SETS", "NEXT_SET", partner_next_set, "rx status");
     expect_field("PARTNER_SETS", "SWITCH_PENDING", partner_switch_pending, "rx status");
     expect_field("EBUF_FILL", "VALUE", ebuf_fill, "rx status");
+    expect_field("RELINK_COUNT", "VALUE", relink_count, "rx status");
+    expect_field("FALLBACK_COUNT", "VALUE", fallback_count, "rx status");
+    expect_field("LINK_MONITOR", "QUALITY", link_quality, "rx status");
+    expect_field("LINK_MONITOR", "CAUSE", relink_cause, "rx status");
+    expect_field("LINK_MONITOR", "FALLBACK", link_fallback, "rx status");
   end
 
   $display("step: transmit status and the fill sample");

@@ -1,0 +1,583 @@
+// Startup machine cases of the link testbench: partner scripts, data and
+// decoder stand-ins, and a model of the specification's rules
+
+localparam int ReleaseDelay = 700;
+localparam int MidPos = BlkLen / 2;
+localparam int CheckPos = MidPos + 500;
+localparam int LoudLimit = 256;
+
+typedef enum int {
+  MsFixed,
+  MsTrain,
+  MsData,
+  MsFallback
+} model_mode_e;
+
+// Per-block script of the partner and of the stand-ins
+int s_loud[MaxBlocks][NUM_SUBBLOCKS];
+int s_fail[MaxBlocks][NUM_SUBBLOCKS];
+int s_corr[MaxBlocks][NUM_SUBBLOCKS];
+int s_lock[MaxBlocks];
+int s_block_lock[MaxBlocks];
+int s_report_after;
+int s_report_block;
+
+// Decoder release queue
+int r_cycle[$];
+int r_fail[$];
+int r_corr[$];
+int r_num[$];
+int loud_count;
+
+// Model of the rules
+logic [7:0] causes_seen;
+logic [3:0] timeout_states;
+link_state_e x_state;
+int x_blocks;
+int x_loaded;
+int x_load_seq;
+int x_load_set;
+thp_set_t x_load_taps;
+int x_offer_set;
+thp_set_t x_offer_taps;
+int x_seen_start;
+int x_hdr_good;
+int x_hdr_run;
+int x_prev_valid;
+link_state_e x_prev_state;
+link_state_e x_partner_state;
+int x_silent[4];
+int x_run;
+int x_error_sum;
+int x_quality;
+int x_quality_low;
+fallback_e x_fallback;
+int x_fallback_blocks;
+int x_relinks;
+int x_fallbacks;
+relink_cause_e x_cause;
+int x_restarts;
+int x_count_blocks;
+int x_state_restarted;
+int x_fallback_restarted;
+int machine_checks;
+int relinks_seen;
+int loads_seen;
+int link_ups_seen;
+
+function automatic bit machine_case();
+  return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
+                           "fallback"};
+endfunction
+
+// Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
+function automatic int data_value(int loud);
+  int level;
+  level = loud ? 3 + 2 * $urandom_range(6) : 1;
+  return ($urandom_range(1) ? level : -level) * 128;
+endfunction
+
+function automatic int hdr_limit();
+  return hdr_fail_limit == 0 ? 1 : int'(hdr_fail_limit);
+endfunction
+
+function automatic bit offer_ready();
+  return eq_report.converged && eq_report.offer_valid;
+endfunction
+
+function automatic bit data_ok();
+  return x_state == LS_DATA && locked && x_partner_state == LS_DATA && x_hdr_run < hdr_limit();
+endfunction
+
+function automatic bit expect_link_up();
+  return data_ok() && x_run >= int'(link_up_run) && x_silent[0] + x_silent[1] + x_silent[2] +
+      x_silent[3] == 0;
+endfunction
+
+// Equalizer stand-in: a restart clears the report, and an offer follows some blocks later
+int cur_block;
+int rep_ready_block;
+
+task automatic restart_equalizer();
+  x_restarts++;
+  eq_report = '0;
+  if (s_report_block >= 0)
+    rep_ready_block = cur_block + s_report_after > s_report_block ? cur_block + s_report_after :
+        s_report_block;
+endtask
+
+task automatic model_reset();
+  x_state = LS_S1_ONLY;
+  x_blocks = 0;
+  x_loaded = 0;
+  x_load_seq = 0;
+  x_load_set = 0;
+  x_load_taps = '0;
+  x_offer_set = 0;
+  x_offer_taps = '0;
+  x_seen_start = 0;
+  x_hdr_good = 0;
+  x_hdr_run = 0;
+  x_prev_valid = 0;
+  x_prev_state = LS_S1_ONLY;
+  x_partner_state = LS_S1_ONLY;
+  for (int i = 0; i < 4; i++) x_silent[i] = 0;
+  x_run = 0;
+  x_error_sum = 0;
+  x_quality = 255;
+  x_quality_low = 0;
+  x_fallback = FB_IDLE;
+  x_fallback_blocks = 0;
+  x_relinks = 0;
+  x_fallbacks = 0;
+  x_cause = RELINK_NONE;
+  x_restarts = 0;
+  x_count_blocks = 0;
+  x_state_restarted = 0;
+  x_fallback_restarted = 0;
+  causes_seen = '0;
+  timeout_states = '0;
+endtask
+
+// Enter a state, restarting its block count
+task automatic enter(link_state_e next);
+  if (next != x_state) begin
+    $display("model: state %0d to %0d", x_state, next);
+    x_blocks = 0;
+    x_state_restarted = 1;
+  end
+  if (next == LS_TRAIN && x_state != LS_TRAIN) restart_equalizer();
+  x_state = next;
+  if (x_state != LS_DATA) x_fallback = FB_IDLE;
+  if (x_state == LS_S1_ONLY) begin
+    x_loaded = 0;
+    x_seen_start = 0;
+    x_hdr_good = 0;
+    x_hdr_run = 0;
+    x_prev_valid = 0;
+  end
+  if (x_state != LS_DATA) x_run = 0;
+endtask
+
+task automatic relink(relink_cause_e cause);
+  if (!auto_start || x_state == LS_S1_ONLY) return;
+  $display("model: relink, cause %0d", cause);
+  causes_seen[cause] = 1'b1;
+  if (cause == RELINK_TIMEOUT) timeout_states[x_state] = 1'b1;
+  x_cause = cause;
+  x_relinks++;
+  enter(LS_S1_ONLY);
+endtask
+
+// Relink triggers that are levels, and the forward steps that they allow
+task automatic model_levels();
+  if (!auto_start) begin
+    enter(force_data ? LS_DATA : LS_S1_ONLY);
+    return;
+  end
+  if (!timing_lock) relink(RELINK_TIMING);
+  else if (!locked) relink(RELINK_S1);
+  else if (x_hdr_run >= hdr_limit()) relink(RELINK_HEADER);
+  if (x_state == LS_S1_ONLY && timing_lock && locked) enter(LS_TRAIN);
+  if (x_state == LS_TRAIN && offer_ready() && x_hdr_good) begin
+    x_offer_set = (int'(partner_tx_set) + 1) % 16;
+    x_offer_taps = eq_report.offer_taps;
+    enter(LS_OFFER);
+  end
+  if (x_fallback == FB_TRAIN && offer_ready()) begin
+    x_offer_set = (int'(partner_tx_set) + 1) % 16;
+    x_offer_taps = eq_report.offer_taps;
+    x_fallback = FB_OFFER;
+    x_fallback_blocks = 0;
+    x_fallback_restarted = 1;
+  end
+  if (x_fallback == FB_OFFER && int'(partner_tx_set) == x_offer_set) begin
+    x_fallback = FB_IDLE;
+    x_fallbacks++;
+  end
+  model_timeouts();
+  if (!data_ok()) x_run = 0;
+  if (!locked) begin
+    x_error_sum = 0;
+    for (int i = 0; i < 4; i++) x_silent[i] = 0;
+  end
+  if (!locked) begin
+    x_seen_start = 0;
+    x_hdr_good = 0;
+    x_hdr_run = 0;
+    x_prev_valid = 0;
+  end
+endtask
+
+// Rules applied at a receive block start. The link counts the block in the
+// cycle after the block start tag, so the counts step after this cycle's rules.
+task automatic model_block_start();
+  x_count_blocks = 1;
+  x_quality = 255 - ((x_error_sum >= 4080 ? 4080 : x_error_sum) / 16);
+  x_quality_low = x_quality < int'(quality_threshold);
+  x_error_sum = 0;
+  if (auto_start && x_fallback == FB_IDLE && x_state == LS_DATA && link_up && fallback_enable &&
+      x_quality_low) begin
+    $display("model: fallback starts at quality %0d", x_quality);
+    x_fallback = FB_TRAIN;
+    x_fallback_blocks = 0;
+    x_fallback_restarted = 1;
+    restart_equalizer();
+  end
+endtask
+
+task automatic model_count_blocks();
+  // A timer that restarts in this cycle does not count the block
+  if (x_count_blocks) begin
+    if (!x_state_restarted) x_blocks++;
+    if (!x_fallback_restarted) x_fallback_blocks++;
+  end
+  if (x_state == LS_DATA && link_up) x_blocks = 0;
+  x_count_blocks = 0;
+  x_state_restarted = 0;
+  x_fallback_restarted = 0;
+endtask
+
+// Timeouts of the state and of a fallback step
+task automatic model_timeouts();
+  int limit;
+  case (x_state)
+    LS_TRAIN: limit = int'(train_timeout);
+    LS_OFFER: limit = int'(offer_timeout);
+    LS_DATA: limit = int'(data_timeout);
+    default: limit = 0;
+  endcase
+  if (auto_start && limit != 0 && x_blocks >= limit) relink(RELINK_TIMEOUT);
+  limit = x_fallback == FB_TRAIN ? int'(train_timeout) : x_fallback == FB_OFFER ? int'(offer_timeout) : 0;
+  if (limit != 0 && x_fallback_blocks >= limit) begin
+    $display("model: fallback abandoned");
+    x_fallback = FB_IDLE;
+  end
+endtask
+
+// Rules applied at a header outcome
+task automatic model_header(bit good, hdr_msg_t msg);
+  if (!locked) return;
+  if (!good) begin
+    x_hdr_good = 0;
+    if (x_seen_start && x_hdr_run < 15) x_hdr_run++;
+    return;
+  end
+  x_partner_state = msg.state;
+  if (auto_start && x_state != LS_S1_ONLY && x_prev_valid && msg.state < x_prev_state) begin
+    // The relink clears what this header would have set
+    relink(RELINK_PARTNER);
+    return;
+  end
+  x_prev_valid = 1;
+  x_prev_state = msg.state;
+  x_seen_start = 1;
+  x_hdr_good = 1;
+  x_hdr_run = 0;
+  if (auto_start && (x_state == LS_OFFER || x_state == LS_DATA) && msg.offer_valid &&
+      (msg.state == LS_OFFER || msg.state == LS_DATA) &&
+      (!x_loaded || int'(msg.offer_set) != x_load_set)) begin
+    x_loaded = 1;
+    x_load_seq = (x_load_seq + 1) % 16;
+    x_load_set = int'(msg.offer_set);
+    x_load_taps = msg.offer_taps;
+    $display("model: load of set %0d", x_load_set);
+    if (x_state == LS_OFFER) enter(LS_DATA);
+  end
+endtask
+
+// Rules applied to a codeword at the equalizer and at its release
+task automatic model_cw_end(int num, int loud);
+  if (!locked) return;
+  x_silent[num%4] = loud < LoudLimit;
+endtask
+
+task automatic model_release(int num, int fail, int corrected);
+  bit bad;
+  bad = fail != 0 || x_silent[num%4] != 0;
+  if (locked) x_silent[num%4] = 0;
+  if (!data_ok() || bad) x_run = 0;
+  else if (x_run < 255) x_run++;
+  if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
+endtask
+
+function automatic eq_mode_e expect_mode();
+  if (!auto_start) return EQ_MODE_FIXED;
+  case (x_state)
+    LS_TRAIN, LS_OFFER: return EQ_MODE_TRAIN;
+    LS_DATA: begin
+      if (x_fallback != FB_IDLE) return EQ_MODE_FALLBACK;
+      return int'(partner_tx_set) == x_offer_set ? EQ_MODE_DATA : EQ_MODE_TRAIN;
+    end
+    default: return EQ_MODE_FIXED;
+  endcase
+endfunction
+
+// Compare the link with the model
+task automatic check_machine(int b, string where);
+  bit offering;
+  machine_checks++;
+  offering = auto_start && (x_state == LS_OFFER || x_state == LS_DATA);
+  if (state != x_state) fail($sformatf("block %0d %0s: state %0d, expected %0d", b, where, state, x_state));
+  if (link_up != expect_link_up())
+    fail($sformatf("block %0d %0s: link_up %0d, expected %0d (run %0d)", b, where, link_up,
+                   expect_link_up(), x_run));
+  if (eq_mode != expect_mode())
+    fail($sformatf("block %0d %0s: equalizer mode %0d, expected %0d", b, where, eq_mode, expect_mode()));
+  if (dd_enable != (state == LS_DATA)) fail($sformatf("block %0d %0s: dd_enable %0d", b, where, dd_enable));
+  if (link_tx.offer_valid != offering ||
+      (offering && (int'(link_tx.offer_set) != x_offer_set || link_tx.offer_taps != x_offer_taps)))
+    fail($sformatf("block %0d %0s: offer %0d set %0d, expected %0d set %0d", b, where,
+                   link_tx.offer_valid, link_tx.offer_set, offering, x_offer_set));
+  if (link_tx.load_valid != 1'(x_loaded) || int'(link_tx.load_seq) != x_load_seq ||
+      (x_loaded && (int'(link_tx.load_set) != x_load_set || link_tx.load_taps != x_load_taps)))
+    fail($sformatf("block %0d %0s: load %0d seq %0d set %0d, expected %0d %0d %0d", b, where,
+                   link_tx.load_valid, link_tx.load_seq, link_tx.load_set, x_loaded, x_load_seq,
+                   x_load_set));
+  if (int'(dut_relinks) != x_relinks || (x_relinks > 0 && dut_cause != x_cause))
+    fail($sformatf("block %0d %0s: %0d relinks cause %0d, expected %0d cause %0d", b, where,
+                   dut_relinks, dut_cause, x_relinks, x_cause));
+  if (dut_fallback != (x_fallback != FB_IDLE) || int'(dut_fallbacks) != x_fallbacks)
+    fail($sformatf("block %0d %0s: fallback %0d count %0d, expected %0d %0d", b, where,
+                   dut_fallback, dut_fallbacks, x_fallback != FB_IDLE, x_fallbacks));
+  if (int'(dut_quality) != x_quality || link_tx.link_quality != dut_quality)
+    fail($sformatf("block %0d %0s: quality %0d, expected %0d", b, where, dut_quality, x_quality));
+  if (link_tx.fallback_req != (x_fallback != FB_IDLE))
+    fail($sformatf("block %0d %0s: fallback_req %0d", b, where, link_tx.fallback_req));
+  if (link_up) link_ups_seen++;
+endtask
+
+// Partner script
+int ps_train_at;
+int ps_offer_at;
+int ps_reset_at;
+int ps_state;
+int ps_offer_set;
+thp_set_t ps_offer_taps;
+int ps_committed;
+int ps_bad_from;
+int ps_bad_len;
+int ps_fail_hdr_from;
+
+task automatic machine_setup();
+  auto_start = case_name != "linkup";
+  force_data = case_name == "linkup";
+  fallback_enable = 1'b1;
+  hdr_fail_limit = 4'd3;
+  link_up_run = 8'd6;
+  quality_threshold = 8'd0;
+  train_timeout = 8'd0;
+  offer_timeout = 8'd0;
+  data_timeout = 8'd0;
+  s_report_after = 1;
+  s_report_block = -1;
+  ps_train_at = 2;
+  ps_offer_at = 4;
+  ps_reset_at = -1;
+  ps_state = 0;
+  ps_offer_set = 9;
+  for (int t = 0; t < int'(NUM_TAPS); t++) ps_offer_taps[t] = thp_tap_t'($urandom_range(16383));
+  ps_committed = -1;
+  ps_bad_from = -1;
+  ps_bad_len = 0;
+  ps_fail_hdr_from = -1;
+  for (int b = 0; b < MaxBlocks; b++) begin
+    s_lock[b] = 1;
+    s_block_lock[b] = 1;
+    for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) begin
+      s_loud[b][k] = 800 + $urandom_range(188);
+      s_fail[b][k] = 0;
+      s_corr[b][k] = $urandom_range(3);
+    end
+  end
+  s_lock[0] = 0;
+  case (case_name)
+    "linkup": begin
+      // Forced Data: silence at the threshold, failures and a partner leaving Data
+      link_up_run = 8'd4;
+      ps_train_at = 0;
+      ps_offer_at = 0;
+      for (int b = 2; b < MaxBlocks; b++) begin
+        for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) begin
+          if ($urandom_range(99) < 4) s_fail[b][k] = 1;
+          case ($urandom_range(19))
+            0: s_loud[b][k] = LoudLimit - 1;
+            1: s_loud[b][k] = LoudLimit;
+            2: s_loud[b][k] = LoudLimit + 1;
+            3: s_loud[b][k] = $urandom_range(LoudLimit - 2);
+            default: ;
+          endcase
+        end
+      end
+    end
+    "startup": s_report_block = 3;
+    "apart": begin
+      // The partner starts ten blocks late, so this end waits in Train
+      s_report_block = 2;
+      ps_train_at = 11;
+      ps_offer_at = 13;
+    end
+    "partner": begin
+      s_report_block = 2;
+      ps_reset_at = 14;
+      data_timeout = 8'd12;
+    end
+    "relink": begin
+      s_report_block = 2;
+      hdr_fail_limit = 4'd2;
+      s_lock[12] = 0;
+      ps_fail_hdr_from = 20;
+      s_block_lock[30] = 0;
+    end
+    "timeout": begin
+      // No convergence at first, then no partner offer
+      train_timeout = 8'd3;
+      offer_timeout = 8'd2;
+      s_report_block = 12;
+      ps_train_at = 2;
+      ps_offer_at = 1000;
+    end
+    "fallback": begin
+      s_report_block = 2;
+      quality_threshold = 8'd220;
+      train_timeout = 8'd6;
+      offer_timeout = 8'd6;
+      ps_bad_from = 12;
+      ps_bad_len = 6;
+    end
+    default: ;
+  endcase
+  $display("machine: auto %0d, report from block %0d, partner Train at %0d and Offer at %0d",
+           auto_start, s_report_block, ps_train_at, ps_offer_at);
+endtask
+
+// Partner state, offer and commit of block b, decided at the start of block b - 1
+task automatic plan_machine(int b, ref hdr_msg_t msg);
+  int state_now;
+  if (case_name == "linkup") begin
+    state_now = (b >= 2 && b % 7 == 5) ? 0 : (b >= 2 && b % 7 == 6) ? 1 : 3;
+  end else begin
+    if (b == ps_reset_at) begin
+      $display("partner: reset before block %0d", b);
+      ps_train_at = b;
+      ps_offer_at = b + 2;
+      ps_state = 1;
+    end
+    if (b >= ps_offer_at && ps_state < 2) ps_state = 2;
+    else if (b >= ps_train_at && ps_state < 1) ps_state = 1;
+    // The partner loads the offer of this end and counts down to it
+    if (ps_state == 2 && link_tx.offer_valid && ps_committed != int'(link_tx.offer_set)) begin
+      ps_state = 3;
+    end
+    state_now = ps_state;
+  end
+  p_state[b] = state_now;
+  msg.state = link_state_e'(state_now);
+  msg.offer_valid = case_name != "linkup" && state_now >= 2;
+  msg.offer_set = 4'(ps_offer_set);
+  msg.offer_taps = ps_offer_taps;
+  msg.fallback_req = 1'b0;
+  if (case_name != "linkup" && state_now == 3 && link_tx.offer_valid &&
+      ps_committed != int'(link_tx.offer_set) && m_armed == 0 && m_countdown == 0) begin
+    p_commit[b] = 1;
+    p_commit_set[b] = int'(link_tx.offer_set);
+    p_commit_len[b] = 1 + $urandom_range(2);
+    ps_committed = int'(link_tx.offer_set);
+    m_armed = 1;
+    m_armed_set = p_commit_set[b];
+    m_armed_len = p_commit_len[b];
+    $display("partner: commits set %0d in block %0d", ps_committed, b);
+  end
+  for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) begin
+    if (state_now != 3) s_loud[b][k] = 0;
+    if (ps_bad_from >= 0 && b >= ps_bad_from && b < ps_bad_from + ps_bad_len) s_corr[b][k] = 28;
+  end
+endtask
+
+// Stand-ins and model steps of one cycle, after the link's inputs are set
+int m_cycle;
+int link_drops;
+bit last_link_up;
+
+task automatic machine_cycle(int lb, int lp);
+  int num;
+  m_cycle++;
+  cur_block = lb;
+  if (m_cycle == 1) begin
+    rep_ready_block = s_report_block;
+    link_drops = 0;
+    last_link_up = 1'b0;
+  end
+
+  // Timing lock: absent in block 0 and for 400 cycles where the script drops it
+  timing_lock = lb > 0 && !(s_lock[lb] == 0 && lp >= MidPos && lp < MidPos + 400);
+  lock_lost = s_lock[lb] == 0 && lp == MidPos;
+
+  // Equalizer: report an offer some blocks after each restart
+  if (s_report_block >= 0 && !eq_report.converged &&
+               (lb > rep_ready_block || (lb == rep_ready_block && lp >= MidPos))) begin
+    eq_report.converged = 1'b1;
+    eq_report.offer_valid = 1'b1;
+    for (int t = 0; t < int'(NUM_TAPS); t++) eq_report.offer_taps[t] = thp_tap_t'($urandom_range(16383));
+    $display("equalizer: offer ready in block %0d", lb);
+  end
+
+  // Rules at a block start and at header outcomes
+  if (lp == 0 && eq_valid && eq_tag.blk_start) model_block_start();
+  if (hdr_valid) model_header(1'b1, hdr_msg);
+  if (hdr_fail) model_header(1'b0, hdr_msg);
+
+  // Decoder: release each codeword a fixed delay after its last symbol
+  cw_valid = 1'b0;
+  if (r_cycle.size() > 0 && r_cycle[0] == m_cycle) begin
+    cw_valid = 1'b1;
+    cw_fail = 1'(r_fail[0]);
+    cw_corrected = 5'(r_corr[0]);
+    cw_num_lsb = 2'(r_num[0]);
+    model_release(r_num[0], r_fail[0], r_corr[0]);
+    void'(r_cycle.pop_front());
+    void'(r_fail.pop_front());
+    void'(r_corr.pop_front());
+    void'(r_num.pop_front());
+  end
+  if (eq_valid && eq_tag.kind == SB_DATA) begin
+    if (eq_tag.cw_sym == 0) loud_count = 0;
+    if (eq >= 256 || eq <= -256) loud_count++;
+    if (eq_tag.cw_sym == 10'(CW_SYMS - 1)) begin
+      num = int'(eq_tag.sb_index);
+      model_cw_end(num, loud_count);
+      r_cycle.push_back(m_cycle + ReleaseDelay);
+      r_fail.push_back(s_fail[lb][num]);
+      r_corr.push_back(s_corr[lb][num]);
+      r_num.push_back(num);
+    end
+  end
+
+  model_levels();
+  model_count_blocks();
+
+  if (last_link_up && !link_up) link_drops++;
+  last_link_up = link_up;
+  if (lb > 0 && (lp == WindowPos || lp == CheckPos)) begin
+    check_machine(lb, lp == WindowPos ? "start" : "middle");
+    if (dut_restarts != x_restarts)
+      fail($sformatf("block %0d: %0d training restarts, expected %0d", lb, dut_restarts, x_restarts));
+  end
+endtask
+
+// The case must have walked the path it is named after
+task automatic machine_final();
+  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks",
+           machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks);
+  if (machine_checks == 0) fail("no machine check ran");
+  case (case_name)
+    "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
+    "startup", "apart": if (link_ups_seen == 0 || x_relinks != 0) fail("startup did not reach link up alone");
+    "partner": if (!causes_seen[RELINK_PARTNER] || !link_up) fail("no partner reset with a return to link up");
+    "relink": if (!causes_seen[RELINK_TIMING] || !causes_seen[RELINK_HEADER] || !causes_seen[RELINK_S1])
+      fail("not every relink trigger was seen");
+    "timeout": if (timeout_states != 4'b0110) fail($sformatf("timeouts seen in states 0x%0h", timeout_states));
+    "fallback": if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
+    default: ;
+  endcase
+endtask

@@ -1,0 +1,317 @@
+// Startup machine
+
+`include "qph_assert.svh"
+
+module qph_link_fsm (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Settings
+    input logic       auto_start_i,
+    input logic       force_data_i,
+    input logic       fallback_enable_i,
+    input logic [7:0] train_timeout_i,
+    input logic [7:0] offer_timeout_i,
+    input logic [7:0] data_timeout_i,
+
+    // Receive side
+    input logic                       blk_start_i,
+    input logic                       locked_i,
+    input logic                       timing_lock_i,
+    input logic                       lock_lost_i,
+    input logic                       hdr_good_i,
+    input logic                       hdr_lost_i,
+    input logic                       partner_reset_i,
+    input logic                       hdr_valid_i,
+    input qph_pkg::link_state_e       hdr_state_i,
+    input logic                       hdr_offer_valid_i,
+    input logic                 [3:0] hdr_offer_set_i,
+    input qph_pkg::thp_set_t          hdr_offer_taps_i,
+    input logic                 [3:0] partner_tx_set_i,
+    input logic                       link_up_i,
+    input logic                       quality_low_i,
+    input qph_pkg::eq_report_t        eq_report_i,
+
+    // Equalizer and timing loop
+    output qph_pkg::eq_mode_e eq_mode_o,
+    output logic              train_restart_o,
+    output logic              dd_enable_o,
+
+    // Header offer and THP load for the transmitter
+    output logic                    offer_valid_o,
+    output logic              [3:0] offer_set_o,
+    output qph_pkg::thp_set_t       offer_taps_o,
+    output logic                    fallback_req_o,
+    output logic                    load_valid_o,
+    output logic              [3:0] load_seq_o,
+    output logic              [3:0] load_set_o,
+    output qph_pkg::thp_set_t       load_taps_o,
+
+    // Status
+    output qph_pkg::link_state_e          state_o,
+    output logic                          fallback_o,
+    output logic                   [15:0] relink_count_o,
+    output logic                   [15:0] fallback_count_o,
+    output qph_pkg::relink_cause_e        relink_cause_o
+);
+
+  import qph_pkg::*;
+
+  // Machine state
+  link_state_e state_q;
+  link_state_e state_d;
+  logic auto_q;
+  logic start;
+  relink_cause_e cause;
+  logic relink;
+  logic [7:0] blocks_q;
+  logic [7:0] limit;
+  logic timeout;
+  logic train_start;
+
+  // Offer and load
+  logic offer_ready;
+  logic [3:0] offer_set_q;
+  thp_set_t offer_taps_q;
+  logic partner_offer;
+  logic load;
+  logic loaded_q;
+  logic [3:0] load_seq_q;
+  logic [3:0] load_set_q;
+  thp_set_t load_taps_q;
+
+  // Fallback
+  fallback_e fallback_q;
+  fallback_e fallback_d;
+  logic [7:0] fallback_blocks_q;
+  logic [7:0] fallback_limit;
+  logic fallback_timeout;
+  logic fallback_start;
+  logic fallback_offer;
+  logic fallback_done;
+
+  // Status
+  relink_cause_e cause_q;
+  logic [15:0] relink_count_q;
+  logic [15:0] fallback_count_q;
+
+  // Restart from S1-only when the machine is switched on
+  assign start = auto_start_i && !auto_q;
+
+  // Pick the first relink trigger that holds
+  always_comb begin
+    cause = RELINK_NONE;
+    if (!timing_lock_i || lock_lost_i) begin
+      cause = RELINK_TIMING;
+    end else if (!locked_i) begin
+      cause = RELINK_S1;
+    end else if (hdr_lost_i) begin
+      cause = RELINK_HEADER;
+    end else if (partner_reset_i) begin
+      cause = RELINK_PARTNER;
+    end else if (timeout) begin
+      cause = RELINK_TIMEOUT;
+    end
+  end
+
+  assign relink = auto_start_i && !start && state_q != LS_S1_ONLY && cause != RELINK_NONE;
+
+  // Time each state in receive blocks
+  always_comb begin
+    case (state_q)
+      LS_TRAIN: limit = train_timeout_i;
+      LS_OFFER: limit = offer_timeout_i;
+      LS_DATA:  limit = data_timeout_i;
+      default:  limit = '0;
+    endcase
+  end
+
+  assign timeout = limit != '0 && blocks_q >= limit;
+
+  // Take the partner's offer once it differs from the set last loaded
+  assign offer_ready = eq_report_i.converged && eq_report_i.offer_valid;
+  assign partner_offer = hdr_valid_i && hdr_offer_valid_i &&
+      (hdr_state_i == LS_OFFER || hdr_state_i == LS_DATA) &&
+      (!loaded_q || hdr_offer_set_i != load_set_q);
+  assign load = auto_start_i && !relink && !start &&
+      (state_q == LS_OFFER || state_q == LS_DATA) && partner_offer;
+
+  always_comb begin
+    state_d = state_q;
+    if (!auto_start_i) begin
+      state_d = force_data_i ? LS_DATA : LS_S1_ONLY;
+    end else if (start || relink) begin
+      state_d = LS_S1_ONLY;
+    end else begin
+      case (state_q)
+        LS_S1_ONLY: begin
+          if (timing_lock_i && locked_i) state_d = LS_TRAIN;
+        end
+        LS_TRAIN: begin
+          if (offer_ready && hdr_good_i) state_d = LS_OFFER;
+        end
+        LS_OFFER: begin
+          if (load) state_d = LS_DATA;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign train_start = auto_start_i && state_q != LS_TRAIN && state_d == LS_TRAIN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= LS_S1_ONLY;
+      auto_q   <= 1'b0;
+      blocks_q <= '0;
+    end else begin
+      state_q <= state_d;
+      auto_q  <= auto_start_i;
+      if (state_d != state_q || (state_q == LS_DATA && link_up_i)) begin
+        blocks_q <= '0;
+      end else if (blk_start_i && blocks_q != '1) begin
+        blocks_q <= blocks_q + 1'b1;
+      end
+    end
+  end
+
+  // Keep the set offered to the partner, numbered one past the partner's live set
+  assign fallback_offer = fallback_q == FB_TRAIN && offer_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_set_q  <= '0;
+      offer_taps_q <= '0;
+    end else if ((state_q == LS_TRAIN && state_d == LS_OFFER) || (fallback_offer && !relink)) begin
+      offer_set_q  <= partner_tx_set_i + 1'b1;
+      offer_taps_q <= eq_report_i.offer_taps;
+    end
+  end
+
+  // Load the partner's offer into the own transmitter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q    <= 1'b0;
+      load_seq_q  <= '0;
+      load_set_q  <= '0;
+      load_taps_q <= '0;
+    end else if (load) begin
+      loaded_q    <= 1'b1;
+      load_seq_q  <= load_seq_q + 1'b1;
+      load_set_q  <= hdr_offer_set_i;
+      load_taps_q <= hdr_offer_taps_i;
+    end else if (state_d == LS_S1_ONLY) begin
+      loaded_q <= 1'b0;
+    end
+  end
+
+  // Fall back on low link quality, retrain, offer and wait for the partner's switch
+  always_comb begin
+    case (fallback_q)
+      FB_TRAIN: fallback_limit = train_timeout_i;
+      FB_OFFER: fallback_limit = offer_timeout_i;
+      default:  fallback_limit = '0;
+    endcase
+  end
+
+  assign fallback_timeout = fallback_limit != '0 && fallback_blocks_q >= fallback_limit;
+  assign fallback_start = fallback_q == FB_IDLE && state_q == LS_DATA && state_d == LS_DATA &&
+      link_up_i && fallback_enable_i && quality_low_i;
+  assign fallback_done = fallback_q == FB_OFFER && partner_tx_set_i == offer_set_q;
+
+  always_comb begin
+    fallback_d = fallback_q;
+    if (state_d != LS_DATA || !auto_start_i) begin
+      fallback_d = FB_IDLE;
+    end else begin
+      case (fallback_q)
+        FB_IDLE: begin
+          if (fallback_start) fallback_d = FB_TRAIN;
+        end
+        FB_TRAIN: begin
+          if (fallback_timeout) fallback_d = FB_IDLE;
+          else if (offer_ready) fallback_d = FB_OFFER;
+        end
+        FB_OFFER: begin
+          if (fallback_done || fallback_timeout) fallback_d = FB_IDLE;
+        end
+        default: fallback_d = FB_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_q        <= FB_IDLE;
+      fallback_blocks_q <= '0;
+    end else begin
+      fallback_q <= fallback_d;
+      if (fallback_d != fallback_q) begin
+        fallback_blocks_q <= '0;
+      end else if (blk_start_i && fallback_blocks_q != '1) begin
+        fallback_blocks_q <= fallback_blocks_q + 1'b1;
+      end
+    end
+  end
+
+  // Count relinks and completed fallbacks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cause_q          <= RELINK_NONE;
+      relink_count_q   <= '0;
+      fallback_count_q <= '0;
+    end else begin
+      if (relink) begin
+        cause_q        <= cause;
+        relink_count_q <= relink_count_q + 1'b1;
+      end
+      if (fallback_done) begin
+        fallback_count_q <= fallback_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Drive the equalizer
+  always_comb begin
+    eq_mode_o = EQ_MODE_FIXED;
+    if (auto_start_i) begin
+      case (state_q)
+        LS_TRAIN, LS_OFFER: eq_mode_o = EQ_MODE_TRAIN;
+        LS_DATA: begin
+          if (fallback_q != FB_IDLE) eq_mode_o = EQ_MODE_FALLBACK;
+          else if (partner_tx_set_i == offer_set_q) eq_mode_o = EQ_MODE_DATA;
+          else eq_mode_o = EQ_MODE_TRAIN;
+        end
+        default: eq_mode_o = EQ_MODE_FIXED;
+      endcase
+    end
+  end
+
+  assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
+  assign dd_enable_o = state_q == LS_DATA;
+
+  assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
+  assign offer_set_o = offer_set_q;
+  assign offer_taps_o = offer_taps_q;
+  assign fallback_req_o = fallback_q != FB_IDLE;
+  assign load_valid_o = loaded_q;
+  assign load_seq_o = load_seq_q;
+  assign load_set_o = load_set_q;
+  assign load_taps_o = load_taps_q;
+
+  assign state_o = state_q;
+  assign fallback_o = fallback_q != FB_IDLE;
+  assign relink_count_o = relink_count_q;
+  assign fallback_count_o = fallback_count_q;
+  assign relink_cause_o = cause_q;
+
+  `QPH_ASSERT_NEVER(FallbackOutsideData, clk_i, rst_ni, fallback_q != FB_IDLE && state_q != LS_DATA)
+  `QPH_ASSERT_NEVER(LoadOutsideOffer, clk_i, rst_ni,
+                    load && !(state_q == LS_OFFER || state_q == LS_DATA))
+  `QPH_ASSERT(
+      NoSkipFromS1Only, clk_i, rst_ni,
+      !(auto_start_i && state_q == LS_S1_ONLY) || state_d == LS_S1_ONLY || state_d == LS_TRAIN)
+  `QPH_ASSERT_KNOWN(StateKnown, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
+
+endmodule
