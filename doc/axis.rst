@@ -213,8 +213,9 @@ Note the following two limits of the adapters:
 
 * The software reset (``CONTROL.SW_RESET``) resets the client side of
   ``qph_core`` but not the adapters, because the core does not bring its client
-  reset out. A frame that the core cuts on its receive side this way may reach
-  the source as a short packet without ``tuser``.
+  reset out. The core ends a frame that this cuts on its receive side with an
+  error byte, so the packet leaves the source with ``tuser`` set. This has not
+  been run in a testbench of ``qph_axis_top``.
 * ``s_axis_tready_o`` does not follow the client FIFO of the core. While the tx
   domain is in reset or the link is down, the adapter keeps taking packets and
   the core drops their frames and counts them.

@@ -74,7 +74,9 @@ Limits of the design as built
    * - Variant B resets
      - The AXI4-Stream adapters follow the client reset input. The software
        reset bit does not reach them, and ``tready`` does not show that the tx
-       domain is in reset or the link is down. Frames sent then are dropped and
+       domain is in reset or the link is down. The adapters also leave reset two
+       client cycles before the core's client datapath, whose reset is asserted
+       and released through a longer chain. Frames sent then are dropped and
        counted by the core.
    * - Reference model corners
      - The model's receive decoder merges two frames when a start block arrives
