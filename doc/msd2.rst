@@ -192,7 +192,10 @@ Resets
 A reset of the rx side or of the client side alone empties the buffer on both
 sides, and both ports stay not ready until both sides are out of reset. The
 reader sets ``rx_er`` on one extra byte if the flush cuts a frame and then
-sends idle bytes until it starts again. After a start the reader hides the
+sends idle bytes until it starts again. A client reset of the core is
+announced two cycles ahead on ``client_stop_i``. The reader then stops taking
+entries, ends a frame in progress with one byte that has ``rx_er`` set unless
+its last byte already has it, and sends idle bytes. After a start the reader hides the
 rest of any frame in progress, so it resumes at a frame start. Nothing that
 was sent is sent again. After an rx reset the phase must be taken again from
 the next ``phase_valid_i`` pulse. Because the writer waits for the first point
@@ -236,6 +239,12 @@ Ports
      - 1
      - client
      - clock and active-low reset
+   * - ``client_stop_i``
+     - in
+     - 1
+     - client
+     - high from two cycles before ``rst_client_ni`` falls until two cycles
+       before it rises
    * - ``dec_valid_i``
      - in
      - 1
