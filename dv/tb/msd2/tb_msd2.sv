@@ -141,6 +141,10 @@ module tb_msd2 #(
   real lat_max_ps = 0.0;
   longint client_cycle = 0;
   int client_reset_left = 0;
+  logic client_stop = 1'b0;
+  bit stop_ahead = 1'b0;
+  int stop_left = 0;
+  bit reset_now;
   real idle_check_until_ps = 0.0;
   real idle_check_from_ps = 0.0;
 
@@ -151,7 +155,7 @@ module tb_msd2 #(
       .rst_rx_ni             (rst_rx_n),
       .clk_client_i          (clk_client),
       .rst_client_ni         (rst_client_n),
-      .client_stop_i         (1'b0),
+      .client_stop_i         (client_stop),
       .dec_valid_i           (dec_valid),
       .dec_bits_i            (dec_bits),
       .dec_first_i           (dec_first),
@@ -680,27 +684,32 @@ module tb_msd2 #(
   // Watch the GMII receive port
   always @(posedge clk_client) begin
     client_cycle++;
+    reset_now = 1'b0;
     if (client_cycle == RESET_CYCLES) rst_client_n <= 1'b1;
-    if (client_reset_cw >= 0 && client_reset_left == 0 && feed_cw == client_reset_cw &&
-        feed_pt >= 300) begin
+    if (client_reset_cw >= 0 && client_reset_left == 0 && stop_left == 0 &&
+        feed_cw == client_reset_cw && feed_pt >= 300) begin
       int resume_cw;
-      $display("client reset at client cycle %0d in codeword %0d", client_cycle, feed_cw);
-      rst_client_n <= 1'b0;
-      client_reset_left = 50;
-
-      // The client side is reset with its port, so a frame it was receiving is gone
-      if (in_rx_frame) begin
-        in_rx_frame = 1'b0;
-        $display("frame of %0d bytes cut by the client reset", rx_bytes.size());
-      end
       client_reset_cw = -1;
       resume_cw = (feed_cw / CW_PER_SB + 3) * CW_PER_SB;
       mark_lenient(feed_cw - 3, resume_cw);
       allow_fc($realtime, $realtime + cw_time_ps(resume_cw - feed_cw + 8));
       floor_watch_from = 0;
+
+      // Announce the reset two cycles ahead as the core does, or reset at once
+      if (stop_ahead) begin
+        $display("client stop at client cycle %0d in codeword %0d", client_cycle, feed_cw);
+        client_stop <= 1'b1;
+        stop_left = 2;
+      end else begin
+        reset_now = 1'b1;
+      end
+    end else if (stop_left > 0) begin
+      stop_left--;
+      if (stop_left == 0) reset_now = 1'b1;
     end else if (client_reset_left > 0) begin
       if (gmii_rx_dv || gmii_rx_er) fail("GMII not idle while the client side is in reset");
       client_reset_left--;
+      if (client_reset_left == 2) client_stop <= 1'b0;
       if (client_reset_left == 0) begin
         rst_client_n <= 1'b1;
         idle_check_from_ps  = $realtime;
@@ -742,6 +751,25 @@ module tb_msd2 #(
       end
     end else if (!rst_client_n && client_cycle > 1 && (gmii_rx_dv || gmii_rx_er)) begin
       fail("GMII not idle in client reset");
+    end
+
+    // After a stop the port is idle from the next cycle, so a frame still open
+    // must already carry rx_er. Without a stop the frame is simply gone.
+    if (reset_now) begin
+      $display("client reset at client cycle %0d", client_cycle);
+      rst_client_n <= 1'b0;
+      client_reset_left = 50;
+      if (in_rx_frame) begin
+        in_rx_frame = 1'b0;
+        if (!stop_ahead) begin
+          $display("frame of %0d bytes cut by the client reset", rx_bytes.size());
+        end else if (!rx_bad) begin
+          fail($sformatf("frame of %0d bytes cut by the client reset without rx_er", rx_bytes.size()));
+        end else begin
+          $display("frame of %0d bytes ended with rx_er ahead of the client reset", rx_bytes.size());
+          check_frame();
+        end
+      end
     end
   end
 
@@ -829,6 +857,7 @@ module tb_msd2 #(
     void'($value$plusargs("last_cw=%d", last_cw));
     if (rx_reset_cw >= 0) void'($value$plusargs("reset_cw=%d", rx_reset_cw));
     if (client_reset_cw >= 0) void'($value$plusargs("reset_cw=%d", client_reset_cw));
+    stop_ahead = $test$plusargs("stop_ahead");
 
     phase0 = rng.range(0, BLK_BITS - 1);
 
