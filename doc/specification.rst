@@ -699,11 +699,15 @@ client clock must therefore run while ``rst_client_n_i`` is low.
        both sides are out of reset. Registers keep their values, and every
        configuration handshake sends its word again when the domain leaves reset.
        The transmitter comes back with the THP set that was last live. Its first
-       block carries that set in ``tx_set`` and ``next_set`` with ``countdown``
-       0, loads its taps at the first data symbol as a switch does, and a switch
-       that was still pending is dropped. The block counter and the 65-bit phase
-       of that block are 0, as after power-up, and the partner's receiver treats
-       the new phase as any other mismatch (see Bit stream, phase and scrambler).
+       block is sent as in S1-only, because the startup state reaches the framer
+       again only after that block has started, and the following blocks follow
+       the startup state. The first block loads the taps of the live set at its
+       first data symbol as a switch does, a switch that was still pending is
+       dropped, and the headers carry the set in ``tx_set`` and ``next_set``
+       with ``countdown`` 0 until the next commit. The block counter and the
+       65-bit phase of the first block are 0, as after power-up, and the
+       partner's receiver treats the new phase as any other mismatch (see Bit
+       stream, phase and scrambler).
    * - ``rst_rx_n_i``
      - Acquisition restarts and the link goes down. The elastic buffer is flushed
        on both sides, a frame cut by the flush leaves the client port with
