@@ -131,4 +131,4 @@ not exist yet.
        others.
      - The tx datapath reset is asserted synchronously to ``clk_tx_i`` as well as
        released synchronously.
-     - ``qph_core`` asserts the tx datapath reset on a clock edge while management is out of reset. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. The path from the tx reset synchronizer into the management commit logic is an ordinary synchronous path. ``make synth`` found it to be the worst ``clk_tx`` path with +818 ps of slack, on the reset structure before the management reset was added to the tx reset for power-up. It has not been synthesized again since that change.
+     - ``qph_core`` asserts the tx datapath reset on a clock edge unless the tx and management reset inputs are both low. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. The path from the tx reset synchronizer into the management commit logic is an ordinary synchronous path. ``make synth`` found it to be the worst ``clk_tx`` path with +818 ps of slack, on the reset structure before the power-up path was added to the tx reset. It has not been synthesized again since that change.
