@@ -217,10 +217,13 @@ The reset is asserted while the client of the instance is inside a frame.
 ``+reset=all`` asserts the four reset inputs of the instance together, and the
 testbench then loads the sets again and forces Data, as a host would after a
 power cycle of the partner. ``+reset=sw`` writes ``CONTROL.SW_RESET`` instead
-of driving an input. Its end cannot be seen at the ports, so the frame that it
-cuts gives the client port its access in the first cycle after the reset, and
-the MDIO frame right after the write reads ``CONTROL``, whose ``SW_RESET`` bit
-must read 0.
+of driving an input. The testbench holds the client driver idle, writes the
+bit, and counts ``clk_tx_i`` edges from the MDC edge that sampled the last data
+bit of the write, following the register map (Resets). The first byte of a
+frame is sampled at the seventh client edge after tx edge 36, the first at
+which the client datapath runs, and the first MDC rising edge of a read comes
+one nanosecond after tx edge 40. The read after it returns ``CONTROL`` with
+``SW_RESET`` at 0.
 
 .. list-table:: Reset cases
    :header-rows: 1
@@ -246,7 +249,7 @@ must read 0.
        cycle, GMII frame start
    * - ``CONTROL.SW_RESET`` of B
      - ``reset_sw``
-     - bytes of the cut frame, MDIO read of ``CONTROL``
+     - GMII frame start, MDIO read of ``PHY_ID1`` and ``CONTROL``
    * - all four inputs of B together
      - ``partner_reset``
      - GMII frame start and MDIO read

@@ -309,6 +309,14 @@ module tb_top;
   end
 
 
+  // Last tx edge before each MDC rising edge, which fixes the cycles of a software reset
+  realtime last_tx_rise[2];
+  realtime tx_rise_at_mdc[2];
+  for (genvar i = 0; i < 2; i++) begin : g_mdc_edge
+    always @(posedge clk_tx[i]) last_tx_rise[i] = $realtime;
+    always @(posedge mdc[i]) tx_rise_at_mdc[i] = last_tx_rise[i];
+  end
+
   // Channel from each transmitter to the partner's ADC, one symbol per transmit clock
   for (genvar i = 0; i < 2; i++) begin : g_line
     logic [8:0] sample = '0;
@@ -670,10 +678,46 @@ module tb_top;
     // Assert between clock edges
     #(($urandom % 997) * 1.0);
     assert_time = $realtime;
+    client_period = 2.0 * client_half[inst];
     if (reset_kind == "sw") begin
-      // The software reset starts when the write frame ends and lasts 32 tx cycles
+      realtime period = 2.0 * tx_half[inst];
+      realtime edge36;
+      realtime edge40;
+
+      // Let the client driver finish its frame and hold the next one for the first cycle after the reset
+      if (inst == 0) u_gmii_tx_a.hold = 1'b1;
+      else u_gmii_tx_b.hold = 1'b1;
+      while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
+      if (driver_pending(inst) == 0) make_frame(inst);
+
+      // Count tx edges from the MDC edge that samples the last data bit of the write
       c22_write(inst, C22_CONTROL, 16'h8000);
-      $display("[tb] %0t: software reset of %s written", $realtime, inst_name(inst));
+      edge36 = tx_rise_at_mdc[inst] + 36.0 * period;
+      edge40 = edge36 + 4.0 * period;
+      $display("[tb] %0t: software reset of %s written, tx datapath runs from %0t", $realtime, inst_name(inst),
+               edge40 + period);
+      fork
+        begin
+          #(edge40 + 1000.0 - mdc_ns * 500.0 - $realtime);
+          c22_read(inst, C22_PHY_ID1, id1);
+          c22_read(inst, C22_CONTROL, control);
+          if (control[15]) fail($sformatf("CONTROL of %s reads 0x%04h after the software reset", inst_name(inst),
+                                          control));
+        end
+        begin
+          // The client datapath runs from the seventh client edge after edge 36
+          #(edge36 - $realtime);
+          repeat (5) @(posedge clk_client[inst]);
+          #(client_period / 2.0);
+          if (inst == 0) u_gmii_tx_a.start_next();
+          else u_gmii_tx_b.start_next();
+          @(posedge clk_client[inst]);
+          $display("[tb] %0t: software reset of %s ends, first frame byte at the next client edge", $realtime,
+                   inst_name(inst));
+          if (inst == 0) u_gmii_tx_a.hold = 1'b0;
+          else u_gmii_tx_b.hold = 1'b0;
+        end
+      join
     end else begin
       set_reset(inst, reset_kind, 1'b0);
       $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
@@ -683,45 +727,36 @@ module tb_top;
         join_none
       end
       #(reset_cycles * TX_PERIOD_PS);
-    end
 
-    // Release just after a client clock edge. The client driver puts the first
-    // byte of a frame on the port for the first client edge after the release,
-    // and the station's first MDC rising edge follows the release within a tx
-    // cycle, so both ports see an access in their first cycle. A software reset
-    // ends unseen at the ports while the client port still carries the frame it
-    // cut, so that frame gives the client access and the MDIO read follows the
-    // write at once.
-    if (inst == 0) u_gmii_tx_a.hold = 1'b1;
-    else u_gmii_tx_b.hold = 1'b1;
-    while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
-    if (driver_pending(inst) == 0) make_frame(inst);
-    @(posedge clk_client[inst]);
-    client_period = 2.0 * client_half[inst];
-    fork
-      begin
-        #(6.0 * client_period + 1100.0 - mdc_ns * 500.0);
-        c22_read(inst, C22_PHY_ID1, id1);
-        if (reset_kind == "sw") begin
-          c22_read(inst, C22_CONTROL, control);
-          if (control[15]) fail($sformatf("CONTROL of %s reads 0x%04h after the software reset", inst_name(inst),
-                                          control));
+      // Release just after a client clock edge. The client driver puts the first
+      // byte of a frame on the port for the first client edge after the release,
+      // and the station's first MDC rising edge follows the release within a tx
+      // cycle, so both ports see an access in their first cycle.
+      if (inst == 0) u_gmii_tx_a.hold = 1'b1;
+      else u_gmii_tx_b.hold = 1'b1;
+      while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
+      if (driver_pending(inst) == 0) make_frame(inst);
+      @(posedge clk_client[inst]);
+      fork
+        begin
+          #(6.0 * client_period + 1100.0 - mdc_ns * 500.0);
+          c22_read(inst, C22_PHY_ID1, id1);
         end
-      end
-      begin
-        #(5.5 * client_period);
-        if (inst == 0) u_gmii_tx_a.start_next();
-        else u_gmii_tx_b.start_next();
-      end
-      begin
-        #(6.0 * client_period + 100.0);
-        if (reset_kind != "sw") set_reset(inst, reset_kind, 1'b1);
-        $display("[tb] %0t: %s reset of %s released after %0.0f ns", $realtime, reset_kind, inst_name(inst),
-                 ($realtime - assert_time) / 1000.0);
-        if (inst == 0) u_gmii_tx_a.hold = 1'b0;
-        else u_gmii_tx_b.hold = 1'b0;
-      end
-    join
+        begin
+          #(5.5 * client_period);
+          if (inst == 0) u_gmii_tx_a.start_next();
+          else u_gmii_tx_b.start_next();
+        end
+        begin
+          #(6.0 * client_period + 100.0);
+          set_reset(inst, reset_kind, 1'b1);
+          $display("[tb] %0t: %s reset of %s released after %0.0f ns", $realtime, reset_kind, inst_name(inst),
+                   ($realtime - assert_time) / 1000.0);
+          if (inst == 0) u_gmii_tx_a.hold = 1'b0;
+          else u_gmii_tx_b.hold = 1'b0;
+        end
+      join
+    end
     if (id1 != (inst == 0 ? PHY_ID_A[31:16] : PHY_ID_B[31:16]))
       fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
 
