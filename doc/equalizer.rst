@@ -15,7 +15,8 @@ The coefficients come from the management unit as one configuration word. A
 new word only arms its set. The unit applies it at a block start, either the
 block that the partner's header countdown names for the matching THP set or, on
 request, the next block start. The FFE set, the main-tap delay and the
-feedback set always switch together. The unit does not adapt its coefficients.
+feedback set always switch together. In the adaptive modes the unit trains its
+own coefficients instead (see *Adaptation*).
 
 .. list-table:: Modules
    :header-rows: 1
@@ -209,6 +210,434 @@ is armed and ``active_commit_seq_o`` is 0. The configuration handshake sends
 its word again when the receive domain leaves reset. That word is applied at
 once only if its ``apply_now`` is set. Otherwise it waits for a block start that
 the partner names, and a partner already running the set will not name one.
+
+Adaptation
+----------
+
+The unit trains itself on the S2 pilots as the forward and feedback parts of an
+MMSE decision-feedback equalizer, offers the trained feedback set to the
+partner for THP, and then tracks the FFE on decisions. It also estimates the
+channel from the S2 pilots and finds the lag of the main cursor. The startup
+machine in ``qph_link`` drives the adaptation through ``mode_i`` and
+``train_restart_i`` and reads ``report_o``. Every rule below holds in the
+fixed-point mode of the C model bit for bit. The floating-point mode is
+described at the end.
+
+Positions and notation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Position ``n`` is the ``n``-th cycle at the sample input, whether or not
+``smp_valid_i`` is set, as for the FFE formula in the specification (section
+*Receive numerics*). ``A[n]`` is the ADC word of position ``n``, or 0 without a
+sample. ``kind[n]`` and ``sym[n]`` are the fields of its tag. A position is
+*valid* when its sample is. ``Z[n]`` and ``H[n]`` are the FFE and feedback
+filter outputs of the specification, and ``Y[n]`` is the value on ``eq_o``
+for position ``n`` (``H`` in small sub-blocks, ``Z`` in data).
+
+``S[n]`` is the symbol sent at an S2 position in DAC codes: ``+pilot_amp_i``
+for S2 bit 0 and ``-pilot_amp_i`` for bit 1 at ``sym`` 16 to 143, and 0 at the
+guard symbols. ``x >>> k`` is an arithmetic shift right. ``rnd(x, k)`` is
+``(x + 2^(k-1)) >>> k`` for ``k > 0`` and ``x`` for ``k = 0``. ``sat_w(x)``
+clamps ``x`` to the range of a ``w``-bit two's-complement number.
+
+Each position is given a *decision cycle*, the cycle in which its sample
+reaches stage ``c+15`` of the FFE pipeline. ``mode_i``, ``lag_i`` and the
+adaptation registers are sampled for a position in its decision cycle, and
+every bank event below (restart, offer, switch) takes effect in the decision
+cycle of one position.
+
+Banks
+~~~~~
+
+Two banks of adaptive coefficients are kept, the *live* bank ``L`` and the
+*training* bank ``T``. Each holds 16 FFE accumulators ``CA_i`` of 24 bits with
+21 fractional bits and 16 feedback accumulators ``BA_i`` (``i`` = 1 to 16) of
+22 bits with 19 fractional bits. The filters use the most significant bits::
+
+   C_i = CA_i >>> 8        (16 bits, FFE tap format)
+   B_i = BA_i >>> 8        (14 bits, THP tap format)
+
+Reset clears both banks. The main-tap delay of the adaptive modes is::
+
+   D = min(15, lag_i + TRAIN_LEAD)
+
+where ``lag_i`` is the main-cursor lag in use (the ``MAIN_LAG`` register or the
+estimate, chosen in ``qph_core`` by ``EQ_ADAPT.EST_SELECT``), and the anchor
+tap is ``a = D - lag_i``.
+
+.. list-table:: Coefficients used for each position
+   :header-rows: 1
+
+   * - ``mode_i``
+     - S2 positions
+     - all other positions
+   * - ``EQ_MODE_FIXED``
+     - management set
+     - management set
+   * - ``EQ_MODE_TRAIN``
+     - bank ``L``
+     - bank ``L``
+   * - ``EQ_MODE_DATA``
+     - bank ``L``
+     - bank ``L``
+   * - ``EQ_MODE_FALLBACK``
+     - bank ``T``
+     - bank ``L``
+
+The FFE of position ``p`` uses the set and ``D`` chosen in the decision cycle of
+``p``. In small sub-blocks, the feedback term of symbol ``p - i`` uses the set
+chosen for position ``p - i + 3``, because the filter forms the products of a
+symbol three positions after its FFE taps were chosen. A set that changes
+between S2 symbols therefore changes the feedback terms three symbols late.
+Bank boundaries never split a term with a nonzero symbol, because guard zeros
+surround every small sub-block. In ``EQ_MODE_FIXED`` the unit behaves exactly as
+described under *Coefficient sets*, and the management set also keeps arming
+and applying in the other modes, where it is not used.
+
+Error
+~~~~~
+
+The error ``e[n]`` of a position is taken from ``Y[n]`` (7 fractional bits)
+against a target ``R[n]`` in the same unit::
+
+   e[n] = Y[n] - R[n]
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Position
+     - Target ``R[n]``
+     - Range of ``e``
+   * - S2 training position (see below)
+     - ``8 * S[n]``, the pilot in 1/128 symbol
+     - 15 bits
+   * - data position in ``EQ_MODE_DATA``, or with bank ``L`` in
+       ``EQ_MODE_FALLBACK``
+     - ``256 * (Y[n] >>> 8) + 128``, the nearest odd integer (ties upwards)
+     - 8 bits, [-128, 127]
+
+The data target is the mod-lattice decision of the precoded signal. Every odd
+integer is a point of the THP-expanded PAM16 lattice, and the symbol
+scrambler does not change it.
+
+An S2 training position is a valid position with ``kind = SB_S2`` and
+``31 - D <= sym <= 159 - D``, with the ``D`` of that position (the management
+main-tap delay in ``EQ_MODE_FIXED``). Its FFE window (samples ``sym + D - 15`` to
+``sym + D``) and its feedback symbols then lie inside the S2 sub-block and
+after its first 16 guard samples, so they see only pilots and guard symbols.
+Every S2 sub-block gives exactly 129 training positions for every ``D``, and a
+block gives 1,677.
+
+LMS updates
+~~~~~~~~~~~
+
+An updating position ``n`` changes the accumulators of one bank, the bank that
+served it. The regressor of FFE tap ``i`` is ``A[n + D - i]``, and ``D`` and the
+anchor ``a`` are those of position ``n``::
+
+   CA_i <- sat24(CA_i - rnd(e[n] * A[n + D - i], rc))          (i = 0 to 15)
+   BA_i <- sat22(BA_i + rnd(e[n] * S[n - i], rb))               (i = 1 to 16)
+
+so the steps are ``mu_C = 2^-(14 + rc)`` on ``C`` and ``mu_B = 2^-(8 + rb)`` on
+``B`` in symbol units. The products are exact (24 and 25 bits). ``rc`` and
+``rb`` are shifts from 0 to 15 taken from the gear (training) or from
+``EQ_TRACK`` (data).
+
+.. list-table:: Updating positions
+   :header-rows: 1
+
+   * - Mode and bank
+     - Positions
+     - FFE taps
+     - Feedback taps
+     - Shifts
+   * - ``EQ_MODE_TRAIN``, bank ``L``
+     - S2 training positions
+     - all 16
+     - all 16 until the offer is taken, none after
+     - ``rc``, ``rb`` of the current gear
+   * - ``EQ_MODE_FALLBACK``, bank ``T``
+     - S2 training positions, until the banks switch
+     - all 16
+     - all 16 until the offer is taken, none after
+     - ``rc``, ``rb`` of the current gear
+   * - ``EQ_MODE_DATA`` and ``EQ_MODE_FALLBACK``, bank ``L``
+     - valid positions with ``kind = SB_DATA``
+     - all except the anchor ``C_a``
+     - none
+     - ``rc = EQ_TRACK.SHIFT``
+   * - ``EQ_MODE_FIXED``
+     - none
+     - none
+     - none
+     -
+
+``EQ_ADAPT.FREEZE`` stops every update and holds the gear counter. The
+estimate, the error measure and the report keep running.
+
+The update of position ``n`` takes effect ``UPD_LAT`` = 10 positions later. The
+FFE of position ``n + 10`` is the first to use it, and so is the feedback term
+of symbol ``n + 7``. Updates are applied in position order, so position
+``n + 10`` sees the updates of every position up to ``n``. The taps are never
+time-multiplexed, and all 32 taps update at every updating position.
+
+A bank event (restart, offer or switch) decided for position ``p`` discards
+the updates of positions ``p - 10`` to ``p - 1`` that have not yet taken effect.
+The update of position ``p`` itself and later ones apply to the bank as the
+event leaves it.
+
+The anchor keeps the FFE main tap where training put it. In data mode the
+decision-directed timing detector and the FFE could otherwise trade phase and
+walk the main tap off the FFE (design review row 3). Training itself runs on
+pilots against a timing loop that reads only ADC words, so it needs no anchor.
+
+Gears
+~~~~~
+
+Training steps come from four gears in the registers ``EQ_GEAR0`` to
+``EQ_GEAR3``, each with ``FFE_SHIFT`` (``rc``), ``FB_SHIFT`` (``rb``) and
+``LENGTH``. A restart selects gear 0 and clears the gear counter. The counter
+counts S2 sub-blocks whose position with ``sym = 159`` is decided while the
+training bank of the mode adapts (``EQ_MODE_TRAIN``, or ``EQ_MODE_FALLBACK``
+before the switch) and ``FREEZE`` is clear. When it reaches ``LENGTH`` of gear
+``g < 3``, gear ``g + 1`` is selected and the counter is cleared, so the new
+gear starts with the next S2 sub-block. Gear 3 is kept. A ``LENGTH`` of 0 acts
+as 1.
+
+.. list-table:: Gear defaults
+   :header-rows: 1
+
+   * - Gear
+     - ``rc``
+     - ``rb``
+     - ``LENGTH`` (S2 sub-blocks)
+   * - 0
+     - 4
+     - 3
+     - 13
+   * - 1
+     - 5
+     - 4
+     - 13
+   * - 2
+     - 6
+     - 5
+     - 26
+   * - 3
+     - 7
+     - 6
+     - kept
+
+Convergence and offer
+~~~~~~~~~~~~~~~~~~~~~
+
+The error power of a block is the sum over its S2 training positions, in every
+mode::
+
+   P = sum of e[n]^2           (exact, 40 bits)
+   E = min(65535, P >>> 14)    (symbol squared, summed)
+
+``E`` is formed from the positions between two block starts. At a block start,
+``E`` of the block that ends is shown in ``EQ_ERR_POWER``, unless the block
+began before the last restart or before the first block start after reset, in
+which case it is dropped. At a nominal SNR of 25.01 dB the MMSE of the 50 m
+channel gives an ``E`` of about 226.
+
+In ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` (before the switch), each block
+start with a shown ``E`` updates a run counter: it counts up when ``E`` is
+below ``EQ_CONV.THRESHOLD`` and returns to 0 otherwise. ``converged`` is set
+when the run reaches ``EQ_CONV.RUN`` (0 acts as 1) and stays set until a
+restart or a switch.
+
+The offer is taken at the block start at which ``converged`` is set, from the
+bank that trains (``L`` in ``EQ_MODE_TRAIN``, ``T`` in ``EQ_MODE_FALLBACK``)::
+
+   O_i = sat14(rnd(BA_i, 8))                     (i = 1 to 16)
+   BA_i <- 256 * O_i
+
+The feedback accumulators of that bank are loaded with the offer and frozen,
+so the feedback filter uses exactly the set that the partner will precode with,
+and the FFE keeps training against it. ``offer_valid`` is set with the offer and
+``offer_taps`` holds ``O``.
+
+The offer is not scaled beyond this rounding. The training target is the pilot
+in symbol units, so the trained response has a main cursor of one less the
+MMSE bias (error power over pilot power, 0.998 at 25.01 dB), and the feedback
+taps are already referred to it. The bias is left in, because it costs less
+than 0.02 dB and the FFE, which keeps adapting after the offer and in data
+mode, absorbs it.
+
+Restart and bank switch
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A pulse on ``train_restart_i`` acts on the position whose decision cycle
+follows the pulse. It selects gear 0, clears the gear counter, the run counter,
+``converged``, ``offer_valid`` and ``offer_taps``, drops the partial block of
+the error measure, and resumes training if it had stopped after a switch. It
+then sets up the banks according to ``mode_i`` in that decision cycle.
+
+.. list-table:: Restart
+   :header-rows: 1
+
+   * - ``mode_i``
+     - Banks
+   * - ``EQ_MODE_TRAIN``
+     - every accumulator of bank ``L`` is cleared
+   * - ``EQ_MODE_FALLBACK``
+     - bank ``T`` is loaded with bank ``L``
+   * - ``EQ_MODE_DATA``, ``EQ_MODE_FIXED``
+     - unchanged
+
+``qph_link`` pulses ``train_restart_i`` when it enters Train and when it starts
+a fallback.
+
+In ``EQ_MODE_FALLBACK`` with ``offer_valid`` set, the banks switch at the first
+block start whose decision cycle sees ``psw_next_i`` high. Bank ``L`` is loaded
+with bank ``T``, so the block-start position and everything after it use the
+retrained FFE and, at small sub-blocks, the offered feedback set. The partner's
+new set is first used at the first data symbol of that block. The switch clears
+``converged`` and ``offer_valid`` and stops training until the next restart, so
+``qph_link`` must take ``offer_taps`` before the partner's countdown ends. It
+only needs the ``psw_next_i`` and ``psw_set_i`` path already used for
+management sets, because the partner changes its set in fallback only for
+this offer.
+
+Channel estimate
+~~~~~~~~~~~~~~~~
+
+The estimate correlates the ADC words with the known S2 symbols at 16 lags
+``k`` = 0 to 15, lag ``k`` meaning ``k - 4`` samples after the symbol's own
+tag::
+
+   G_k = sum of s[n] * A[n + k - 4]
+
+over every valid position ``n`` of the block with ``kind = SB_S2`` and
+``20 <= sym <= 143``, where ``s[n]`` is +1 for S2 bit 0 and -1 for bit 1. This
+is 124 pilots of every S2 sub-block, 1,612 a block, and every sample used lies
+at ``sym`` 16 to 154 of the same S2 sub-block. ``G_k`` is exact in 20 bits.
+
+At every block start the sums of the block that ends are published if they
+hold all 13 S2 sub-blocks (the position with ``sym = 143`` of each was seen),
+and are then cleared in any case. Publishing loads ``EQ_EST_TAP`` with
+``G_k >>> 4`` and finds the main cursor::
+
+   p = the smallest k with |G_k| = max over j of |G_j|
+   f = the smallest k <= p with |G_k| * 2^EST_SHIFT >= |G_p|
+   est_main_lag = min(15, p - f + 1)
+
+``est_valid_o`` rises with the first publication after reset and stays high.
+``est_main_lag_o`` and the estimate registers change together, at most 64
+cycles after the decision cycle of the block start. The estimate runs in every
+mode and does not depend on the equalizer coefficients.
+
+The lag counts the samples from the last sample ahead of the pulse to the main
+cursor, as the channel tables do, with the pulse taken to start at the first
+tap above ``2^-EST_SHIFT`` of the main cursor. Because the result is a
+difference of two lags, it does not change when the tag moves with the lag in
+use, so feeding it back to ``qph_acq`` is stable. On the 15 m channel it gives
+2, as the table does. On the 50 m channel it gives 2 where the table gives 3,
+because that table starts with a tap of 0.1% of the main cursor. Both values
+place the FFE window on the same samples, since ``D`` follows the lag.
+
+Floating-point mode
+~~~~~~~~~~~~~~~~~~~
+
+The floating-point mode of the C model keeps the same structure, positions,
+targets, modes, events, update delay and gears, with real numbers in place of
+the accumulators. The filters use ``C_i`` and ``B_i`` directly, ``H`` and ``Z``
+are not rounded or saturated, ``rnd`` and every ``sat`` are left out, and the
+steps are ``mu_C = 2^-(14 + rc)`` per ADC code and ``mu_B = 2^-(8 + rb)``::
+
+   C_i <- C_i - mu_C * e[n] * A[n + D - i]
+   B_i <- B_i + mu_B * e[n] * S[n - i] / 16
+
+with ``e`` in symbols, ``A`` in ADC codes and ``S`` in DAC codes. The offer is
+``B`` itself, and the error power is ``E = P`` in symbol squared with no
+clamp. The data target is still the nearest odd integer, ties upwards. The
+estimate uses the same sums on the real ADC values.
+
+Adaptation registers
+~~~~~~~~~~~~~~~~~~~~
+
+The registers are listed in :doc:`interface` (section *Equalizer adaptation
+registers*). The adaptation settings reach the unit as one word on
+``adapt_cfg_i`` (``qph_eq_pkg::eq_adapt_cfg_t``) and are sampled in every
+decision cycle.
+
+.. list-table:: Adaptation settings
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``FREEZE``
+     - 0
+     - stop every update
+   * - ``TRAIN_LEAD``
+     - 6
+     - ``D - lag_i`` in the adaptive modes (4 bits)
+   * - ``EST_SHIFT``
+     - 3
+     - threshold of the first tap, ``2^-EST_SHIFT`` of the main cursor
+   * - gears 0 to 3
+     - see *Gears*
+     - ``rc``, ``rb``, ``LENGTH``
+   * - ``EQ_TRACK.SHIFT``
+     - 8
+     - ``rc`` of decision-directed tracking
+   * - ``EQ_CONV.THRESHOLD``
+     - 336
+     - ``E`` below this counts towards convergence (about 0.2 symbol
+       squared a training position, 1.7 dB above the MMSE at 25.01 dB)
+   * - ``EQ_CONV.RUN``
+     - 2
+     - blocks in a row below the threshold
+
+Ports of the adaptation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Adaptation ports of ``qph_eq``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``mode_i``
+     - in
+     - ``qph_pkg::eq_mode_e``
+     - adaptation mode from ``qph_link``
+   * - ``train_restart_i``
+     - in
+     - ``logic``
+     - one-cycle restart of the adaptation
+   * - ``lag_i``
+     - in
+     - ``qph_acq_pkg::lag_t``
+     - main-cursor lag in use, the same value that ``qph_acq`` and
+       ``qph_timing`` get
+   * - ``adapt_cfg_i``
+     - in
+     - ``qph_eq_pkg::eq_adapt_cfg_t``
+     - adaptation settings
+   * - ``report_o``
+     - out
+     - ``qph_pkg::eq_report_t``
+     - ``converged``, ``offer_valid`` and ``offer_taps``, changing in the
+       cycle after the decision cycle of a block start or a restart
+   * - ``est_valid_o``
+     - out
+     - ``logic``
+     - an estimate has been published
+   * - ``est_main_lag_o``
+     - out
+     - ``qph_acq_pkg::lag_t``
+     - main-cursor lag of the last estimate
+   * - ``status_o``
+     - out
+     - ``qph_eq_pkg::eq_adapt_status_t``
+     - live taps, estimate, error power, gear and flags for the registers
+
 
 Ports
 -----

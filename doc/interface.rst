@@ -907,6 +907,255 @@ sample that the rate adaptation took.
      - 0x0
      - Last elastic buffer fill sample of the receiver in entries
 
+Equalizer adaptation registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers control the adaptation of ``qph_eq`` and read back its state.
+Their rules are in :doc:`equalizer` (section *Adaptation*). The settings reach
+the receive domain through a configuration handshake, which sends them again
+when the domain leaves reset. The read-only registers show a snapshot of the
+receive domain that is sent again whenever the previous one has arrived, so a
+read returns values at most 64 receive cycles old, and the 16 registers of one
+tap group can come from different snapshots while the taps adapt. The tap
+registers show the management set in ``EQ_MODE_FIXED`` and bank ``L``
+otherwise.
+
+.. list-table:: Equalizer adaptation registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x0400
+     - ``EQ_ADAPT``
+     - 0
+     - ``FREEZE``
+     - rw
+     - 0
+     - Stops every coefficient update of the adaptation
+   * -
+     -
+     - 1
+     - ``EST_SELECT``
+     - rw
+     - 0
+     - Lag in use for acquisition, timing and the equalizer: 0 ``MAIN_LAG``, 1 the channel estimate once one is valid
+   * -
+     -
+     - 7:4
+     - ``TRAIN_LEAD``
+     - rw
+     - 0x6
+     - Main-tap delay minus the lag in use in the adaptive modes
+   * -
+     -
+     - 11:8
+     - ``EST_SHIFT``
+     - rw
+     - 0x3
+     - First tap of the estimate: at least ``2^-EST_SHIFT`` of the main cursor
+   * - 0x0401
+     - ``EQ_GEAR0``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x4
+     - FFE step of gear 0 is ``2^-(14 + FFE_SHIFT)``
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x3
+     - Feedback step of gear 0 is ``2^-(8 + FB_SHIFT)``
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x0D
+     - S2 sub-blocks in gear 0 (0 counts as 1)
+   * - 0x0402
+     - ``EQ_GEAR1``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x5
+     - As ``EQ_GEAR0`` for gear 1
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x4
+     -
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x0D
+     -
+   * - 0x0403
+     - ``EQ_GEAR2``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x6
+     - As ``EQ_GEAR0`` for gear 2
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x5
+     -
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x1A
+     -
+   * - 0x0404
+     - ``EQ_GEAR3``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x7
+     - As ``EQ_GEAR0`` for gear 3, which is kept (``LENGTH`` unused)
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x6
+     -
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x00
+     -
+   * - 0x0405
+     - ``EQ_TRACK``
+     - 3:0
+     - ``SHIFT``
+     - rw
+     - 0x8
+     - FFE step of decision-directed tracking is ``2^-(14 + SHIFT)``
+   * - 0x0406
+     - ``EQ_CONV_THRESHOLD``
+     - 15:0
+     - ``VALUE``
+     - rw
+     - 0x0150
+     - Block error power below which a block counts towards convergence
+   * - 0x0407
+     - ``EQ_CONV_RUN``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0x2
+     - Blocks in a row below the threshold that set converged (0 counts as 1)
+   * - 0x0410
+     - ``EQ_ADAPT_STATUS``
+     - 1:0
+     - ``MODE``
+     - ro
+     - 0
+     - Adaptation mode (0 fixed, 1 train, 2 data, 3 fallback)
+   * -
+     -
+     - 3:2
+     - ``GEAR``
+     - ro
+     - 0
+     - Current gear
+   * -
+     -
+     - 4
+     - ``CONVERGED``
+     - ro
+     - 0
+     - Training has converged
+   * -
+     -
+     - 5
+     - ``OFFER_VALID``
+     - ro
+     - 0
+     - An offer is held
+   * -
+     -
+     - 6
+     - ``TRAINING``
+     - ro
+     - 0
+     - The training bank adapts
+   * -
+     -
+     - 7
+     - ``EST_VALID``
+     - ro
+     - 0
+     - A channel estimate has been published
+   * -
+     -
+     - 11:8
+     - ``EST_MAIN_LAG``
+     - ro
+     - 0x0
+     - Main-cursor lag of the last estimate
+   * -
+     -
+     - 15:12
+     - ``LAG``
+     - ro
+     - 0x0
+     - Lag in use
+   * - 0x0411
+     - ``EQ_ERR_POWER``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Error power ``E`` of the last complete block
+   * - 0x0420
+     - ``EQ_LIVE_FFE_TAP``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - FFE taps serving data, 16 registers (tap 0 at the lowest address)
+   * - 0x0430
+     - ``EQ_LIVE_FB_TAP``
+     - 13:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Feedback taps serving headers, 16 registers (b1 at the lowest address)
+   * - 0x0440
+     - ``EQ_EST_TAP``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Channel estimate ``G_k >>> 4``, 16 registers (lag 0 at the lowest address)
+   * - 0x0450
+     - ``EQ_OFFER_TAP``
+     - 13:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Offered feedback set, 16 registers (b1 at the lowest address)
+
 Coefficient commits
 -------------------
 

@@ -468,6 +468,22 @@ Receive numerics
      - 14
      - 7
      - symbol, [-64, 64), saturated
+   * - FFE accumulator of the adaptation
+     - 24
+     - 21
+     - symbol per ADC code, saturated, filter tap is the top 16 bits
+   * - Feedback accumulator of the adaptation
+     - 22
+     - 19
+     - [-4, 4), saturated, filter tap is the top 14 bits
+   * - Adaptation error
+     - 15
+     - 7
+     - symbol, output minus target
+   * - Channel estimate sum
+     - 20
+     - 0
+     - ADC code, exact
    * - Level-2 buffer coordinate
      - 10
      - 5
@@ -521,6 +537,9 @@ The PLL frequency word raises the receive clock when it is positive. A word
 ``f`` sets the receive clock to ``(1 + f * 2^-32)`` times its nominal
 frequency.
 
+The adaptation of the FFE and the feedback taps, the error power and the channel
+estimate follow :doc:`equalizer` (section *Adaptation*) bit for bit.
+
 The C model has a floating-point mode that uses the same structure without any
 rounding, saturation or fixed widths. Its fixed-point mode follows this table
 bit for bit.
@@ -571,7 +590,9 @@ The S1 correlation peaks at the sample where the channel's main cursor lands.
 channel estimate, the tag of every ADC word names the symbol whose channel tap
 0 falls on that word, which is the convention of the C model and of the FFE
 main-tap delay. Software must load ``MAIN_LAG`` with the FFE set designed for
-the same channel estimate.
+the same channel estimate. With ``EQ_ADAPT.EST_SELECT`` set, the lag from the
+equalizer's own channel estimate replaces ``MAIN_LAG`` once the first estimate
+is published (see :doc:`equalizer`, section *Channel estimate*).
 
 Codewords that arrive while the link is not up are decoded as failed, so their
 65-bit blocks become error blocks, and they are not counted as failed or
