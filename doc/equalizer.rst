@@ -397,8 +397,8 @@ Gears
 Training steps come from four gears in the registers ``EQ_GEAR0`` to
 ``EQ_GEAR3``, each with ``FFE_SHIFT`` (``rc``), ``FB_SHIFT`` (``rb``) and
 ``LENGTH``. A restart selects gear 0 and clears the gear counter. The counter
-counts S2 sub-blocks whose position with ``sym = 159`` is decided while the
-training bank of the mode adapts (``EQ_MODE_TRAIN``, or ``EQ_MODE_FALLBACK``
+counts S2 sub-blocks whose valid position with ``sym = 159`` is decided while
+the training bank of the mode adapts (``EQ_MODE_TRAIN``, or ``EQ_MODE_FALLBACK``
 before the switch) and ``FREEZE`` is clear. When it reaches ``LENGTH`` of gear
 ``g < 3``, gear ``g + 1`` is selected and the counter is cleared, so the new
 gear starts with the next S2 sub-block. Gear 3 is kept. A ``LENGTH`` of 0 acts
@@ -413,19 +413,19 @@ as 1.
      - ``LENGTH`` (S2 sub-blocks)
    * - 0
      - 4
-     - 3
-     - 13
-   * - 1
-     - 5
      - 4
      - 13
+   * - 1
+     - 4
+     - 6
+     - 13
    * - 2
-     - 6
      - 5
-     - 26
-   * - 3
      - 7
+     - 13
+   * - 3
      - 6
+     - 8
      - kept
 
 Convergence and offer

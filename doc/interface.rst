@@ -971,7 +971,7 @@ otherwise.
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x3
+     - 0x4
      - Feedback step of gear 0 is ``2^-(8 + FB_SHIFT)``
    * -
      -
@@ -985,14 +985,14 @@ otherwise.
      - 3:0
      - ``FFE_SHIFT``
      - rw
-     - 0x5
+     - 0x4
      - As ``EQ_GEAR0`` for gear 1
    * -
      -
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x4
+     - 0x6
      -
    * -
      -
@@ -1006,35 +1006,35 @@ otherwise.
      - 3:0
      - ``FFE_SHIFT``
      - rw
-     - 0x6
+     - 0x5
      - As ``EQ_GEAR0`` for gear 2
    * -
      -
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x5
+     - 0x7
      -
    * -
      -
      - 15:8
      - ``LENGTH``
      - rw
-     - 0x1A
+     - 0x0D
      -
    * - 0x0404
      - ``EQ_GEAR3``
      - 3:0
      - ``FFE_SHIFT``
      - rw
-     - 0x7
+     - 0x6
      - As ``EQ_GEAR0`` for gear 3, which is kept (``LENGTH`` unused)
    * -
      -
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x6
+     - 0x8
      -
    * -
      -
