@@ -60,3 +60,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv"
 // The synchronized reset also feeds the assertion macros of every unit
 lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"
+// Equalizer adaptation: the last update stage needs only the update fields of the control word
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_lms.sv" -match "*ctl4_q*"
+// Equalizer adaptation: the step and estimate settings are read by the datapath, not the control
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_train.sv" -match "*cfg_i*"
+// Equalizer estimate: only the kind, symbol and block start of the tag are needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_est.sv" -match "*tag_i*"

@@ -20,6 +20,11 @@ rtl/tx/qph_thp.sv
 rtl/rx/qph_eq_coef.sv
 rtl/rx/qph_eq_ffe.sv
 rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq_pilot.sv
+rtl/rx/qph_eq_bank.sv
+rtl/rx/qph_eq_lms.sv
+rtl/rx/qph_eq_train.sv
+rtl/rx/qph_eq_est.sv
 rtl/rx/qph_eq.sv
 rtl/rx/qph_msd1_l2buf.sv
 rtl/rx/qph_msd1.sv

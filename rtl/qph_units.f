@@ -1,5 +1,6 @@
 // Every module of the design, for unit lint and elaboration
 rtl/pkg/qph_pkg.sv
+rtl/rx/qph_acq_pkg.sv
 // unit: qph_mlcc_enc
 rtl/tx/qph_bch_enc.sv
 rtl/tx/qph_mlcc_enc.sv
@@ -10,6 +11,11 @@ rtl/rx/qph_eq_pkg.sv
 rtl/rx/qph_eq_coef.sv
 rtl/rx/qph_eq_ffe.sv
 rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq_pilot.sv
+rtl/rx/qph_eq_bank.sv
+rtl/rx/qph_eq_lms.sv
+rtl/rx/qph_eq_train.sv
+rtl/rx/qph_eq_est.sv
 rtl/rx/qph_eq.sv
 rtl/common/qph_sync.sv
 rtl/common/qph_reset_sync.sv
@@ -70,7 +76,6 @@ rtl/mgmt/qph_mgmt.sv
 // unit: qph_rx_stats
 // unit: qph_client_stats
 // unit: qph_acq
-rtl/rx/qph_acq_pkg.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv
 rtl/rx/qph_acq_tag.sv
