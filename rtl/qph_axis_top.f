@@ -55,6 +55,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv

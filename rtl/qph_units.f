@@ -72,6 +72,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_mgmt.sv
 // unit: qph_rx_stats
 // unit: qph_client_stats

@@ -57,19 +57,21 @@ module qph_mgmt
     output rx_cfg_t rx_cfg_o,
     output logic    eq_cfg_valid_o,
     output eq_cfg_t eq_cfg_o,
+    output eq_adapt_cfg_t eq_adapt_cfg_o,
 
     // rx domain status
-    input logic              eq_armed_i,
-    input commit_seq_t       eq_active_seq_i,
-    input link_state_e       link_state_i,
-    input logic              link_up_i,
-    input logic              locked_i,
-    input logic              phase_locked_i,
-    input link_state_e       partner_state_i,
-    input logic        [3:0] partner_tx_set_i,
-    input logic        [3:0] partner_next_set_i,
-    input logic              partner_switch_pending_i,
-    input ebuf_fill_t        ebuf_fill_i,
+    input logic                   eq_armed_i,
+    input commit_seq_t            eq_active_seq_i,
+    input link_state_e            link_state_i,
+    input logic                   link_up_i,
+    input logic                   locked_i,
+    input logic                   phase_locked_i,
+    input link_state_e            partner_state_i,
+    input logic             [3:0] partner_tx_set_i,
+    input logic             [3:0] partner_next_set_i,
+    input logic                   partner_switch_pending_i,
+    input ebuf_fill_t             ebuf_fill_i,
+    input eq_adapt_status_t       eq_adapt_status_i,
 
     // rx domain running totals
     input count_t hdr_fail_count_i,
@@ -97,6 +99,7 @@ module qph_mgmt
   logic sw_reset;
   ext_req_t coef_req;
   logic [15:0] coef_rdata;
+  logic [15:0] adapt_rdata;
   tx_status_t tx_status;
   counters_t counters;
   eq_cfg_t eq_commit;
@@ -159,18 +162,19 @@ module qph_mgmt
   qph_regfile #(
       .PHY_ID(PHY_ID)
   ) u_regfile (
-      .clk_i       (clk_tx_i),
-      .rst_ni      (rst_mgmt_ni),
-      .req_i       (mdio_req),
-      .rsp_valid_o (rsp_valid),
-      .rsp_data_o  (rsp_data),
-      .settings_o  (settings),
-      .sw_reset_o  (sw_reset),
-      .coef_req_o  (coef_req),
-      .coef_rdata_i(coef_rdata),
-      .tx_status_i (tx_status),
-      .rx_status_i (rx_snap.status),
-      .counters_i  (counters)
+      .clk_i        (clk_tx_i),
+      .rst_ni       (rst_mgmt_ni),
+      .req_i        (mdio_req),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_data_o   (rsp_data),
+      .settings_o   (settings),
+      .sw_reset_o   (sw_reset),
+      .coef_req_o   (coef_req),
+      .coef_rdata_i (coef_rdata),
+      .adapt_rdata_i(adapt_rdata),
+      .tx_status_i  (tx_status),
+      .rx_status_i  (rx_snap.status),
+      .counters_i   (counters)
   );
 
   qph_mgmt_coef u_coef (
@@ -191,6 +195,18 @@ module qph_mgmt
       .eq_cfg_o        (eq_commit),
       .eq_armed_i      (rx_snap.status.eq_armed),
       .eq_live_i       (rx_snap.status.eq_live)
+  );
+
+  qph_mgmt_eq_adapt u_eq_adapt (
+      .clk_i          (clk_tx_i),
+      .rst_ni         (rst_mgmt_ni),
+      .req_i          (coef_req),
+      .rdata_o        (adapt_rdata),
+      .clk_rx_i       (clk_rx_i),
+      .rst_rx_ni      (rst_rx_ni),
+      .rst_rx_stats_ni(rst_rx_stats_n),
+      .cfg_o          (eq_adapt_cfg_o),
+      .status_i       (eq_adapt_status_i)
   );
 
   assign test_mode_o = settings.test_mode;

@@ -74,5 +74,23 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TX_BLOCK_COUNT = 16'h0304;
   localparam logic [15:0] EXT_TX_FILL = 16'h0305;
   localparam logic [15:0] EXT_EBUF_FILL = 16'h0306;
+  localparam logic [15:0] EXT_EQ_ADAPT = 16'h0400;
+  localparam logic [15:0] EXT_EQ_GEAR0 = 16'h0401;
+  localparam logic [15:0] EXT_EQ_GEAR1 = 16'h0402;
+  localparam logic [15:0] EXT_EQ_GEAR2 = 16'h0403;
+  localparam logic [15:0] EXT_EQ_GEAR3 = 16'h0404;
+  localparam logic [15:0] EXT_EQ_TRACK = 16'h0405;
+  localparam logic [15:0] EXT_EQ_CONV_THRESHOLD = 16'h0406;
+  localparam logic [15:0] EXT_EQ_CONV_RUN = 16'h0407;
+  localparam logic [15:0] EXT_EQ_ADAPT_STATUS = 16'h0410;
+  localparam logic [15:0] EXT_EQ_ERR_POWER = 16'h0411;
+  localparam logic [15:0] EXT_EQ_LIVE_FFE_TAP = 16'h0420;
+  localparam int unsigned EXT_EQ_LIVE_FFE_TAP_COUNT = 16;
+  localparam logic [15:0] EXT_EQ_LIVE_FB_TAP = 16'h0430;
+  localparam int unsigned EXT_EQ_LIVE_FB_TAP_COUNT = 16;
+  localparam logic [15:0] EXT_EQ_EST_TAP = 16'h0440;
+  localparam int unsigned EXT_EQ_EST_TAP_COUNT = 16;
+  localparam logic [15:0] EXT_EQ_OFFER_TAP = 16'h0450;
+  localparam int unsigned EXT_EQ_OFFER_TAP_COUNT = 16;
 
 endpackage

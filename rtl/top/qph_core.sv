@@ -122,6 +122,12 @@ module qph_core
   rx_tag_t eq_tag;
   qph_eq_pkg::commit_seq_t eq_active_seq;
   logic eq_armed;
+  qph_eq_pkg::eq_adapt_cfg_t eq_adapt_cfg;
+  qph_eq_pkg::eq_adapt_status_t eq_adapt_status;
+  eq_report_t eq_report;
+  logic est_valid;
+  qph_acq_pkg::lag_t est_main_lag;
+  qph_acq_pkg::lag_t main_lag;
   logic hb_valid;
   logic [L1_BITS-1:0] hb_bits;
   logic hb_first;
@@ -303,6 +309,9 @@ module qph_core
       .commit_refused_clr_i(commit_refused_clr)
   );
 
+  // Take the main-cursor lag from the register or the channel estimate
+  assign main_lag = eq_adapt_cfg.est_select && est_valid ? est_main_lag : rx_cfg.main_lag;
+
   // Acquisition
   qph_acq #(
       .CW_PER_SB(CW_PER_SB)
@@ -312,7 +321,7 @@ module qph_core
       .adc_i              (adc_i),
       .restart_i          (1'b0),
       .thresh_i           (rx_cfg.acq_threshold),
-      .main_lag_i         (rx_cfg.main_lag),
+      .main_lag_i         (main_lag),
       .s1_miss_limit_i    (rx_cfg.s1_miss_limit),
       .agc_enable_i       (!rx_cfg.agc_hold),
       .gain_i             (rx_cfg.gain),
@@ -343,7 +352,7 @@ module qph_core
       .coarse_freq_i      (coarse_freq),
       .loop_hold_i        (rx_cfg.loop_hold),
       .freq_hold_i        (rx_cfg.freq_word),
-      .main_lag_i         (rx_cfg.main_lag),
+      .main_lag_i         (main_lag),
       .kp_shift_i         (KpShift),
       .ki_shift_i         (KiShift),
       .lock_thresh_i      (LockThresh),
@@ -374,7 +383,15 @@ module qph_core
       .eq_o               (eq_out),
       .eq_tag_o           (eq_tag),
       .active_commit_seq_o(eq_active_seq),
-      .armed_o            (eq_armed)
+      .armed_o            (eq_armed),
+      .mode_i             (EQ_MODE_FIXED),
+      .train_restart_i    (1'b0),
+      .lag_i              (main_lag),
+      .adapt_cfg_i        (eq_adapt_cfg),
+      .report_o           (eq_report),
+      .est_valid_o        (est_valid),
+      .est_main_lag_o     (est_main_lag),
+      .status_o           (eq_adapt_status)
   );
 
   // Level-1 detection
@@ -550,6 +567,8 @@ module qph_core
       .rx_cfg_o                (rx_cfg),
       .eq_cfg_valid_o          (eq_cfg_valid),
       .eq_cfg_o                (eq_cfg),
+      .eq_adapt_cfg_o          (eq_adapt_cfg),
+      .eq_adapt_status_i       (eq_adapt_status),
       .eq_armed_i              (eq_armed),
       .eq_active_seq_i         (eq_active_seq),
       .link_state_i            (link_state),

@@ -218,6 +218,8 @@ module tb_mgmt;
       .rx_cfg_o                (rx_cfg),
       .eq_cfg_valid_o          (eq_cfg_valid),
       .eq_cfg_o                (eq_cfg),
+      .eq_adapt_cfg_o          (),
+      .eq_adapt_status_i       ('0),
       .eq_armed_i              (eqm_armed),
       .eq_active_seq_i         (eqm_active_seq),
       .link_state_i            (link_state),

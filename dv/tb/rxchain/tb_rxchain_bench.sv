@@ -128,7 +128,15 @@ module tb_rxchain_bench #(
       .eq_o               (eq_out),
       .eq_tag_o           (eq_tag),
       .active_commit_seq_o(active_seq),
-      .armed_o            (armed)
+      .armed_o            (armed),
+      .mode_i             (EQ_MODE_FIXED),
+      .train_restart_i    (1'b0),
+      .lag_i              ('0),
+      .adapt_cfg_i        (qph_eq_pkg::ADAPT_CFG_RESET),
+      .report_o           (),
+      .est_valid_o        (),
+      .est_main_lag_o     (),
+      .status_o           ()
   );
 
   qph_link #(
