@@ -31,8 +31,18 @@ own coefficients instead (see *Adaptation*).
      - pilot generators, feedback filter, BPSK decision loop, output select
    * - ``qph_eq_coef``
      - armed set, live set, block timing, apply decision
+   * - ``qph_eq_train``
+     - mode, restart, gears, error power, convergence, offer, bank switch
+   * - ``qph_eq_lms``
+     - sample history, error, products, rounding of the tap steps
+   * - ``qph_eq_bank``
+     - one bank of FFE and feedback accumulators
+   * - ``qph_eq_est``
+     - correlation at 16 lags, main-cursor search
+   * - ``qph_eq_pilot``
+     - S2 pilot symbols from the output tag
    * - ``qph_eq_pkg``
-     - configuration word ``eq_cfg_t`` and ``EQ_LAT``
+     - configuration word ``eq_cfg_t``, ``EQ_LAT``, adaptation types
 
 Feed-forward equalizer
 ----------------------
@@ -242,9 +252,10 @@ clamps ``x`` to the range of a ``w``-bit two's-complement number.
 
 Each position is given a *decision cycle*, the cycle in which its sample
 reaches stage ``c+15`` of the FFE pipeline. ``mode_i``, ``lag_i`` and the
-adaptation registers are sampled for a position in its decision cycle, and
-every bank event below (restart, offer, switch) takes effect in the decision
-cycle of one position.
+adaptation registers are sampled for a position in its decision cycle, except
+``EST_SHIFT``, which is read during the lag search of the estimate. Every bank
+event below (restart, offer, switch) takes effect in the decision cycle of one
+position.
 
 Banks
 ~~~~~
@@ -556,6 +567,46 @@ with ``e`` in symbols, ``A`` in ADC codes and ``S`` in DAC codes. The offer is
 clamp. The data target is still the nearest odd integer, ties upwards. The
 estimate uses the same sums on the real ADC values.
 
+Update pipeline
+~~~~~~~~~~~~~~~
+
+Every stage of the adaptation holds at most one multiply or one add, besides
+the barrel shift of the rounding, so that it meets the 325 MHz clock. The table
+follows one position whose sample enters in cycle ``c``.
+
+.. list-table:: Update pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``c+15``
+     - decision cycle: mode, coefficient select, ``D``, anchor and bank events
+       (``qph_eq_train``)
+   * - ``c+16``
+     - FFE multiply with the selected set, training window check with ``D``
+   * - ``c+21``
+     - error from ``eq_o`` against the pilot or the odd integer, S2 pilot,
+       estimate correlation
+   * - ``c+22``
+     - 16 products of the error with the regressor samples, product with the
+       pilot amplitude, square of the error
+   * - ``c+23``
+     - FFE steps rounded, feedback steps given the sign of their pilot
+   * - ``c+24``
+     - FFE steps negated, feedback steps rounded
+   * - ``c+25``
+     - accumulation with saturation into the bank
+   * - ``c+26``
+     - new taps at the FFE multiply of position ``n + 10``
+
+The lag search of the estimate handles one lag a cycle, 16 cycles for the peak
+and at most 16 for the first tap.
+
+``make synth SYNTH_TOP=qph_eq`` (ASAP7, slow corner, 3,077 ps clock) gave
+106,666 cells and 13,819.3 um2 for the whole unit with the adaptation, and a
+worst setup slack of +1,161.9 ps, on the path from ``pilot_amp_i`` into the
+product with the pilot amplitude. No path of the update pipeline is worse.
+
 Adaptation registers
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -726,7 +777,8 @@ specification formulas (``eq_ref.c``), called through DPI. The testbench keeps
 its own account of which set is live for every sample and checks
 ``active_commit_seq_o`` and ``armed_o`` in every cycle. The reference S1
 generator is checked against the 128 bits listed in the specification before
-each run. The block schedule uses ``CW_PER_SB`` = 1.
+each run. The block schedule uses ``CW_PER_SB`` = 1. Every case runs the unit
+in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
 
 .. list-table:: Test cases
    :header-rows: 1
