@@ -68,3 +68,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*eq_train_resta
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*timing_dd_enable*"
 // The coefficient unit takes only the load fields of the startup machine's word; the framer takes the rest
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/qph_mgmt_coef.sv" -match "*link_tx_i*"
+// Equalizer adaptation: the last update stage needs only the update fields of the control word
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_lms.sv" -match "*ctl4_q*"
+// Equalizer adaptation: the step and estimate settings are read by the datapath, not the control
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_train.sv" -match "*cfg_i*"
+// Equalizer estimate: only the kind, symbol and block start of the tag are needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_est.sv" -match "*tag_i*"

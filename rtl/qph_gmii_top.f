@@ -20,6 +20,11 @@ rtl/tx/qph_thp.sv
 rtl/rx/qph_eq_coef.sv
 rtl/rx/qph_eq_ffe.sv
 rtl/rx/qph_eq_fbf.sv
+rtl/rx/qph_eq_pilot.sv
+rtl/rx/qph_eq_bank.sv
+rtl/rx/qph_eq_lms.sv
+rtl/rx/qph_eq_train.sv
+rtl/rx/qph_eq_est.sv
 rtl/rx/qph_eq.sv
 rtl/rx/qph_msd1_l2buf.sv
 rtl/rx/qph_msd1.sv
@@ -51,6 +56,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv
