@@ -23,6 +23,8 @@ typedef struct {
   int profile_count;
   uint64_t seed;
   int verbose;
+  int adapt;
+  int train_blocks;
 } options_t;
 
 typedef struct {
@@ -38,7 +40,8 @@ typedef struct {
 
 static void usage(void) {
   printf("usage: qph_cli [--full] [--profile ideal|15m|50m]... [--snr FROM:TO:STEP]\n"
-         "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n");
+         "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
+         "               [--adapt] [--train-blocks N]\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -54,6 +57,11 @@ static int parse(int argc, char **argv, options_t *opt) {
       opt->full = 1;
     } else if (!strcmp(arg, "--verbose")) {
       opt->verbose = 1;
+    } else if (!strcmp(arg, "--adapt")) {
+      opt->adapt = 1;
+    } else if (!strcmp(arg, "--train-blocks") && value) {
+      opt->train_blocks = atoi(value);
+      i++;
     } else if (!strcmp(arg, "--profile") && value) {
       int profile = qph_channel_profile(value);
       if (profile < 0 || opt->profile_count == MAX_PROFILES) return -1;
@@ -102,12 +110,96 @@ static int parse(int argc, char **argv, options_t *opt) {
   }
   if (!opt->max_codewords) opt->max_codewords = opt->full ? 60000 : 400;
   if (!opt->target_failures) opt->target_failures = opt->full ? 200 : opt->max_codewords;
+  if (!opt->train_blocks) opt->train_blocks = 8;
   opt->min_blocks = 1;
   return 0;
 }
 
+/* Train the equalizer with the model's own adaptation, in the mode of the run */
+static int train(const options_t *opt, const qph_channel_config_t *ch_base, double snr, int fixed,
+                 qph_coef_t *coef) {
+  qph_tx_config_t tx_cfg;
+  qph_channel_config_t ch_cfg = *ch_base;
+  qph_eq_decide_t in;
+  qph_eq_state_t state;
+  qph_eq_out_t out;
+  qph_tx_t *tx;
+  qph_channel_t *chan;
+  qph_eq_adapt_t *eq;
+  int block_len = qph_block_len(opt->cw_per_sb);
+  int64_t n, total = (int64_t)(opt->train_blocks + 1) * block_len + QPH_EQ_DECIDE_AGE;
+  int converged_at = -1;
+  int i;
+
+  qph_tx_default_config(&tx_cfg, opt->cw_per_sb, fixed);
+  ch_cfg.seed = opt->seed + 7919;
+  tx = qph_tx_create(&tx_cfg);
+  chan = qph_channel_create(&ch_cfg);
+  eq = qph_eq_adapt_create(fixed, tx_cfg.pilot_amp, tx_cfg.hdr_amp);
+  memset(&in, 0, sizeof(in));
+  qph_eq_adapt_default_cfg(&in.cfg);
+
+  /* Keep the threshold 1.7 dB above the MMSE when the SNR point is off the reference point */
+  in.cfg.conv_threshold = (int)lrint(in.cfg.conv_threshold * pow(10.0, (25.01 - snr) / 10.0));
+
+  /* Block 0 gives the channel estimate, a restart opens training at block 1 */
+  for (n = 0; n < total; n++) {
+    qph_tx_sym_t info;
+    qph_pos_t pos;
+    double dac = qph_tx_pull(tx, &info);
+    int index = (int)(n % block_len);
+
+    if (info.pos.kind == QPH_SB_DATA) dac = 0.0;
+    qph_channel_push(chan, dac);
+    qph_position(opt->cw_per_sb, index, &pos);
+    qph_eq_adapt_sample(eq, 1, qph_channel_pull(chan, 0, QPH_PGA_UNITY), &pos, index == 0);
+    if (n < QPH_EQ_DECIDE_AGE) continue;
+
+    in.restart = 0;
+    if (n - QPH_EQ_DECIDE_AGE == block_len + 1) {
+      qph_eq_adapt_state(eq, &state);
+      if (!state.est_valid) break;
+      in.mode = QPH_EQ_MODE_TRAIN;
+      in.lag = state.est_main_lag;
+      in.restart = 1;
+    }
+    qph_eq_adapt_decide(eq, &in);
+    while (qph_eq_adapt_pull(eq, &out)) {
+    }
+    if (index == QPH_EQ_DECIDE_AGE && n > block_len) {
+      qph_eq_adapt_state(eq, &state);
+      if (state.converged && converged_at < 0) converged_at = (int)(n / block_len) - 1;
+      if (opt->verbose)
+        printf("  %s training block %lld: error power %.1f, gear %d, converged %d\n", fixed ? "fixed" : "float",
+               (long long)(n / block_len) - 1, fixed ? (double)state.err_power : state.err_power_float,
+               state.gear, state.converged);
+    }
+  }
+
+  /* Load the trained FFE and the offer as the sets of the run */
+  qph_eq_adapt_state(eq, &state);
+  coef->delay = state.live_delay;
+  for (i = 0; i < QPH_NUM_TAPS; i++) {
+    coef->ffe_fixed[i] = state.live_ffe[i];
+    coef->ffe_adc[i] = state.live_ffe_float[i];
+    coef->fb_fixed[i] = state.offer_taps[i];
+    coef->fb[i] = state.offer_taps_float[i];
+  }
+  if (opt->verbose) {
+    printf("  %s adapted: lag %d, delay %d, converged after block %d\n  offer:", fixed ? "fixed" : "float",
+           state.lag, state.live_delay, converged_at);
+    for (i = 0; i < QPH_NUM_TAPS; i++)
+      printf(fixed ? " %.0f" : " %.4f", fixed ? (double)state.offer_taps[i] : state.offer_taps_float[i]);
+    printf("\n");
+  }
+  qph_eq_adapt_free(eq);
+  qph_tx_free(tx);
+  qph_channel_free(chan);
+  return state.offer_valid ? 0 : -1;
+}
+
 /* Run transmitter, channel and receiver in one mode at one SNR */
-static void run(const options_t *opt, int profile, double snr, int fixed, result_t *res) {
+static int run(const options_t *opt, int profile, double snr, int fixed, result_t *res) {
   double h[64];
   int len = qph_channel_symbol_taps(profile, h, 64);
   qph_coef_t coef;
@@ -151,6 +243,18 @@ static void run(const options_t *opt, int profile, double snr, int fixed, result
   ch_cfg.adc_gain = coef.adc_gain;
   ch_cfg.noise_sigma = qph_channel_noise_sigma(coef.ffe_adc, QPH_NUM_TAPS, coef.adc_gain, snr);
   ch_cfg.seed = opt->seed;
+
+  /* Replace the designed sets with trained ones; the design only sets the noise */
+  if (opt->adapt) {
+    if (train(opt, &ch_cfg, snr, fixed, &coef)) return -1;
+    memcpy(tx_cfg.thp_taps, coef.fb_fixed, sizeof(tx_cfg.thp_taps));
+    memcpy(tx_cfg.thp_taps_float, coef.fb, sizeof(tx_cfg.thp_taps_float));
+    rx_cfg.ffe_delay = coef.delay;
+    memcpy(rx_cfg.ffe_taps, coef.ffe_fixed, sizeof(rx_cfg.ffe_taps));
+    memcpy(rx_cfg.fb_taps, coef.fb_fixed, sizeof(rx_cfg.fb_taps));
+    memcpy(rx_cfg.ffe_taps_float, coef.ffe_adc, sizeof(rx_cfg.ffe_taps_float));
+    memcpy(rx_cfg.fb_taps_float, coef.fb, sizeof(rx_cfg.fb_taps_float));
+  }
 
   tx = qph_tx_create(&tx_cfg);
   rx = qph_rx_create(&rx_cfg);
@@ -215,6 +319,7 @@ static void run(const options_t *opt, int profile, double snr, int fixed, result
   qph_tx_free(tx);
   qph_rx_free(rx);
   qph_channel_free(chan);
+  return 0;
 }
 
 /* Invert Q(x) = erfc(x / sqrt(2)) / 2 by bisection */
@@ -258,8 +363,8 @@ int main(int argc, char **argv) {
     usage();
     return 2;
   }
-  printf("codeword failure rate against SNR, %d codewords a data sub-block, %s run\n", opt.cw_per_sb,
-         opt.full ? "full" : "short");
+  printf("codeword failure rate against SNR, %d codewords a data sub-block, %s run, %s sets\n", opt.cw_per_sb,
+         opt.full ? "full" : "short", opt.adapt ? "adapted" : "designed");
   printf("SNR is the THP output power over N0 at the slicer of the float model (noise variance N0/2)\n");
 
   for (p = 0; p < opt.profile_count; p++) {
@@ -273,7 +378,10 @@ int main(int argc, char **argv) {
       double measured, loss, ber[2];
       for (mode = 0; mode < 2; mode++) {
         result_t *res = &results[mode][i];
-        run(&opt, profile, opt.snr[i], mode, res);
+        if (run(&opt, profile, opt.snr[i], mode, res)) {
+          printf("  FAIL: %s training did not converge\n", mode ? "fixed" : "float");
+          failures++;
+        }
         ber[mode] = (double)res->hard_errors / (double)res->hard_bits;
       }
       /* Express the fixed-point level-1 error rate as an SNR loss, taking BER = Q(1 / sigma) */
@@ -291,7 +399,8 @@ int main(int argc, char **argv) {
         printf("  FAIL: undetected block errors\n");
         failures++;
       }
-      if (fabs(measured - opt.snr[i]) > 0.3) {
+      /* Only designed sets meet the SNR convention at the slicer; trained sets carry their own loss */
+      if (!opt.adapt && fabs(measured - opt.snr[i]) > 0.3) {
         printf("  FAIL: measured slicer SNR is off the target\n");
         failures++;
       }

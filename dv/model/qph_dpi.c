@@ -510,6 +510,107 @@ void qph_dpi_rx_stats(int handle, int *stats) {
   stats[8] = (int)st.switches;
 }
 
+/* Equalizer adaptation */
+static void *eqa_table[MAX_INSTANCES];
+
+int qph_dpi_eqa_create(int pilot_amp, int hdr_amp) {
+  int slot = free_slot(eqa_table);
+  if (!slot) return 0;
+  eqa_table[slot] = qph_eq_adapt_create(1, pilot_amp, hdr_amp);
+  return slot;
+}
+
+void qph_dpi_eqa_free(int handle) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  if (!eq) return;
+  qph_eq_adapt_free(eq);
+  eqa_table[handle] = NULL;
+}
+
+void qph_dpi_eqa_reset(int handle) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  if (eq) qph_eq_adapt_reset(eq);
+}
+
+void qph_dpi_eqa_sample(int handle, int valid, int adc, int blk_start, int kind, int small_index, int sym) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  qph_pos_t pos;
+  if (!eq) return;
+  memset(&pos, 0, sizeof(pos));
+  pos.kind = kind;
+  pos.small_index = small_index;
+  pos.sym = sym;
+  qph_eq_adapt_sample(eq, valid, adc, &pos, blk_start);
+}
+
+/* cfg: freeze, train_lead, est_shift, 4 x (ffe_shift, fb_shift, length), track_shift, threshold, run */
+void qph_dpi_eqa_decide(int handle, int mode, int restart, int lag, int psw_next, const int *cfg, int mgmt_delay,
+                        const int *mgmt_ffe, const int *mgmt_fb) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  qph_eq_decide_t in;
+  int g;
+  if (!eq) return;
+  memset(&in, 0, sizeof(in));
+  in.mode = mode;
+  in.restart = restart;
+  in.lag = lag;
+  in.psw_next = psw_next;
+  in.cfg.freeze = cfg[0];
+  in.cfg.train_lead = cfg[1];
+  in.cfg.est_shift = cfg[2];
+  for (g = 0; g < QPH_EQ_NUM_GEARS; g++) {
+    in.cfg.ffe_shift[g] = cfg[3 + 3 * g];
+    in.cfg.fb_shift[g] = cfg[4 + 3 * g];
+    in.cfg.length[g] = cfg[5 + 3 * g];
+  }
+  in.cfg.track_shift = cfg[15];
+  in.cfg.conv_threshold = cfg[16];
+  in.cfg.conv_run = cfg[17];
+  in.mgmt_delay = mgmt_delay;
+  memcpy(in.mgmt_ffe, mgmt_ffe, sizeof(in.mgmt_ffe));
+  memcpy(in.mgmt_fb, mgmt_fb, sizeof(in.mgmt_fb));
+  qph_eq_adapt_decide(eq, &in);
+}
+
+/* rec: position, valid, y, training, error, delay */
+int qph_dpi_eqa_pull(int handle, int *rec) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  qph_eq_out_t out;
+  if (!eq || !qph_eq_adapt_pull(eq, &out)) return 0;
+  rec[0] = (int)out.position;
+  rec[1] = out.valid;
+  rec[2] = out.y;
+  rec[3] = out.training;
+  rec[4] = out.error;
+  rec[5] = out.delay;
+  return 1;
+}
+
+/* state: mode, lag, gear, converged, offer_valid, training, est_valid, est_main_lag, err_power,
+   then offer, estimate, live FFE and live feedback taps, 16 each */
+void qph_dpi_eqa_state(int handle, int *st) {
+  qph_eq_adapt_t *eq = (qph_eq_adapt_t *)lookup(eqa_table, handle);
+  qph_eq_state_t state;
+  int i;
+  if (!eq) return;
+  qph_eq_adapt_state(eq, &state);
+  st[0] = state.mode;
+  st[1] = state.lag;
+  st[2] = state.gear;
+  st[3] = state.converged;
+  st[4] = state.offer_valid;
+  st[5] = state.training;
+  st[6] = state.est_valid;
+  st[7] = state.est_main_lag;
+  st[8] = state.err_power;
+  for (i = 0; i < QPH_NUM_TAPS; i++) {
+    st[9 + i] = state.offer_taps[i];
+    st[25 + i] = state.est_taps[i];
+    st[41 + i] = state.live_ffe[i];
+    st[57 + i] = state.live_fb[i];
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif

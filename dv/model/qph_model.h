@@ -447,6 +447,94 @@ typedef struct {
 
 int qph_coef_design(const double *h, int len, double snr_db, qph_coef_t *coef);
 
+
+/* Equalizer adaptation */
+#define QPH_EQ_MODE_FIXED 0
+#define QPH_EQ_MODE_TRAIN 1
+#define QPH_EQ_MODE_DATA 2
+#define QPH_EQ_MODE_FALLBACK 3
+#define QPH_EQ_UPD_LAT 10
+#define QPH_EQ_DECIDE_AGE 15
+#define QPH_EQ_NUM_GEARS 4
+#define QPH_EQ_NUM_LAGS 16
+
+typedef struct {
+  int freeze;
+  int train_lead;
+  int est_shift;
+  int ffe_shift[QPH_EQ_NUM_GEARS];
+  int fb_shift[QPH_EQ_NUM_GEARS];
+  int length[QPH_EQ_NUM_GEARS];
+  int track_shift;
+  int conv_threshold;
+  int conv_run;
+} qph_eq_adapt_cfg_t;
+
+/* Inputs sampled in the decision cycle of one position */
+typedef struct {
+  int mode;
+  int restart;
+  int lag;
+  int psw_next;
+  qph_eq_adapt_cfg_t cfg;
+  int mgmt_delay;
+  int mgmt_ffe[QPH_NUM_TAPS];
+  int mgmt_fb[QPH_NUM_TAPS];
+  double mgmt_ffe_float[QPH_NUM_TAPS];
+  double mgmt_fb_float[QPH_NUM_TAPS];
+} qph_eq_decide_t;
+
+typedef struct {
+  int64_t position;
+  int valid;
+  int kind;
+  int sym;
+  int y;
+  double y_float;
+  int delay;
+  int training;
+  int error;
+  double error_float;
+} qph_eq_out_t;
+
+typedef struct {
+  int mode;
+  int lag;
+  int gear;
+  int converged;
+  int offer_valid;
+  int training;
+  int offer_taps[QPH_NUM_TAPS];
+  double offer_taps_float[QPH_NUM_TAPS];
+  int est_valid;
+  int est_main_lag;
+  int est_taps[QPH_EQ_NUM_LAGS];
+  double est_sums_float[QPH_EQ_NUM_LAGS];
+  int err_power;
+  double err_power_float;
+  int live_ffe[QPH_NUM_TAPS];
+  int live_fb[QPH_NUM_TAPS];
+  double live_ffe_float[QPH_NUM_TAPS];
+  double live_fb_float[QPH_NUM_TAPS];
+  int live_delay;
+  int64_t blocks_shown;
+  int64_t estimates;
+  int64_t switches;
+} qph_eq_state_t;
+
+typedef struct qph_eq_adapt qph_eq_adapt_t;
+
+void qph_eq_adapt_default_cfg(qph_eq_adapt_cfg_t *cfg);
+qph_eq_adapt_t *qph_eq_adapt_create(int fixed, int pilot_amp, int hdr_amp);
+void qph_eq_adapt_free(qph_eq_adapt_t *eq);
+void qph_eq_adapt_reset(qph_eq_adapt_t *eq);
+void qph_eq_adapt_sample(qph_eq_adapt_t *eq, int valid, double adc, const qph_pos_t *pos, int blk_start);
+void qph_eq_adapt_decide(qph_eq_adapt_t *eq, const qph_eq_decide_t *in);
+int qph_eq_adapt_pull(qph_eq_adapt_t *eq, qph_eq_out_t *out);
+void qph_eq_adapt_state(const qph_eq_adapt_t *eq, qph_eq_state_t *state);
+int64_t qph_eq_adapt_decided(const qph_eq_adapt_t *eq);
+int qph_eq_est_lag(const int64_t sums[QPH_EQ_NUM_LAGS], int shift);
+
 #ifdef __cplusplus
 }
 #endif

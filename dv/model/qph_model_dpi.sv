@@ -98,4 +98,22 @@ package qph_model_dpi;
                                                   output int fields[HDR_FIELDS]);
   import "DPI-C" function void qph_dpi_rx_stats(input int handle, output int stats[RX_STATS]);
 
+  // Equalizer adaptation
+  localparam int EQA_CFG = 18;
+  localparam int EQA_REC = 6;
+  localparam int EQA_STATE = 73;
+
+  import "DPI-C" function int qph_dpi_eqa_create(input int pilot_amp, input int hdr_amp);
+  import "DPI-C" function void qph_dpi_eqa_free(input int handle);
+  import "DPI-C" function void qph_dpi_eqa_reset(input int handle);
+  import "DPI-C" function void qph_dpi_eqa_sample(input int handle, input int valid, input int adc,
+                                                  input int blk_start, input int kind, input int small_index,
+                                                  input int sym);
+  import "DPI-C" function void qph_dpi_eqa_decide(input int handle, input int mode, input int restart,
+                                                  input int lag, input int psw_next, input int cfg[EQA_CFG],
+                                                  input int mgmt_delay, input int mgmt_ffe[16],
+                                                  input int mgmt_fb[16]);
+  import "DPI-C" function int qph_dpi_eqa_pull(input int handle, output int rec[EQA_REC]);
+  import "DPI-C" function void qph_dpi_eqa_state(input int handle, output int st[EQA_STATE]);
+
 endpackage
