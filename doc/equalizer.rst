@@ -752,3 +752,43 @@ each run. The block schedule uses ``CW_PER_SB`` = 1.
    * - ``reset``
      - reset inside PHS0 with outputs in flight, then a sample and a word in the
        first cycle after reset
+   * - ``estimate_15m``, ``estimate_50m``
+     - channel estimate over four blocks with ``EST_SHIFT`` changed every
+       block, lag 2 on both channels at the default threshold
+   * - ``training_50m``
+     - estimate, restart in ``EQ_MODE_TRAIN``, training to the offer and two
+       blocks more
+   * - ``tracking_50m``
+     - training, then 32 blocks in ``EQ_MODE_DATA`` on precoded data with the
+       offered set, anchor tap unchanged and the largest tap at the anchor
+   * - ``fallback_15m``
+     - training and Data, then a fallback restart in mid-block, the training
+       bank converging to a new offer while bank ``L`` tracks, a block start
+       without ``psw_next_i``, the bank switch at the named block start and
+       Data again
+   * - ``restart_15m``
+     - restarts inside S2_3 with updates in flight, on a block-start position,
+       two pulses back to back, and in ``EQ_MODE_DATA``
+   * - ``freeze_50m``
+     - ``FREEZE`` for a block in training (taps and gear held) and for a block
+       in Data
+   * - ``gears_15m``
+     - gear registers at the ends of their ranges (a ``LENGTH`` of 0, shifts 0
+       and 15) with saturating accumulators, a ``TRAIN_LEAD`` of 9, a lag of 12
+       that clamps ``D`` to 15, ``EQ_CONV.RUN`` of 0
+   * - ``converge_15m``, ``converge_50m``
+     - full-size blocks at 25.01 dB, converged within 4 blocks of the restart
+
+In the adaptation cases the expected ``eq_o`` of every sample, ``report_o`` in
+every cycle and ``est_valid_o`` with ``est_main_lag_o`` come from the fixed-point
+adaptation model of ``dv/model`` through DPI. The estimate outputs may take
+either the old or the new value for 64 cycles after the decision cycle of a
+block start. The register values on ``status_o`` have no cycle timing of their
+own, so each field is compared once the model has held it for 64 cycles. The
+line comes from the model transmitter and the C channel at 25.01 dB, with zero
+data sub-blocks in training and data precoded with the offered set in Data.
+The cases run with the unit's ``CW_PER_SB`` of 1, so in the full-size cases the
+block timing of the management sets times out inside each block, which the
+adaptation does not use. The timing part of design review row 3 (the
+decision-directed timing loop walking the main tap) needs the timing loop and
+is covered at the top level, not here.

@@ -45,6 +45,9 @@ Reference model
      - FFE, feedback filter, level-2 coordinate, streaming receiver
    * - ``qph_coef.c``
      - MMSE-DFE design of FFE and THP sets
+   * - ``qph_eq_adapt.c``
+     - equalizer adaptation: training, tracking, banks, error measure and
+       channel estimate
    * - ``qph_dpi.c``, ``qph_model_dpi.sv``
      - DPI layer and its import package
    * - ``qph_cli.c``
@@ -116,6 +119,39 @@ in, and the results wait in FIFOs that you pull.
 ``qph_rx_arm`` loads a new FFE and feedback set. It goes live at symbol 0 of the
 block that the partner's header names for its next THP set, or at the next block
 start when no switch is pending.
+
+Equalizer adaptation
+~~~~~~~~~~~~~~~~~~~~
+
+``qph_eq_adapt_create`` builds the adaptive equalizer of ``qph_eq`` as the
+specification describes it (:doc:`equalizer`, section *Adaptation*), in the
+fixed-point or the floating-point mode. It works on positions, one per cycle of
+the unit, and takes two calls for each:
+
+* ``qph_eq_adapt_sample`` with the valid bit, the ADC word and the tag of the
+  position, in the cycle the sample enters the unit;
+* ``qph_eq_adapt_decide`` with everything sampled in the decision cycle of the
+  position (``mode_i``, a restart pulse of the cycle before, ``lag_i``,
+  ``psw_next_i``, the adaptation settings and the management set live for the
+  position), 15 positions after its sample.
+
+A decision makes the bank events of the position, applies the update that
+falls due, chooses the coefficients, and then computes the output, the error
+and the update of the position two places back, whose feedback terms are the
+last to need the new set. ``qph_eq_adapt_pull`` returns these outputs in
+position order, and ``qph_eq_adapt_state`` gives the report, the estimate, the
+error power, the gear and the live taps after the last decision. The
+floating-point mode uses the same calls with real ADC values.
+
+The model settles the following points where the specification leaves room.
+
+* A restart pulse in cycle ``t`` acts on the position decided in cycle
+  ``t + 1``.
+* A bank switch tests ``offer_valid`` as it stood before the block start, so an
+  offer and a switch never fall on the same block start.
+* A bank event discards the pending updates of both banks.
+* ``TRAINING`` reads 1 in ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` until a
+  switch, whatever ``FREEZE`` is.
 
 Decisions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,6 +350,19 @@ streams run in fixed-point mode.
    * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, delay, ffe[16], fb[16])``,
        ``_trace(h, mask)``
      - ADC input, set switch, traces
+   * - ``qph_dpi_eqa_create(pilot_amp, hdr_amp)``, ``_reset(h)``, ``_free(h)``
+     - adaptive equalizer in fixed point
+   * - ``qph_dpi_eqa_sample(h, valid, adc, blk_start, kind, small_index, sym)``,
+       ``_decide(h, mode, restart, lag, psw_next, cfg[18], delay, ffe[16], fb[16])``
+     - one position in and its decision (``cfg`` is ``FREEZE``,
+       ``TRAIN_LEAD``, ``EST_SHIFT``, the four gears as ``FFE_SHIFT``,
+       ``FB_SHIFT``, ``LENGTH``, then ``EQ_TRACK.SHIFT``, the threshold and the
+       run, with the management set last)
+   * - ``qph_dpi_eqa_pull(h, rec[6])``, ``_state(h, st[73])``
+     - position, valid, ``eq_o``, training flag, error and ``D``; mode, lag,
+       gear, converged, offer valid, training, estimate valid and lag, error
+       power, then the offer, the estimate registers, the live FFE and the live
+       feedback taps
    * - ``qph_dpi_rx_pull_byte(h, data, dv, er)``,
        ``_pull_cw(h, block, cw_num, fail, count)``, ``_pull_sym(h, rec[6])``,
        ``_pull_point(h, rec[7])``, ``_pull_blk(h, blk[3], error)``,
@@ -371,6 +420,11 @@ point, with idle payload, on the ideal, 15 m and 50 m profiles and the sets that
      - grid and run length
    * - ``--cw-per-sb N``, ``--seed N``, ``--verbose``
      - geometry, noise seed, designed sets
+   * - ``--adapt``
+     - sets trained by the adaptation model in the mode of the run (see below)
+   * - ``--train-blocks N``, ``--track-blocks N``
+     - blocks of training after the estimate block (6) and of tracking on
+       precoded data (4)
 
 For every point the table gives the slicer SNR measured in the float run, the
 failed codewords of both modes, the level-1 input bit error rate of both modes
@@ -454,6 +508,45 @@ The results below were measured with ``make model`` followed by
      - 0/60,031
      - 0/60,031
      - 0/60,031
+
+With ``--adapt`` the sets are not designed but trained, separately in each
+mode, by the adaptation model at the SNR of the point. The transmitter sends one
+block for the channel estimate and six blocks with zero data sub-blocks, in
+which the model trains in ``EQ_MODE_TRAIN`` from a restart with the estimated
+lag and the default register settings. The convergence threshold is scaled by
+the noise power relative to 25.01 dB, so it stays 1.7 dB above the MMSE at
+every point. The transmitter then precodes with the offered set, and the model
+tracks in ``EQ_MODE_DATA`` for four blocks. The live FFE set and the offer are
+then loaded into the receiver and the transmitter of the measurement, which
+holds them. The design only sets the channel noise, so the SNR axis is the same
+as for the designed sets. The slicer SNR measured with trained sets is about
+0.5 dB below the axis, because the training stops about 0.5 dB above the MMSE
+(see :doc:`known_issues`). The check of the measured slicer SNR is therefore
+made for designed sets only.
+
+The results below were measured with ``make model`` followed by
+``build/model/qph_cli --full --adapt --profile 15m --profile 50m --snr
+23.5:25.0:0.25`` (``CW_PER_SB`` = 8).
+
+.. list-table:: SNR at a codeword failure rate of 1e-3, trained sets
+   :header-rows: 1
+
+   * - Channel
+     - Float
+     - Fixed
+     - Gap
+   * - 15 m
+     - 24.50 dB
+     - 24.61 dB
+     - 0.11 dB
+   * - 50 m
+     - 24.54 dB
+     - 24.71 dB
+     - 0.17 dB
+
+The run reports a failure, because the 15 m fixed-point point at 25.00 dB had
+one failed codeword in 60,031 (see :doc:`known_issues`). No point showed an
+undetected error.
 
 The fixed-point loss comes mostly from the ADC, whose quantization noise grows
 against the channel noise as the FFE gain rises with the fiber length. No run

@@ -25,6 +25,7 @@ typedef struct {
   int verbose;
   int adapt;
   int train_blocks;
+  int track_blocks;
 } options_t;
 
 typedef struct {
@@ -41,7 +42,7 @@ typedef struct {
 static void usage(void) {
   printf("usage: qph_cli [--full] [--profile ideal|15m|50m]... [--snr FROM:TO:STEP]\n"
          "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
-         "               [--adapt] [--train-blocks N]\n");
+         "               [--adapt] [--train-blocks N] [--track-blocks N]\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -61,6 +62,9 @@ static int parse(int argc, char **argv, options_t *opt) {
       opt->adapt = 1;
     } else if (!strcmp(arg, "--train-blocks") && value) {
       opt->train_blocks = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--track-blocks") && value) {
+      opt->track_blocks = atoi(value);
       i++;
     } else if (!strcmp(arg, "--profile") && value) {
       int profile = qph_channel_profile(value);
@@ -110,7 +114,8 @@ static int parse(int argc, char **argv, options_t *opt) {
   }
   if (!opt->max_codewords) opt->max_codewords = opt->full ? 60000 : 400;
   if (!opt->target_failures) opt->target_failures = opt->full ? 200 : opt->max_codewords;
-  if (!opt->train_blocks) opt->train_blocks = 8;
+  if (!opt->train_blocks) opt->train_blocks = 6;
+  if (!opt->track_blocks) opt->track_blocks = 4;
   opt->min_blocks = 1;
   return 0;
 }
@@ -127,8 +132,11 @@ static int train(const options_t *opt, const qph_channel_config_t *ch_base, doub
   qph_channel_t *chan;
   qph_eq_adapt_t *eq;
   int block_len = qph_block_len(opt->cw_per_sb);
-  int64_t n, total = (int64_t)(opt->train_blocks + 1) * block_len + QPH_EQ_DECIDE_AGE;
+  int64_t n, total = (int64_t)(opt->train_blocks + opt->track_blocks + 1) * block_len + QPH_EQ_DECIDE_AGE;
+  int64_t data_from = (int64_t)(opt->train_blocks + 1) * block_len;
   int converged_at = -1;
+  double data_power = 0.0;
+  int64_t data_count = 0;
   int i;
 
   qph_tx_default_config(&tx_cfg, opt->cw_per_sb, fixed);
@@ -146,10 +154,20 @@ static int train(const options_t *opt, const qph_channel_config_t *ch_base, doub
   for (n = 0; n < total; n++) {
     qph_tx_sym_t info;
     qph_pos_t pos;
-    double dac = qph_tx_pull(tx, &info);
+    double dac;
     int index = (int)(n % block_len);
 
-    if (info.pos.kind == QPH_SB_DATA) dac = 0.0;
+    /* Precode with the offer from the first Data block on */
+    if (n == data_from) {
+      qph_eq_adapt_state(eq, &state);
+      if (!state.offer_valid) break;
+      memcpy(tx_cfg.thp_taps, state.offer_taps, sizeof(tx_cfg.thp_taps));
+      memcpy(tx_cfg.thp_taps_float, state.offer_taps_float, sizeof(tx_cfg.thp_taps_float));
+      qph_tx_free(tx);
+      tx = qph_tx_create(&tx_cfg);
+    }
+    dac = qph_tx_pull(tx, &info);
+    if (info.pos.kind == QPH_SB_DATA && n < data_from) dac = 0.0;
     qph_channel_push(chan, dac);
     qph_position(opt->cw_per_sb, index, &pos);
     qph_eq_adapt_sample(eq, 1, qph_channel_pull(chan, 0, QPH_PGA_UNITY), &pos, index == 0);
@@ -163,8 +181,13 @@ static int train(const options_t *opt, const qph_channel_config_t *ch_base, doub
       in.lag = state.est_main_lag;
       in.restart = 1;
     }
+    if (n - QPH_EQ_DECIDE_AGE == data_from) in.mode = QPH_EQ_MODE_DATA;
     qph_eq_adapt_decide(eq, &in);
     while (qph_eq_adapt_pull(eq, &out)) {
+      if (out.position >= data_from && out.kind == QPH_SB_DATA) {
+        data_power += fixed ? (double)out.error * out.error / 16384.0 : out.error_float * out.error_float;
+        data_count++;
+      }
     }
     if (index == QPH_EQ_DECIDE_AGE && n > block_len) {
       qph_eq_adapt_state(eq, &state);
@@ -186,8 +209,9 @@ static int train(const options_t *opt, const qph_channel_config_t *ch_base, doub
     coef->fb[i] = state.offer_taps_float[i];
   }
   if (opt->verbose) {
-    printf("  %s adapted: lag %d, delay %d, converged after block %d\n  offer:", fixed ? "fixed" : "float",
-           state.lag, state.live_delay, converged_at);
+    printf("  %s adapted: lag %d, delay %d, converged after block %d, data error power %.1f\n  offer:",
+           fixed ? "fixed" : "float",
+           state.lag, state.live_delay, converged_at, data_power / (data_count ? data_count : 1) * 1677.0);
     for (i = 0; i < QPH_NUM_TAPS; i++)
       printf(fixed ? " %.0f" : " %.4f", fixed ? (double)state.offer_taps[i] : state.offer_taps_float[i]);
     printf("\n");

@@ -3,6 +3,8 @@
 module tb_eq;
   import qph_pkg::*;
   import qph_eq_pkg::*;
+  import qph_model_dpi::*;
+  import qph_channel_dpi::*;
 
   import "DPI-C" function void eq_ref_reset();
   import "DPI-C" function void eq_ref_push(input int sample);
@@ -65,6 +67,14 @@ module tb_eq;
   rx_tag_t eq_tag;
   commit_seq_t active_seq;
   logic armed;
+  eq_mode_e mode;
+  logic restart;
+  qph_acq_pkg::lag_t lag;
+  eq_adapt_cfg_t adapt_cfg;
+  eq_report_t report;
+  logic est_valid;
+  qph_acq_pkg::lag_t est_main_lag;
+  eq_adapt_status_t status;
 
   qph_eq #(
       .CW_PER_SB(CW_PER_SB)
@@ -85,14 +95,14 @@ module tb_eq;
       .eq_tag_o           (eq_tag),
       .active_commit_seq_o(active_seq),
       .armed_o            (armed),
-      .mode_i             (EQ_MODE_FIXED),
-      .train_restart_i    (1'b0),
-      .lag_i              ('0),
-      .adapt_cfg_i        (qph_eq_pkg::ADAPT_CFG_RESET),
-      .report_o           (),
-      .est_valid_o        (),
-      .est_main_lag_o     (),
-      .status_o           ()
+      .mode_i             (mode),
+      .train_restart_i    (restart),
+      .lag_i              (lag),
+      .adapt_cfg_i        (adapt_cfg),
+      .report_o           (report),
+      .est_valid_o        (est_valid),
+      .est_main_lag_o     (est_main_lag),
+      .status_o           (status)
   );
 
   // Coefficient sets, set 0 being the all-zero set after reset
@@ -139,11 +149,76 @@ module tb_eq;
   longint header_pos = 0;
   longint saturated = 0;
 
+
+  // Adaptation stimulus and reference
+  localparam int STABLE_CYCLES = 64;
+  localparam int EST_WINDOW = 64;
+  localparam int ST_MODE = 0;
+  localparam int ST_LAG = 1;
+  localparam int ST_GEAR = 2;
+  localparam int ST_CONVERGED = 3;
+  localparam int ST_OFFER_VALID = 4;
+  localparam int ST_TRAINING = 5;
+  localparam int ST_EST_VALID = 6;
+  localparam int ST_EST_LAG = 7;
+  localparam int ST_ERR_POWER = 8;
+  localparam int ST_OFFER = 9;
+  localparam int ST_EST = 25;
+  localparam int ST_FFE = 41;
+  localparam int ST_FB = 57;
+
+  bit use_model = 0;
+  int eqa;
+  int eqa_y[RING];
+  longint eqa_pos[RING];
+  bit eqa_have[RING];
+  int model_state[EQA_STATE];
+  int stable_since[EQA_STATE];
+  int est_change;
+  int est_old_valid;
+  int est_old_lag;
+  eq_mode_e drv_mode = EQ_MODE_FIXED;
+  bit drv_restart = 0;
+  bit restart_prev = 0;
+  int drv_lag = 0;
+  eq_adapt_cfg_t drv_adapt = ADAPT_CFG_RESET;
+  longint report_checks = 0;
+  longint status_checks = 0;
+  longint est_checks = 0;
+
+  int src_tx = 0;
+  int src_chan = 0;
+  int src_cw = CW_PER_SB;
+  int src_blk_len = BLK_LEN;
+  bit src_on = 0;
+  bit src_zero_data = 1;
+  int src_blocks = 0;
+  string profile_name = "15m";
+  real snr_db = 25.01;
+
+  // Show the first few errors of every kind, a kind being the text ahead of the first digit
+  int error_kinds[string];
+
+  function automatic string error_kind(string msg);
+    for (int i = 0; i < msg.len(); i++) begin
+      if (msg[i] >= "0" && msg[i] <= "9") return msg.substr(0, i - 1);
+    end
+    return msg;
+  endfunction
+
   function automatic void fail(string msg);
+    string kind;
+    kind = error_kind(msg);
     errors++;
-    if (errors <= 20) begin
+    if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
+    error_kinds[kind]++;
+    if (error_kinds[kind] <= 5) begin
       $display("ERROR cycle %0d: %s", cyc, msg);
     end
+  endfunction
+
+  function automatic void error_summary();
+    foreach (error_kinds[kind]) $display("%0d errors of kind '%s'", error_kinds[kind], kind);
   endfunction
 
   function automatic int rand_range(int lo, int hi);
@@ -160,13 +235,15 @@ module tb_eq;
   endfunction
 
   // Tag of a position in the block
-  function automatic rx_tag_t tag_at(int pos);
+  function automatic rx_tag_t tag_at(int pos, int cw_per_sb = CW_PER_SB);
     rx_tag_t t;
     int sb;
     int off;
+    int sb_len;
     t = '0;
-    sb = pos / SB_LEN;
-    off = pos % SB_LEN;
+    sb_len = SMALL_LEN + cw_per_sb * CW_SYMS;
+    sb = pos / sb_len;
+    off = pos % sb_len;
     t.blk_start = pos == 0;
     t.sb_index = 5'(sb);
     if (off < SMALL_LEN) begin
@@ -247,6 +324,16 @@ module tb_eq;
       rec_set[r]   = 0;
     end
     eq_ref_reset();
+    if (use_model) qph_dpi_eqa_reset(eqa);
+    for (int k = 0; k < EQA_STATE; k++) begin
+      model_state[k]  = 0;
+      stable_since[k] = 0;
+    end
+    for (int r = 0; r < RING; r++) eqa_have[r] = 0;
+    est_change = -1000;
+    est_old_valid = 0;
+    est_old_lag = 0;
+    restart_prev = 0;
   endfunction
 
   // Compare the outputs of this cycle with the reference
@@ -261,6 +348,10 @@ module tb_eq;
     end
     if (armed !== model_armed) begin
       fail($sformatf("armed_o %0b, expected %0b", armed, model_armed));
+    end
+    if (use_model) begin
+      check_adapt();
+      return;
     end
     if (s < 0) begin
       if (eq_valid !== 1'b0) fail("output valid before any sample");
@@ -361,19 +452,62 @@ module tb_eq;
     rec_valid[r] = drv_valid;
     rec_tag[r] = drv_tag;
     eq_ref_push(drv_valid ? drv_smp : 0);
+    mode = drv_mode;
+    restart = drv_restart;
+    lag = qph_acq_pkg::lag_t'(drv_lag);
+    adapt_cfg = drv_adapt;
+    if (use_model) begin
+      qph_dpi_eqa_sample(eqa, int'(drv_valid), drv_valid ? drv_smp : 0, int'(drv_tag.blk_start),
+                         int'(drv_tag.kind), int'(drv_tag.small_index), int'(drv_tag.sym));
+    end
   endfunction
 
-  task automatic tick();
-    @(negedge clk);
+  // One cycle of stimulus, checks and reference, run from the clock process
+  int run_cycles = 0;
+  bit make_stimulus = 0;
+
+  function automatic void cycle_body();
     if (release_next) begin
       rst_n = 1'b1;
       release_next = 0;
     end
+    if (make_stimulus) begin
+      drv_valid = !(gaps && !tags_on && $urandom_range(0, 31) == 0);
+      drv_smp   = adc_word();
+      if (src_on) begin
+        source_next();
+      end else if (tags_on) begin
+        drv_tag = tag_at(blk_pos);
+        blk_pos = (blk_pos + 1) % BLK_LEN;
+      end else begin
+        drv_tag = '0;
+      end
+    end
     check_outputs();
     model_step();
     drive();
+    if (use_model) adapt_step();
     cyc++;
     drv_cfg_valid = 0;
+    restart_prev = drv_restart;
+    drv_restart = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (run_cycles > 0) begin
+      cycle_body();
+      run_cycles--;
+    end
+  end
+
+  task automatic run(int n, bit stimulus);
+    make_stimulus = stimulus;
+    run_cycles = n;
+    wait (run_cycles == 0);
+  endtask
+
+  task automatic tick();
+    run(1, 0);
   endtask
 
   task automatic reset_dut(int cycles);
@@ -388,17 +522,7 @@ module tb_eq;
 
   // Stream samples; with tags off the tag is all zero and cycles may go without a sample
   task automatic stream(int n);
-    repeat (n) begin
-      drv_valid = !(gaps && !tags_on && $urandom_range(0, 31) == 0);
-      drv_smp   = adc_word();
-      if (tags_on) begin
-        drv_tag = tag_at(blk_pos);
-        blk_pos = (blk_pos + 1) % BLK_LEN;
-      end else begin
-        drv_tag = '0;
-      end
-      tick();
-    end
+    run(n, 1);
   endtask
 
   task automatic stream_to(int pos);
@@ -429,6 +553,273 @@ module tb_eq;
     drv_psw_next = next;
     drv_psw_set  = set_num;
   endfunction
+
+
+  // Adaptation settings as the model takes them
+  function automatic void adapt_ints(output int cfg[EQA_CFG]);
+    cfg[0] = int'(drv_adapt.freeze);
+    cfg[1] = int'(drv_adapt.train_lead);
+    cfg[2] = int'(drv_adapt.est_shift);
+    for (int g = 0; g < 4; g++) begin
+      cfg[3+3*g] = int'(drv_adapt.gears[g].ffe_shift);
+      cfg[4+3*g] = int'(drv_adapt.gears[g].fb_shift);
+      cfg[5+3*g] = int'(drv_adapt.gears[g].length);
+    end
+    cfg[15] = int'(drv_adapt.track_shift);
+    cfg[16] = int'(drv_adapt.conv_threshold);
+    cfg[17] = int'(drv_adapt.conv_run);
+  endfunction
+
+  // Decision of the position that reaches the decision point this cycle
+  function automatic void adapt_step();
+    int a;
+    int id;
+    int cfg[EQA_CFG];
+    int rec[EQA_REC];
+    int st[EQA_STATE];
+    a = cyc - DECIDE_AGE;
+    if (a < 0) return;
+    id = rec_set[a%RING];
+    adapt_ints(cfg);
+    qph_dpi_eqa_decide(eqa, int'(drv_mode), int'(restart_prev), drv_lag, int'(drv_psw_next), cfg,
+                       set_delay[id], set_ffe[id], set_fb[id]);
+    while (qph_dpi_eqa_pull(eqa, rec) != 0) begin
+      eqa_y[rec[0]%RING] = rec[2];
+      eqa_pos[rec[0]%RING] = rec[0];
+      eqa_have[rec[0]%RING] = 1;
+    end
+    qph_dpi_eqa_state(eqa, st);
+    if (st[ST_EST_VALID] != model_state[ST_EST_VALID] || st[ST_EST_LAG] != model_state[ST_EST_LAG]) begin
+      est_old_valid = model_state[ST_EST_VALID];
+      est_old_lag = model_state[ST_EST_LAG];
+      est_change = cyc;
+    end
+    for (int k = 0; k < EQA_STATE; k++) begin
+      if (st[k] != model_state[k]) stable_since[k] = cyc;
+      model_state[k] = st[k];
+    end
+  endfunction
+
+  function automatic bit settled(int k);
+    return cyc - stable_since[k] > STABLE_CYCLES;
+  endfunction
+
+  function automatic void report_tap_error(int i);
+    fail($sformatf("report offer tap %0d %0d, expected %0d", i + 1, report.offer_taps[i], model_state[ST_OFFER+i]));
+  endfunction
+
+  // Register values on status_o in the layout of the model state
+  function automatic void status_ints(output int seen[EQA_STATE]);
+    seen[ST_MODE] = int'(status.mode);
+    seen[ST_LAG] = int'(status.lag);
+    seen[ST_GEAR] = int'(status.gear);
+    seen[ST_CONVERGED] = int'(status.converged);
+    seen[ST_OFFER_VALID] = int'(status.offer_valid);
+    seen[ST_TRAINING] = int'(status.training);
+    seen[ST_EST_VALID] = int'(status.est_valid);
+    seen[ST_EST_LAG] = int'(status.est_main_lag);
+    seen[ST_ERR_POWER] = int'(status.err_power);
+    for (int i = 0; i < NUM_TAPS; i++) begin
+      seen[ST_OFFER+i] = int'(status.offer_taps[i]);
+      seen[ST_EST+i] = int'($signed(status.est_taps[i]));
+      seen[ST_FFE+i] = int'(status.live_ffe[i]);
+      seen[ST_FB+i] = int'(status.live_fb[i]);
+    end
+  endfunction
+
+  function automatic string field_name(int k);
+    if (k >= ST_FB) return $sformatf("live feedback tap %0d", k - ST_FB + 1);
+    if (k >= ST_FFE) return $sformatf("live FFE tap %0d", k - ST_FFE);
+    if (k >= ST_EST) return $sformatf("estimate %0d", k - ST_EST);
+    if (k >= ST_OFFER) return $sformatf("offer tap %0d", k - ST_OFFER + 1);
+    case (k)
+      ST_MODE: return "mode";
+      ST_LAG: return "lag";
+      ST_GEAR: return "gear";
+      ST_CONVERGED: return "converged";
+      ST_OFFER_VALID: return "offer_valid";
+      ST_TRAINING: return "training";
+      ST_EST_VALID: return "est_valid";
+      ST_EST_LAG: return "est_main_lag";
+      default: return "error power";
+    endcase
+  endfunction
+
+  // Compare settled register values only, because their timing is free
+  function automatic void check_status();
+    int seen[EQA_STATE];
+    status_ints(seen);
+    for (int k = 0; k < EQA_STATE; k++) begin
+      if (cyc - stable_since[k] > STABLE_CYCLES) begin
+        status_checks++;
+        if (seen[k] != model_state[k]) begin
+          fail($sformatf("status %s %0d, expected %0d", field_name(k), seen[k], model_state[k]));
+        end
+      end
+    end
+  endfunction
+
+  // Report, estimate and status against the model, and eq_o of the slot leaving now
+  function automatic void check_adapt();
+    int s;
+    int r;
+    s = cyc - int'(EQ_LAT);
+
+    report_checks++;
+    if (report.converged !== model_state[ST_CONVERGED][0]) begin
+      fail($sformatf("report converged %0b, expected %0d", report.converged, model_state[ST_CONVERGED]));
+    end
+    if (report.offer_valid !== model_state[ST_OFFER_VALID][0]) begin
+      fail($sformatf("report offer_valid %0b, expected %0d", report.offer_valid,
+                     model_state[ST_OFFER_VALID]));
+    end
+    for (int i = 0; i < NUM_TAPS; i++) begin
+      if (int'(report.offer_taps[i]) != model_state[ST_OFFER+i]) report_tap_error(i);
+    end
+
+    est_checks++;
+    if (cyc - est_change >= EST_WINDOW) begin
+      if (est_valid !== model_state[ST_EST_VALID][0] || est_main_lag !== 4'(model_state[ST_EST_LAG])) begin
+        fail($sformatf("estimate valid %0b lag %0d, expected %0d and %0d", est_valid, est_main_lag,
+                       model_state[ST_EST_VALID], model_state[ST_EST_LAG]));
+      end
+    end else begin
+      if (!((est_valid === model_state[ST_EST_VALID][0] && est_main_lag === 4'(model_state[ST_EST_LAG]))
+          || (est_valid === est_old_valid[0] && est_main_lag === 4'(est_old_lag)))) begin
+        fail($sformatf("estimate valid %0b lag %0d during an update", est_valid, est_main_lag));
+      end
+    end
+
+    check_status();
+
+    if (s < 0) begin
+      if (eq_valid !== 1'b0) fail("output valid before any sample");
+      return;
+    end
+    r = s % RING;
+    if (eq_valid !== rec_valid[r]) begin
+      fail($sformatf("eq_valid_o %0b for slot %0d, expected %0b", eq_valid, s, rec_valid[r]));
+      return;
+    end
+    if (!rec_valid[r]) return;
+    if (!eqa_have[r] || eqa_pos[r] != longint'(s)) begin
+      fail($sformatf("model has no output for slot %0d", s));
+      return;
+    end
+    checked++;
+    if (eq_tag !== rec_tag[r]) fail($sformatf("slot %0d tag %h, expected %h", s, eq_tag, rec_tag[r]));
+    if (eq_out !== ffe_out_t'(eqa_y[r])) begin
+      fail($sformatf("slot %0d kind %0d sym %0d: eq_o %0d, expected %0d", s, rec_tag[r].kind,
+                     rec_tag[r].sym, eq_out, eqa_y[r]));
+    end
+    if (rec_tag[r].kind != SB_DATA) checked_small++;
+  endfunction
+
+  // Line source: model transmitter and channel, one symbol a cycle
+  function automatic void source_open(int cw_per_sb, bit zero_data, int taps[NUM_TAPS]);
+    int profile;
+    profile = profile_name == "50m" ? PROFILE_50M : PROFILE_15M;
+    if (src_tx != 0) qph_dpi_tx_free(src_tx);
+    src_tx = qph_dpi_tx_create(cw_per_sb, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT),
+                               int'(DATA_SCALE_UNIT), 0, 0, taps);
+    if (src_chan == 0) src_chan = qph_chan_create(profile, snr_db, 17, 0.0, 0.0);
+    if (src_tx == 0 || src_chan == 0) fail("model transmitter or channel not created");
+    src_cw = cw_per_sb;
+    src_blk_len = block_len(cw_per_sb);
+    src_zero_data = zero_data;
+    src_on = 1;
+    tags_on = 1;
+    blk_pos = 0;
+    $display("cycle %0d: line source on %s at %0.2f dB, %0d codewords a sub-block, %s data", cyc,
+             profile_name, snr_db, cw_per_sb, zero_data ? "zero" : "precoded");
+  endfunction
+
+  function automatic void source_next();
+    int info[TX_INFO];
+    int dac;
+    dac = qph_dpi_tx_pull(src_tx, info);
+    if (src_zero_data && info[2] == int'(SB_DATA)) dac = 0;
+    qph_chan_push(src_chan, dac);
+    drv_valid = 1;
+    drv_smp = qph_chan_pull(src_chan, 0, PGA_UNITY);
+    drv_tag = tag_at(info[1], src_cw);
+    blk_pos = (info[1] + 1) % src_blk_len;
+    if (blk_pos == 0) src_blocks++;
+  endfunction
+
+  task automatic source_to(int pos);
+    do stream(1); while (blk_pos != pos);
+  endtask
+
+  // Change the mode so that the block-start position is the first one decided with it
+  task automatic mode_at_block(eq_mode_e new_mode);
+    source_to(DECIDE_AGE);
+    drv_mode = new_mode;
+  endtask
+
+  // Pulse the restart so that it acts on the given position of the block
+  task automatic restart_at(int pos, eq_mode_e new_mode);
+    source_to((pos + DECIDE_AGE - 1 + src_blk_len) % src_blk_len);
+    drv_mode = new_mode;
+    drv_restart = 1;
+    stream(2);
+    $display("cycle %0d: restart in mode %s at block position %0d", cyc, new_mode.name(), pos);
+  endtask
+
+  function automatic void start_model();
+    use_model = 1;
+    if (eqa == 0) eqa = qph_dpi_eqa_create(int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT));
+    if (eqa == 0) fail("adaptation model not created");
+  endfunction
+
+  function automatic void show_state(string what);
+    $display("cycle %0d: %s: mode %0d gear %0d converged %0d offer %0d error power %0d estimate %0b lag %0d",
+             cyc, what, model_state[ST_MODE], model_state[ST_GEAR], model_state[ST_CONVERGED],
+             model_state[ST_OFFER_VALID], model_state[ST_ERR_POWER], model_state[ST_EST_VALID],
+             model_state[ST_EST_LAG]);
+  endfunction
+
+  function automatic void offer_taps(output int taps[NUM_TAPS]);
+    for (int i = 0; i < NUM_TAPS; i++) taps[i] = model_state[ST_OFFER+i];
+  endfunction
+
+  // Estimate block, then a restart in Train at the next block start
+  task automatic train_from_start(int cw_per_sb, output int lag_used);
+    int zero[NUM_TAPS];
+    for (int i = 0; i < NUM_TAPS; i++) zero[i] = 0;
+    source_open(cw_per_sb, 1, zero);
+    source_to(0);
+    source_to(100);
+    show_state("estimate block");
+    if (!model_state[ST_EST_VALID]) fail("no channel estimate after a whole block");
+    lag_used = model_state[ST_EST_LAG];
+    drv_lag = lag_used;
+    restart_at(0, EQ_MODE_TRAIN);
+  endtask
+
+  // Train until the offer and one block more
+  task automatic train_to_offer(int max_blocks);
+    int b;
+    b = 0;
+    while (!model_state[ST_OFFER_VALID] && b < max_blocks) begin
+      source_to(0);
+      source_to(DECIDE_AGE + 8);
+      b++;
+      show_state($sformatf("training block %0d", b));
+    end
+    if (!model_state[ST_OFFER_VALID]) fail($sformatf("no offer after %0d blocks", max_blocks));
+    source_to(0);
+  endtask
+
+  // Swap the line to precoded data with the offer and enter Data at the block start
+  task automatic enter_data();
+    int taps[NUM_TAPS];
+    offer_taps(taps);
+    source_to(0);
+    source_open(src_cw, 0, taps);
+    mode_at_block(EQ_MODE_DATA);
+    $display("cycle %0d: Data mode with the offered set", cyc);
+  endtask
 
   // Tests
   task automatic test_ffe_delays();
@@ -645,6 +1036,259 @@ module tb_eq;
     stream(200);
   endtask
 
+
+  // Adaptation tests
+  function automatic int magnitude(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int main_tap();
+    int best;
+    best = 0;
+    for (int i = 1; i < NUM_TAPS; i++) begin
+      if (magnitude(model_state[ST_FFE+i]) > magnitude(model_state[ST_FFE+best])) best = i;
+    end
+    return best;
+  endfunction
+
+  task automatic test_estimate();
+    int zero[NUM_TAPS];
+    for (int i = 0; i < NUM_TAPS; i++) zero[i] = 0;
+    start_model();
+    source_open(CW_PER_SB, 1, zero);
+    for (int b = 0; b < 4; b++) begin
+      source_to(0);
+      source_to(200);
+      show_state($sformatf("block %0d", b));
+      if (b == 0) begin
+        if (!model_state[ST_EST_VALID]) fail("no estimate after the first whole block");
+        // Both channels give a lag of 2 at the default threshold
+        if (model_state[ST_EST_LAG] != 2) fail($sformatf("estimate lag %0d, expected 2", model_state[ST_EST_LAG]));
+        drv_lag = model_state[ST_EST_LAG];
+        drv_adapt.est_shift = 1;
+      end
+      if (b == 1) drv_adapt.est_shift = 6;
+      if (b == 2) drv_adapt.est_shift = 0;
+    end
+    if (est_checks < 1000) fail("estimate outputs not checked");
+  endtask
+
+  task automatic test_training(int extra_blocks);
+    int lag_used;
+    start_model();
+    train_from_start(CW_PER_SB, lag_used);
+    train_to_offer(8);
+    for (int b = 0; b < extra_blocks; b++) begin
+      source_to(DECIDE_AGE + 8);
+      show_state("after the offer");
+      source_to(0);
+    end
+  endtask
+
+  task automatic test_tracking(int blocks);
+    int lag_used;
+    int anchor;
+    int anchor_value;
+    test_training(0);
+    enter_data();
+    source_to(DECIDE_AGE + 8);
+    anchor = int'(drv_adapt.train_lead);
+    anchor_value = model_state[ST_FFE+anchor];
+    $display("cycle %0d: main tap C_%0d = %0d, largest tap C_%0d", cyc, anchor, anchor_value, main_tap());
+    if (main_tap() != anchor) fail($sformatf("trained main tap at C_%0d, not at the anchor C_%0d", main_tap(), anchor));
+    for (int b = 0; b < blocks; b++) begin
+      source_to(0);
+      source_to(DECIDE_AGE + 8);
+      if (b % 4 == 3 || b == blocks - 1) begin
+        $display("cycle %0d: Data block %0d, %0d outputs checked, C_%0d = %0d, C_%0d = %0d, C_%0d = %0d", cyc, b + 1,
+                 checked, anchor - 1, model_state[ST_FFE+anchor-1], anchor, model_state[ST_FFE+anchor], anchor + 1,
+                 model_state[ST_FFE+anchor+1]);
+      end
+    end
+    if (model_state[ST_FFE+anchor] != anchor_value) fail("anchor tap changed in Data mode");
+    if (main_tap() != anchor) fail($sformatf("main tap moved from C_%0d to C_%0d", anchor, main_tap()));
+    if (status.live_ffe[anchor] !== ffe_tap_t'(anchor_value)) fail("anchor tap in the status changed");
+  endtask
+
+  task automatic test_fallback();
+    int taps[NUM_TAPS];
+    int b;
+    test_training(0);
+    enter_data();
+    repeat (2) source_to(0);
+    restart_at(SMALL_LEN + 300, EQ_MODE_FALLBACK);
+    show_state("fallback started");
+    b = 0;
+    while (!model_state[ST_OFFER_VALID] && b < 8) begin
+      source_to(0);
+      source_to(DECIDE_AGE + 8);
+      b++;
+      show_state($sformatf("fallback block %0d", b));
+    end
+    if (!model_state[ST_OFFER_VALID]) fail("no offer in fallback");
+
+    // A block start that the partner does not name keeps the banks
+    source_to(0);
+    source_to(DECIDE_AGE + 8);
+    if (!model_state[ST_OFFER_VALID]) fail("switch without the partner's announcement");
+
+    // The partner names the next block start for its new set
+    offer_taps(taps);
+    source_to(0);
+    source_open(src_cw, 0, taps);
+    source_to(DECIDE_AGE - 2);
+    set_psw(1, 1);
+    source_to(DECIDE_AGE + 3);
+    set_psw(0, 0);
+    source_to(DECIDE_AGE + 8);
+    show_state("after the switch");
+    if (model_state[ST_OFFER_VALID] || model_state[ST_CONVERGED] || model_state[ST_TRAINING]) begin
+      fail("banks did not switch at the named block start");
+    end
+    source_to(0);
+    mode_at_block(EQ_MODE_DATA);
+    repeat (2) source_to(0);
+    show_state("Data after fallback");
+  endtask
+
+  task automatic test_restart();
+    int lag_used;
+    int sb_len;
+    sb_len = SMALL_LEN + src_cw * CW_SYMS;
+    start_model();
+    train_from_start(CW_PER_SB, lag_used);
+
+    // Mid-S2 restart with updates in flight
+    source_to(0);
+    restart_at(8 * sb_len + 80, EQ_MODE_TRAIN);
+    show_state("restart inside S2_3");
+    source_to(0);
+    source_to(DECIDE_AGE + 8);
+    show_state("block after it, error power dropped");
+
+    // Restart on the block-start position, and two pulses back to back
+    restart_at(0, EQ_MODE_TRAIN);
+    source_to(6 * sb_len + 100 + DECIDE_AGE - 1);
+    drv_restart = 1;
+    stream(1);
+    drv_restart = 1;
+    stream(2);
+    show_state("two pulses");
+    train_to_offer(8);
+
+    // Restart in Data keeps the banks but drops the offer
+    enter_data();
+    source_to(0);
+    restart_at(3 * sb_len + 500, EQ_MODE_DATA);
+    show_state("restart in Data");
+    if (model_state[ST_OFFER_VALID] || model_state[ST_CONVERGED]) fail("restart kept the offer");
+    repeat (2) source_to(0);
+    source_to(DECIDE_AGE + 8);
+    show_state("Data after restart");
+  endtask
+
+  task automatic test_freeze();
+    int lag_used;
+    int sb_len;
+    int gear;
+    int taps[NUM_TAPS];
+    sb_len = SMALL_LEN + src_cw * CW_SYMS;
+    start_model();
+    train_from_start(CW_PER_SB, lag_used);
+    source_to(6 * sb_len + 90);
+    drv_adapt.freeze = 1;
+    source_to(6 * sb_len + 140);
+    gear = model_state[ST_GEAR];
+    for (int i = 0; i < NUM_TAPS; i++) taps[i] = model_state[ST_FFE+i];
+    $display("cycle %0d: frozen in gear %0d", cyc, gear);
+    source_to(0);
+    source_to(6 * sb_len + 90);
+    show_state("frozen for a block");
+    if (model_state[ST_GEAR] != gear) fail("gear moved while frozen");
+    for (int i = 0; i < NUM_TAPS; i++) begin
+      if (model_state[ST_FFE+i] != taps[i]) fail($sformatf("FFE tap %0d moved while frozen", i));
+    end
+    drv_adapt.freeze = 0;
+    train_to_offer(8);
+    enter_data();
+    source_to(2 * sb_len);
+    drv_adapt.freeze = 1;
+    source_to(2 * sb_len + 200);
+    for (int i = 0; i < NUM_TAPS; i++) taps[i] = model_state[ST_FFE+i];
+    source_to(0);
+    source_to(2 * sb_len);
+    for (int i = 0; i < NUM_TAPS; i++) begin
+      if (model_state[ST_FFE+i] != taps[i]) fail($sformatf("FFE tap %0d tracked while frozen", i));
+    end
+    drv_adapt.freeze = 0;
+    source_to(0);
+    show_state("tracking again");
+  endtask
+
+  task automatic test_gears();
+    int lag_used;
+    int zero[NUM_TAPS];
+    int sb_len;
+    sb_len = SMALL_LEN + src_cw * CW_SYMS;
+    start_model();
+    drv_adapt.gears[0] = '{length: 8'd1, fb_shift: 4'd0, ffe_shift: 4'd0};
+    drv_adapt.gears[1] = '{length: 8'd0, fb_shift: 4'd15, ffe_shift: 4'd15};
+    drv_adapt.gears[2] = '{length: 8'd2, fb_shift: 4'd2, ffe_shift: 4'd1};
+    drv_adapt.gears[3] = '{length: 8'd5, fb_shift: 4'd11, ffe_shift: 4'd9};
+    drv_adapt.train_lead = 4'd9;
+    train_from_start(CW_PER_SB, lag_used);
+
+    // Gear 0 lasts one S2, gear 1 one S2 (length 0), gear 2 two S2, gear 3 is kept
+    for (int k = 0; k < 5; k++) begin
+      source_to((2 * k + 3) * sb_len);
+      $display("cycle %0d: after S2_%0d gear %0d", cyc, k, model_state[ST_GEAR]);
+      if (model_state[ST_GEAR] != (k == 0 ? 1 : k < 3 ? 2 : 3)) begin
+        fail($sformatf("gear %0d after S2_%0d", model_state[ST_GEAR], k));
+      end
+    end
+    source_to(0);
+    source_to(DECIDE_AGE + 8);
+    show_state("saturating gears");
+
+    // A lag near the end of the window clamps the delay to 15
+    drv_lag = 12;
+    drv_adapt.gears = ADAPT_CFG_RESET.gears;
+    drv_adapt.gears[0] = '{length: 8'd3, fb_shift: 4'd5, ffe_shift: 4'd5};
+    drv_adapt.gears[3] = '{length: 8'd0, fb_shift: 4'd7, ffe_shift: 4'd7};
+    drv_adapt.conv_run = 4'd0;
+    drv_adapt.conv_threshold = 16'hFFFF;
+    restart_at(0, EQ_MODE_TRAIN);
+    source_to(0);
+    source_to(DECIDE_AGE + 8);
+    show_state("clamped delay, first block");
+    source_to(0);
+    source_to(DECIDE_AGE + 8);
+    show_state("clamped delay, second block");
+    if (!model_state[ST_OFFER_VALID]) fail("run of 0 and the largest threshold gave no offer");
+    repeat (2) source_to(0);
+  endtask
+
+  task automatic test_converge();
+    int lag_used;
+    int blocks;
+    start_model();
+    train_from_start(CW_PER_SB_FULL, lag_used);
+    $display("cycle %0d: training from block start at lag %0d", cyc, lag_used);
+    blocks = 0;
+    while (!model_state[ST_CONVERGED] && blocks < 6) begin
+      source_to(0);
+      source_to(DECIDE_AGE + 8);
+      blocks++;
+      show_state($sformatf("full block %0d of training", blocks));
+    end
+    if (!model_state[ST_CONVERGED] || blocks > 4) begin
+      fail($sformatf("not converged within 4 full-size blocks (%0d blocks, converged %0d)", blocks,
+                     model_state[ST_CONVERGED]));
+    end else begin
+      $display("converged after %0d full-size blocks", blocks);
+    end
+  endtask
+
   initial begin
     string test;
     int blocks;
@@ -653,6 +1297,7 @@ module tb_eq;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 4;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("taps=%s", tap_mode)) tap_mode = "mild";
+    if (!$value$plusargs("profile=%s", profile_name)) profile_name = "15m";
     mild = tap_mode == "mild";
     $display("tb_eq: test %s, taps %s, block of %0d symbols, latency %0d", test, tap_mode, BLK_LEN,
              EQ_LAT);
@@ -689,6 +1334,14 @@ module tb_eq;
       "arming": test_arming();
       "timing_loss": test_timing_loss();
       "reset": test_reset();
+      "estimate": test_estimate();
+      "training": test_training(2);
+      "tracking": test_tracking(blocks);
+      "fallback": test_fallback();
+      "restart": test_restart();
+      "freeze": test_freeze();
+      "gears": test_gears();
+      "converge": test_converge();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -699,6 +1352,11 @@ module tb_eq;
 
     if (eq_ref_errors() != 0) fail("reference read a sample it did not have");
     if (checked < 1000) fail($sformatf("only %0d outputs checked", checked));
+    if (use_model) begin
+      if (status_checks < 1000 || report_checks < 1000) fail("adaptation outputs not checked");
+      $display("%0d report, %0d estimate and %0d settled register checks", report_checks, est_checks,
+               status_checks);
+    end
     if (test == "feedback" || test == "arming") begin
       if (checked_small < 1000) fail("too few small sub-block outputs checked");
       if (mild && (header_neg < 100 || header_pos < 100)) begin
@@ -713,6 +1371,7 @@ module tb_eq;
       $display("TEST PASSED");
       $finish;
     end else begin
+      error_summary();
       $display("%0d errors", errors);
       $display("TEST FAILED");
       $fatal(1);
