@@ -47,7 +47,7 @@ not exist yet.
      - Pilot-aided timing error from ADC words against known pilots, never from
        FFE outputs. The decision-directed detector in data mode anchors the FFE
        main tap.
-     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. The two-instance acquisition runs do not exist yet.
+     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. ``eq/tracking_50m`` runs 32 shortened blocks of decision-directed tracking and checks that the anchored main tap keeps its value and stays the largest tap. The two-instance acquisition runs, which close the decision-directed timing loop against the FFE, do not exist yet.
    * - 4
      - medium
      - THP change under traffic. A commits a new THP set for block N and B's

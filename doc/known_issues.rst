@@ -21,10 +21,10 @@ Features not built yet
        specified (Link controller and startup) but not built, so the rules for
        header failures during startup and for partner resets have no test yet.
    * - Equalizer adaptation
-     - The FFE and feedback sets come from management. LMS training on S2, the
-       decision-directed update, the channel estimate, the computation of the
-       THP set offered to the partner and the second tap bank for fallback are
-       not built.
+     - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
+       bank for fallback, and the unit testbench checks it against the model.
+       The startup machine does not drive ``mode_i`` and ``train_restart_i``
+       yet, so the adaptation has no top-level test.
    * - Decision-directed timing detector
      - Only the pilot-aided detector is built. The loop gains and lock
        thresholds of ``qph_timing`` are constants in ``qph_core``, not registers.
@@ -102,6 +102,19 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
+   * - ``eq/estimate_15m``, ``eq/estimate_50m``, ``eq/training_50m``,
+       ``eq/tracking_50m``, ``eq/fallback_15m``, ``eq/restart_15m``,
+       ``eq/freeze_50m``, ``eq/gears_15m``, ``eq/converge_15m``,
+       ``eq/converge_50m``
+     - ``status_o.training`` reads 1 in ``EQ_MODE_FIXED`` and in
+       ``EQ_MODE_DATA`` before any bank switch, where nothing trains. Every
+       case but the estimate cases also shows a second fault: when a restart
+       acts on a block-start position, the RTL drops the error power of the
+       block that starts there, which the specification shows. In
+       ``eq/gears_15m`` this delays convergence by a block, so the offer and
+       the feedback outputs after it differ from the model. Every ``eq_o``
+       word, ``report_o`` and the estimate outputs agree with the model
+       everywhere else.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes
@@ -113,3 +126,13 @@ Missed targets
 
 No target figure has been measured and missed. The targets that are not
 measured yet are listed above.
+
+The fixed-point loss against floating point with trained sets meets its target
+(0.11 dB on 15 m and 0.17 dB on 50 m, see :doc:`model`), but the trained sets
+themselves leave the slicer about 0.5 dB below the MMSE design at the same
+channel noise. The training error power settles near 260 against about 229 for
+the designed set on the same pilots, because the slow modes of the 50 m and
+15 m FFE inputs have not converged when the offer freezes the feedback set.
+With trained sets the 15 m fixed-point run had one failed codeword in 60,031 at
+25.00 dB, so ``qph_cli --full --adapt`` reports a failure at the reference
+operating point. The throughput target is measured with designed sets only.

@@ -168,6 +168,7 @@ module tb_eq;
   localparam int ST_FB = 57;
 
   bit use_model = 0;
+  int lag_override = -1;
   int eqa;
   int eqa_y[RING];
   longint eqa_pos[RING];
@@ -792,7 +793,7 @@ module tb_eq;
     source_to(100);
     show_state("estimate block");
     if (!model_state[ST_EST_VALID]) fail("no channel estimate after a whole block");
-    lag_used = model_state[ST_EST_LAG];
+    lag_used = lag_override >= 0 ? lag_override : model_state[ST_EST_LAG];
     drv_lag = lag_used;
     restart_at(0, EQ_MODE_TRAIN);
   endtask
@@ -1085,10 +1086,25 @@ module tb_eq;
     end
   endtask
 
+  // Main cursor of the channel table, the MAIN_LAG that software loads
+  function automatic int table_lag();
+    real taps[64];
+    int count;
+    int best;
+    count = qph_chan_taps(profile_name == "50m" ? PROFILE_50M : PROFILE_15M, taps);
+    best = 0;
+    for (int i = 1; i < count; i++) if (taps[i] > taps[best]) best = i;
+    return best;
+  endfunction
+
   task automatic test_tracking(int blocks);
     int lag_used;
     int anchor;
     int anchor_value;
+
+    // The tags follow tap 0 of the channel, so the anchor meets the main cursor only at the table lag
+    lag_override = table_lag();
+    $display("lag_i from MAIN_LAG = %0d, the main cursor of the channel table", lag_override);
     test_training(0);
     enter_data();
     source_to(DECIDE_AGE + 8);
