@@ -759,8 +759,9 @@ each run. The block schedule uses ``CW_PER_SB`` = 1.
      - estimate, restart in ``EQ_MODE_TRAIN``, training to the offer and two
        blocks more
    * - ``tracking_50m``
-     - training, then 32 blocks in ``EQ_MODE_DATA`` on precoded data with the
-       offered set, anchor tap unchanged and the largest tap at the anchor
+     - training with ``lag_i`` at the main cursor of the channel table (3),
+       then 32 blocks in ``EQ_MODE_DATA`` on precoded data with the offered
+       set, anchor tap unchanged and the largest tap at the anchor
    * - ``fallback_15m``
      - training and Data, then a fallback restart in mid-block, the training
        bank converging to a new offer while bank ``L`` tracks, a block start
@@ -787,7 +788,11 @@ block start. The register values on ``status_o`` have no cycle timing of their
 own, so each field is compared once the model has held it for 64 cycles. The
 line comes from the model transmitter and the C channel at 25.01 dB, with zero
 data sub-blocks in training and data precoded with the offered set in Data.
-The cases run with the unit's ``CW_PER_SB`` of 1, so in the full-size cases the
+The testbench tags every ADC word with the symbol whose channel tap 0 falls on
+it, as the model does, and no acquisition moves the tags with ``lag_i``. On the
+50 m channel the estimate (2) then places the anchor one tap before the largest
+FFE tap, so the tracking case drives ``lag_i`` with the table value, as software
+would load ``MAIN_LAG``. The cases run with the unit's ``CW_PER_SB`` of 1, so in the full-size cases the
 block timing of the management sets times out inside each block, which the
 adaptation does not use. The timing part of design review row 3 (the
 decision-directed timing loop walking the main tap) needs the timing loop and
