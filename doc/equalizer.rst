@@ -777,6 +777,9 @@ each run. The block schedule uses ``CW_PER_SB`` = 1.
      - gear registers at the ends of their ranges (a ``LENGTH`` of 0, shifts 0
        and 15) with saturating accumulators, a ``TRAIN_LEAD`` of 9, a lag of 12
        that clamps ``D`` to 15, ``EQ_CONV.RUN`` of 0
+   * - ``gaps_15m``
+     - training, then Data and fallback with one cycle in 16 without a sample
+       inside data sub-blocks
    * - ``converge_15m``, ``converge_50m``
      - full-size blocks at 25.01 dB, converged within 4 blocks of the restart
 

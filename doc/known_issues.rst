@@ -104,8 +104,8 @@ Failing tests
        without ``rx_er``.
    * - ``eq/estimate_15m``, ``eq/estimate_50m``, ``eq/training_50m``,
        ``eq/tracking_50m``, ``eq/fallback_15m``, ``eq/restart_15m``,
-       ``eq/freeze_50m``, ``eq/gears_15m``, ``eq/converge_15m``,
-       ``eq/converge_50m``
+       ``eq/freeze_50m``, ``eq/gears_15m``, ``eq/gaps_15m``,
+       ``eq/converge_15m``, ``eq/converge_50m``
      - ``status_o.training`` reads 1 in ``EQ_MODE_FIXED`` and in
        ``EQ_MODE_DATA`` before any bank switch, where nothing trains. Every
        case but the estimate cases also shows a second fault: when a restart

@@ -168,6 +168,8 @@ module tb_eq;
   localparam int ST_FB = 57;
 
   bit use_model = 0;
+  bit data_gaps = 0;
+  int gap_count = 0;
   int lag_override = -1;
   int eqa;
   int eqa_y[RING];
@@ -475,7 +477,12 @@ module tb_eq;
     if (make_stimulus) begin
       drv_valid = !(gaps && !tags_on && $urandom_range(0, 31) == 0);
       drv_smp   = adc_word();
-      if (src_on) begin
+      if (src_on && data_gaps && gap_here()) begin
+        drv_valid = 0;
+        drv_smp = 0;
+        drv_tag = tag_at(blk_pos, src_cw);
+        gap_count++;
+      end else if (src_on) begin
         source_next();
       end else if (tags_on) begin
         drv_tag = tag_at(blk_pos);
@@ -733,6 +740,14 @@ module tb_eq;
     blk_pos = 0;
     $display("cycle %0d: line source on %s at %0.2f dB, %0d codewords a sub-block, %s data", cyc,
              profile_name, snr_db, cw_per_sb, zero_data ? "zero" : "precoded");
+  endfunction
+
+  // Cycles without a sample fall inside data sub-blocks, away from the small sub-blocks
+  function automatic bit gap_here();
+    rx_tag_t next;
+    next = tag_at(blk_pos, src_cw);
+    return next.kind == SB_DATA && next.sym >= 40 && next.sym < 13'(src_cw * CW_SYMS - 40)
+        && $urandom_range(0, 15) == 0;
   endfunction
 
   function automatic void source_next();
@@ -1284,6 +1299,21 @@ module tb_eq;
     repeat (2) source_to(0);
   endtask
 
+  task automatic test_gaps();
+    int lag_used;
+    int sb_len;
+    sb_len = SMALL_LEN + src_cw * CW_SYMS;
+    test_training(0);
+    data_gaps = 1;
+    enter_data();
+    repeat (3) source_to(0);
+    show_state($sformatf("Data with %0d cycles without a sample", gap_count));
+    restart_at(5 * sb_len + 200, EQ_MODE_FALLBACK);
+    repeat (3) source_to(0);
+    show_state($sformatf("fallback with %0d cycles without a sample", gap_count));
+    if (gap_count < 1000) fail("too few cycles without a sample");
+  endtask
+
   task automatic test_converge();
     int lag_used;
     int blocks;
@@ -1358,6 +1388,7 @@ module tb_eq;
       "freeze": test_freeze();
       "gears": test_gears();
       "converge": test_converge();
+      "gaps": test_gaps();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
