@@ -358,11 +358,13 @@ streams run in fixed-point mode.
        ``TRAIN_LEAD``, ``EST_SHIFT``, the four gears as ``FFE_SHIFT``,
        ``FB_SHIFT``, ``LENGTH``, then ``EQ_TRACK.SHIFT``, the threshold and the
        run, with the management set last)
-   * - ``qph_dpi_eqa_pull(h, rec[6])``, ``_state(h, st[73])``
-     - position, valid, ``eq_o``, training flag, error and ``D``; mode, lag,
-       gear, converged, offer valid, training, estimate valid and lag, error
-       power, then the offer, the estimate registers, the live FFE and the live
-       feedback taps
+   * - ``qph_dpi_eqa_pull(h, rec[6])``
+     - position, valid, ``eq_o``, training flag, error and ``D`` of the next
+       output
+   * - ``qph_dpi_eqa_state(h, st[73])``
+     - mode, lag, gear, converged, offer valid, training, estimate valid and
+       lag, error power, then the offer, the estimate registers, the live FFE
+       and the live feedback taps
    * - ``qph_dpi_rx_pull_byte(h, data, dv, er)``,
        ``_pull_cw(h, block, cw_num, fail, count)``, ``_pull_sym(h, rec[6])``,
        ``_pull_point(h, rec[7])``, ``_pull_blk(h, blk[3], error)``,
