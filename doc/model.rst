@@ -152,6 +152,9 @@ The model settles the following points where the specification leaves room.
 * A bank event discards the pending updates of both banks.
 * ``TRAINING`` reads 1 in ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` until a
   switch, whatever ``FREEZE`` is.
+* ``EST_SHIFT`` is taken in the decision cycle of the block start that
+  publishes the estimate. The unit reads it during the lag search that follows,
+  so the testbench changes it only far from block starts.
 
 Decisions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
