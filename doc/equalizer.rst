@@ -816,9 +816,10 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
        set, anchor tap unchanged and the largest tap at the anchor
    * - ``fallback_15m``
      - training and Data, then a fallback restart in mid-block, the training
-       bank converging to a new offer while bank ``L`` tracks, a block start
-       without ``psw_next_i``, the bank switch at the named block start and
-       Data again
+       bank converging to a new offer while bank ``L`` tracks and ``psw_next_i``
+       is held high (no switch at the block start that takes the offer), a
+       block start without ``psw_next_i``, the bank switch at the named block
+       start and Data again
    * - ``restart_15m``
      - restarts inside S2_3 with updates in flight, on a block-start position,
        two pulses back to back, and in ``EQ_MODE_DATA``

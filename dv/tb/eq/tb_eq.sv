@@ -1149,6 +1149,9 @@ module tb_eq;
     repeat (2) source_to(0);
     restart_at(SMALL_LEN + 300, EQ_MODE_FALLBACK);
     show_state("fallback started");
+
+    // An announcement at the block start that takes the offer does not switch yet
+    set_psw(1, 1);
     b = 0;
     while (!model_state[ST_OFFER_VALID] && b < 8) begin
       source_to(0);
@@ -1156,6 +1159,7 @@ module tb_eq;
       b++;
       show_state($sformatf("fallback block %0d", b));
     end
+    set_psw(0, 0);
     if (!model_state[ST_OFFER_VALID]) fail("no offer in fallback");
 
     // A block start that the partner does not name keeps the banks
