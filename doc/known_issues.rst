@@ -130,9 +130,11 @@ measured yet are listed above.
 The fixed-point loss against floating point with trained sets meets its target
 (0.11 dB on 15 m and 0.17 dB on 50 m, see :doc:`model`), but the trained sets
 themselves leave the slicer about 0.5 dB below the MMSE design at the same
-channel noise. The training error power settles near 260 against about 229 for
-the designed set on the same pilots, because the slow modes of the 50 m and
-15 m FFE inputs have not converged when the offer freezes the feedback set.
+channel noise. On 50 m at 25.01 dB the training error power settles near 260
+against about 229 for the designed set on the same pilots, and neither 20
+blocks of training nor 8 blocks of tracking in Data bring it down (``qph_cli
+--adapt --profile 50m --snr 25.01:25.01:1 --train-blocks 20 --track-blocks 8
+--verbose``). The cause has not been found.
 With trained sets the 15 m fixed-point run had one failed codeword in 60,031 at
 25.00 dB, so ``qph_cli --full --adapt`` reports a failure at the reference
 operating point. The throughput target is measured with designed sets only.
