@@ -60,3 +60,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv"
 // The synchronized reset also feeds the assertion macros of every unit
 lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"
+// The statistics package serves units in three domains; a unit linted alone uses few of its constants
+lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_stats_pkg.sv"
+// Assertions in the payload test and statistics units disable on the asynchronous resets
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_prbs_gen.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_prbs_check.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link_quality.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_stats_*.sv" -match "*rst_*"
+lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_mgmt_stats.sv" -match "*rst_*"

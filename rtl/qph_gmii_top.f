@@ -6,6 +6,7 @@ rtl/rx/qph_bch_dec_pkg.sv
 rtl/tx/qph_pcs_tx_pkg.sv
 rtl/mgmt/qph_regs_pkg.sv
 rtl/mgmt/qph_mgmt_pkg.sv
+rtl/mgmt/qph_stats_pkg.sv
 rtl/rx/qph_acq_pkg.sv
 rtl/common/qph_sync.sv
 rtl/common/qph_reset_sync.sv
@@ -37,12 +38,15 @@ rtl/tx/qph_pcs_tx_adapter.sv
 rtl/tx/qph_pcs_tx_enc.sv
 rtl/tx/qph_pcs_tx_gearbox.sv
 rtl/tx/qph_pcs_tx.sv
+rtl/tx/qph_prbs_gen.sv
 rtl/tx/qph_pilot_gen.sv
 rtl/tx/qph_hdr_builder.sv
 rtl/tx/qph_tx_framer.sv
 rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
 rtl/rx/qph_link.sv
+rtl/rx/qph_link_quality.sv
+rtl/rx/qph_prbs_check.sv
 rtl/mgmt/qph_mgmt_counter.sv
 rtl/mgmt/qph_rx_stats.sv
 rtl/mgmt/qph_client_stats.sv
@@ -50,6 +54,9 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_stats_client.sv
+rtl/mgmt/qph_stats_rx.sv
+rtl/mgmt/qph_mgmt_stats.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv

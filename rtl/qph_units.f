@@ -59,6 +59,7 @@ rtl/rx/qph_link.sv
 // unit: qph_mgmt
 rtl/mgmt/qph_regs_pkg.sv
 rtl/mgmt/qph_mgmt_pkg.sv
+rtl/mgmt/qph_stats_pkg.sv
 rtl/mgmt/qph_mgmt_counter.sv
 rtl/mgmt/qph_rx_stats.sv
 rtl/mgmt/qph_client_stats.sv
@@ -66,9 +67,19 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_stats_client.sv
+rtl/mgmt/qph_stats_rx.sv
+rtl/mgmt/qph_mgmt_stats.sv
 rtl/mgmt/qph_mgmt.sv
+// unit: qph_prbs_gen
+// unit: qph_prbs_check
+// unit: qph_link_quality
+rtl/tx/qph_prbs_gen.sv
+rtl/rx/qph_prbs_check.sv
+rtl/rx/qph_link_quality.sv
 // unit: qph_rx_stats
 // unit: qph_client_stats
+// unit: qph_mgmt_stats
 // unit: qph_acq
 rtl/rx/qph_acq_pkg.sv
 rtl/rx/qph_acq_corr.sv

@@ -6,6 +6,7 @@ module qph_mgmt
   import qph_pkg::*;
   import qph_eq_pkg::*;
   import qph_mgmt_pkg::*;
+  import qph_stats_pkg::*;
 #(
     parameter logic [31:0] PHY_ID = '0
 ) (
@@ -87,12 +88,27 @@ module qph_mgmt
     input logic   frame_cut_i,
     input count_t idle_insert_count_i,
     input count_t idle_delete_count_i,
-    input count_t ebuf_bad_frame_count_i
+    input count_t ebuf_bad_frame_count_i,
+
+    // Statistics and payload test
+    output logic         prbs_tx_enable_o,
+    output logic         prbs_rx_enable_o,
+    input  prbs_step_t   prbs_bits_i,
+    input  prbs_step_t   prbs_errors_i,
+    input  logic         prbs_locked_i,
+    input  quality_t     link_quality_i,
+    input  logic         client_tx_en_i,
+    input  logic         client_tx_er_i,
+    input  logic         client_rx_dv_i,
+    input  logic         client_rx_er_i,
+    input  axis_status_t axis_status_i
 );
 
   mdio_req_t mdio_req;
   logic rsp_valid;
   logic [15:0] rsp_data;
+  logic [15:0] regfile_rdata;
+  logic [15:0] stats_rdata;
   settings_t settings;
   logic sw_reset;
   ext_req_t coef_req;
@@ -163,7 +179,7 @@ module qph_mgmt
       .rst_ni      (rst_mgmt_ni),
       .req_i       (mdio_req),
       .rsp_valid_o (rsp_valid),
-      .rsp_data_o  (rsp_data),
+      .rsp_data_o  (regfile_rdata),
       .settings_o  (settings),
       .sw_reset_o  (sw_reset),
       .coef_req_o  (coef_req),
@@ -353,6 +369,38 @@ module qph_mgmt
   assign counters[CNT_RX_IDLE_DELETE] = client_snap.idle_delete;
   assign counters[CNT_EBUF_BAD_FRAME] = client_snap.ebuf_bad_frame;
 
+  // Statistics registers, merged into the answer of the register file
+  qph_mgmt_stats u_stats (
+      .clk_tx_i           (clk_tx_i),
+      .rst_mgmt_ni        (rst_mgmt_ni),
+      .req_i              (coef_req),
+      .rdata_o            (stats_rdata),
+      .prbs_tx_enable_o   (prbs_tx_enable_o),
+      .cw_corrected_i     (rx_snap.count[CNT_CW_CORRECTED]),
+      .cw_fail_i          (rx_snap.count[CNT_CW_FAIL]),
+      .clk_rx_i           (clk_rx_i),
+      .rst_rx_ni          (rst_rx_ni),
+      .rst_rx_stats_ni    (rst_rx_stats_n),
+      .prbs_rx_enable_o   (prbs_rx_enable_o),
+      .prbs_bits_i        (prbs_bits_i),
+      .prbs_errors_i      (prbs_errors_i),
+      .prbs_locked_i      (prbs_locked_i),
+      .link_quality_i     (link_quality_i),
+      .clk_client_i       (clk_client_i),
+      .rst_client_ni      (rst_client_ni),
+      .rst_client_stats_ni(rst_client_stats_n),
+      .tx_en_i            (client_tx_en_i),
+      .tx_er_i            (client_tx_er_i),
+      .rx_dv_i            (client_rx_dv_i),
+      .rx_er_i            (client_rx_er_i),
+      .frame_drop_i       (frame_drop_i),
+      .axis_status_i      (axis_status_i)
+  );
+
+  assign rsp_data = regfile_rdata | stats_rdata;
+
+  `QPH_ASSERT(StatsAlone, clk_tx_i, rst_mgmt_ni,
+              rsp_valid && stats_rdata != '0 |-> regfile_rdata == '0)
   `QPH_ASSERT_KNOWN(MdioKnown, clk_tx_i, rst_mgmt_ni, {mdio_oe_o, mdio_o})
   `QPH_ASSERT_KNOWN(CommitKnown, clk_tx_i, rst_mgmt_ni, thp_commit_o)
   `QPH_ASSERT_KNOWN(EqCommitKnown, clk_rx_i, rst_rx_ni, eq_cfg_valid_o)

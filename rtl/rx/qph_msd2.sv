@@ -46,7 +46,11 @@ module qph_msd2
     // Status, client domain
     output count_t                      idle_insert_count_o,
     output count_t                      idle_delete_count_o,
-    output count_t                      ebuf_bad_frame_count_o
+    output count_t                      ebuf_bad_frame_count_o,
+
+    // Merged payload for the test checker
+    output logic   chunk_valid_o,
+    output chunk_t chunk_o
 );
 
   localparam int unsigned ENTRY_W = $bits(ebuf_entry_t);
@@ -113,6 +117,9 @@ module qph_msd2
       .cw_fail_count_o       (cw_fail_count_o),
       .bits_corrected_count_o(bits_corrected_count_o)
   );
+
+  assign chunk_valid_o = chunk_valid;
+  assign chunk_o       = chunk;
 
   qph_msd2_align u_align (
       .clk_i                 (clk_rx_i),

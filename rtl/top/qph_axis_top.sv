@@ -51,21 +51,15 @@ module qph_axis_top
     output logic rx_frame_empty_o
 );
 
-  logic       rst_client_n;
-  logic [7:0] gmii_txd;
-  logic       gmii_tx_en;
-  logic       gmii_tx_er;
-  logic [7:0] gmii_rxd;
-  logic       gmii_rx_dv;
-  logic       gmii_rx_er;
-
-  // Synchronize the adapter reset
-  qph_reset_sync u_rst_client (
-      .clk_i   (clk_client_i),
-      .rst_ni  (rst_client_n_i),
-      .sw_rst_i(1'b0),
-      .rst_no  (rst_client_n)
-  );
+  logic                              rst_client_n;
+  logic                              tx_ready;
+  qph_stats_pkg::axis_status_t       axis_status;
+  logic                        [7:0] gmii_txd;
+  logic                              gmii_tx_en;
+  logic                              gmii_tx_er;
+  logic                        [7:0] gmii_rxd;
+  logic                              gmii_rx_dv;
+  logic                              gmii_rx_er;
 
   // Packets to bytes
   qph_axis_tx_adapter u_tx_adapter (
@@ -77,6 +71,7 @@ module qph_axis_top
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
+      .line_ready_i   (tx_ready),
       .gmii_txd_o     (gmii_txd),
       .gmii_tx_en_o   (gmii_tx_en),
       .gmii_tx_er_o   (gmii_tx_er),
@@ -87,28 +82,31 @@ module qph_axis_top
       .CW_PER_SB(CW_PER_SB),
       .PHY_ID   (PHY_ID)
   ) u_core (
-      .clk_tx_i      (clk_tx_i),
-      .clk_rx_i      (clk_rx_i),
-      .clk_client_i  (clk_client_i),
-      .rst_tx_n_i    (rst_tx_n_i),
-      .rst_rx_n_i    (rst_rx_n_i),
-      .rst_client_n_i(rst_client_n_i),
-      .rst_mgmt_n_i  (rst_mgmt_n_i),
-      .dac_o         (dac_o),
-      .adc_i         (adc_i),
-      .pga_gain_o    (pga_gain_o),
-      .pll_freq_o    (pll_freq_o),
-      .mdc_i         (mdc_i),
-      .mdio_i        (mdio_i),
-      .mdio_o        (mdio_o),
-      .mdio_oe_o     (mdio_oe_o),
-      .phy_addr_i    (phy_addr_i),
-      .gmii_txd_i    (gmii_txd),
-      .gmii_tx_en_i  (gmii_tx_en),
-      .gmii_tx_er_i  (gmii_tx_er),
-      .gmii_rxd_o    (gmii_rxd),
-      .gmii_rx_dv_o  (gmii_rx_dv),
-      .gmii_rx_er_o  (gmii_rx_er)
+      .clk_tx_i         (clk_tx_i),
+      .clk_rx_i         (clk_rx_i),
+      .clk_client_i     (clk_client_i),
+      .rst_tx_n_i       (rst_tx_n_i),
+      .rst_rx_n_i       (rst_rx_n_i),
+      .rst_client_n_i   (rst_client_n_i),
+      .rst_mgmt_n_i     (rst_mgmt_n_i),
+      .dac_o            (dac_o),
+      .adc_i            (adc_i),
+      .pga_gain_o       (pga_gain_o),
+      .pll_freq_o       (pll_freq_o),
+      .mdc_i            (mdc_i),
+      .mdio_i           (mdio_i),
+      .mdio_o           (mdio_o),
+      .mdio_oe_o        (mdio_oe_o),
+      .phy_addr_i       (phy_addr_i),
+      .gmii_txd_i       (gmii_txd),
+      .gmii_tx_en_i     (gmii_tx_en),
+      .gmii_tx_er_i     (gmii_tx_er),
+      .gmii_rxd_o       (gmii_rxd),
+      .gmii_rx_dv_o     (gmii_rx_dv),
+      .gmii_rx_er_o     (gmii_rx_er),
+      .client_rst_n_o   (rst_client_n),
+      .client_tx_ready_o(tx_ready),
+      .axis_status_i    (axis_status)
   );
 
   // Bytes to packets
@@ -128,5 +126,13 @@ module qph_axis_top
       .packet_drop_o  (rx_packet_drop_o),
       .frame_empty_o  (rx_frame_empty_o)
   );
+
+  // Count the status pulses in management
+  assign axis_status = '{
+          tx_packet_dry: tx_packet_dry_o,
+          rx_packet_cut: rx_packet_cut_o,
+          rx_packet_drop: rx_packet_drop_o,
+          rx_frame_empty: rx_frame_empty_o
+      };
 
 endmodule

@@ -19,6 +19,9 @@ module qph_axis_tx_adapter
     input  logic                         s_axis_tvalid_i,
     output logic                         s_axis_tready_o,
 
+    // The transmit datapath is out of reset and the link is up
+    input logic line_ready_i,
+
     // Client bytes to the core
     output logic [7:0] gmii_txd_o,
     output logic       gmii_tx_en_o,
@@ -65,8 +68,8 @@ module qph_axis_tx_adapter
   logic       [AXIS_LANES:0] keep_ext;
   logic                      beat_end;
 
-  // Accept beats only out of reset and with room
-  assign s_axis_tready_o = up_q && count_q != (PTR_W + 1)'(BEATS);
+  // Accept beats only out of reset, with the line ready and with room
+  assign s_axis_tready_o = up_q && line_ready_i && count_q != (PTR_W + 1)'(BEATS);
   assign push = s_axis_tvalid_i && s_axis_tready_o;
 
   assign head = beat_q[rd_ptr_q];
@@ -197,6 +200,7 @@ module qph_axis_tx_adapter
   `QPH_ASSERT(a_s_keep_full, clk_i, rst_ni,
               s_axis_tvalid_i && !s_axis_tlast_i |-> s_axis_tkeep_i == '1)
   `QPH_ASSERT(a_s_no_reset_transfer, clk_i, 1'b1, !rst_ni |-> !s_axis_tready_o)
+  `QPH_ASSERT(a_s_no_idle_line_transfer, clk_i, rst_ni, !line_ready_i |-> !s_axis_tready_o)
   `QPH_ASSERT_KNOWN(a_s_valid_known, clk_i, rst_ni, s_axis_tvalid_i)
 
   // Buffer and byte path

@@ -36,7 +36,12 @@ module qph_core
     input  logic       gmii_tx_er_i,
     output logic [7:0] gmii_rxd_o,
     output logic       gmii_rx_dv_o,
-    output logic       gmii_rx_er_o
+    output logic       gmii_rx_er_o,
+
+    // Client reset and transmit readiness for the adapters, client domain
+    output logic                        client_rst_n_o,
+    output logic                        client_tx_ready_o,
+    input  qph_stats_pkg::axis_status_t axis_status_i
 );
 
   // Timing loop settings fixed in this release
@@ -169,6 +174,18 @@ module qph_core
   count_t idle_delete_count;
   count_t ebuf_bad_frame_count;
 
+  // Payload test and statistics
+  logic [6:0] pcs_bits;
+  logic prbs_tx_enable;
+  logic prbs_rx_enable;
+  logic chunk_valid;
+  qph_msd2_pkg::chunk_t chunk;
+  qph_stats_pkg::prbs_step_t prbs_bits;
+  qph_stats_pkg::prbs_step_t prbs_errors;
+  logic prbs_locked;
+  qph_stats_pkg::quality_t link_quality;
+  logic tx_up_client;
+
   // Crossings
   logic [2:0] link_state_tx;
   link_state_e tx_state;
@@ -228,7 +245,7 @@ module qph_core
       .client_frame_cut_o (client_frame_cut),
       .clk_tx_i           (clk_tx_i),
       .rst_tx_ni          (rst_tx_n),
-      .pay_bits_o         (pay_bits),
+      .pay_bits_o         (pcs_bits),
       .pay_take_i         (pay_take),
       .pay_take7_i        (pay_take7),
       .pay_blk_first_i    (pay_blk_first),
@@ -238,6 +255,18 @@ module qph_core
       .tx_frame_cut_o     (tx_frame_cut),
       .tx_fill_valid_o    (tx_fill_valid),
       .tx_fill_o          (tx_fill)
+  );
+
+  // Payload PRBS in place of the PCS stream
+  qph_prbs_gen u_prbs_gen (
+      .clk_i          (clk_tx_i),
+      .rst_ni         (rst_tx_n),
+      .enable_i       (prbs_tx_enable),
+      .pcs_bits_i     (pcs_bits),
+      .pay_bits_o     (pay_bits),
+      .pay_take_i     (pay_take),
+      .pay_take7_i    (pay_take7),
+      .pay_blk_first_i(pay_blk_first)
   );
 
   // MLCC encoder
@@ -452,7 +481,37 @@ module qph_core
       .ebuf_fill_sample_o    (ebuf_fill),
       .idle_insert_count_o   (idle_insert_count),
       .idle_delete_count_o   (idle_delete_count),
-      .ebuf_bad_frame_count_o(ebuf_bad_frame_count)
+      .ebuf_bad_frame_count_o(ebuf_bad_frame_count),
+      .chunk_valid_o         (chunk_valid),
+      .chunk_o               (chunk)
+  );
+
+  // Payload PRBS checker
+  qph_prbs_check u_prbs_check (
+      .clk_i        (clk_rx_i),
+      .rst_ni       (rst_rx_n),
+      .enable_i     (prbs_rx_enable),
+      .chunk_valid_i(chunk_valid),
+      .chunk_bits_i (chunk.bits),
+      .chunk_long_i (chunk.long_chunk),
+      .bits_o       (prbs_bits),
+      .errors_o     (prbs_errors),
+      .locked_o     (prbs_locked)
+  );
+
+  // Link quality from the decoder results
+  qph_link_quality #(
+      .CW_PER_SB(CW_PER_SB)
+  ) u_link_quality (
+      .clk_i          (clk_rx_i),
+      .rst_ni         (rst_rx_n),
+      .dec_valid_i    (dec_valid),
+      .dec_first_i    (dec_first),
+      .dec_fail_i     (dec_fail),
+      .dec_ignore_i   (!link_up),
+      .dec_count_i    (dec_count),
+      .dec_blk_first_i(dec_tag.blk_first),
+      .quality_o      (link_quality)
   );
 
   // Link controller
@@ -508,6 +567,17 @@ module qph_core
       .d_i   (link_up),
       .q_o   (link_up_client)
   );
+
+  // Hold the client ports while the transmitter is in reset or the link is down
+  qph_sync u_tx_up_to_client (
+      .clk_i (clk_client_i),
+      .rst_ni(rst_client_n),
+      .d_i   (rst_tx_n),
+      .q_o   (tx_up_client)
+  );
+
+  assign client_rst_n_o    = rst_client_n;
+  assign client_tx_ready_o = tx_up_client && link_up_client;
 
   // Management
   qph_mgmt #(
@@ -574,7 +644,18 @@ module qph_core
       .frame_cut_i             (client_frame_cut),
       .idle_insert_count_i     (idle_insert_count),
       .idle_delete_count_i     (idle_delete_count),
-      .ebuf_bad_frame_count_i  (ebuf_bad_frame_count)
+      .ebuf_bad_frame_count_i  (ebuf_bad_frame_count),
+      .prbs_tx_enable_o        (prbs_tx_enable),
+      .prbs_rx_enable_o        (prbs_rx_enable),
+      .prbs_bits_i             (prbs_bits),
+      .prbs_errors_i           (prbs_errors),
+      .prbs_locked_i           (prbs_locked),
+      .link_quality_i          (link_quality),
+      .client_tx_en_i          (gmii_tx_en_i),
+      .client_tx_er_i          (gmii_tx_er_i),
+      .client_rx_dv_i          (gmii_rx_dv_o),
+      .client_rx_er_i          (gmii_rx_er_o),
+      .axis_status_i           (axis_status_i)
   );
 
   `QPH_ASSERT_KNOWN(a_dac_known, clk_tx_i, rst_tx_n, dac_o)

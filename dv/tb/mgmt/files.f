@@ -9,6 +9,7 @@ rtl/rx/qph_msd2_pkg.sv
 rtl/tx/qph_pcs_tx_pkg.sv
 rtl/mgmt/qph_regs_pkg.sv
 rtl/mgmt/qph_mgmt_pkg.sv
+rtl/mgmt/qph_stats_pkg.sv
 rtl/common/qph_sync.sv
 rtl/common/qph_reset_sync.sv
 rtl/common/qph_cdc_link.sv
@@ -20,6 +21,9 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_stats_client.sv
+rtl/mgmt/qph_stats_rx.sv
+rtl/mgmt/qph_mgmt_stats.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/tx/qph_pilot_gen.sv
 rtl/tx/qph_hdr_builder.sv

@@ -178,6 +178,8 @@ module tb_mgmt;
   logic [TX_DATA_LEAD-1:0] req_delay_q;
   dac_word_t dac;
 
+  `include "tb_mgmt_stats_env.svh"
+
   qph_mgmt #(
       .PHY_ID(32'h0000_0000)
   ) u_dut (
@@ -242,7 +244,18 @@ module tb_mgmt;
       .frame_cut_i             (frame_cut),
       .idle_insert_count_i     (client_total[0]),
       .idle_delete_count_i     (client_total[1]),
-      .ebuf_bad_frame_count_i  (client_total[2])
+      .ebuf_bad_frame_count_i  (client_total[2]),
+      .prbs_tx_enable_o        (prbs_tx_enable),
+      .prbs_rx_enable_o        (prbs_rx_enable),
+      .prbs_bits_i             (prbs_bits),
+      .prbs_errors_i           (prbs_errors),
+      .prbs_locked_i           (prbs_locked),
+      .link_quality_i          (link_quality),
+      .client_tx_en_i          (client_tx_en),
+      .client_tx_er_i          (client_tx_er),
+      .client_rx_dv_i          (client_rx_dv),
+      .client_rx_er_i          (client_rx_er),
+      .axis_status_i           (axis_status)
   );
 
   qph_tx_framer #(
@@ -982,6 +995,7 @@ module tb_mgmt;
   endtask
 
   `include "tb_mgmt_cases.svh"
+  `include "tb_mgmt_stats_cases.svh"
 
   // ---------------------------------------------------------------------------
   // Main sequence
@@ -1030,6 +1044,7 @@ module tb_mgmt;
       "rx_reset": case_rx_reset();
       "client_reset": case_client_reset();
       "sw_reset": case_sw_reset();
+      "stats": case_stats();
       default: check(1'b0, {"unknown case ", case_name});
     endcase
 
