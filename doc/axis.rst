@@ -21,8 +21,9 @@ gives one GMII byte per ``clk_client_i`` cycle at 125 MHz:
    * - ``qph_axis_pkg``
      - beat type, states and constants of both adapters
 
-Both adapters run on ``clk_client_i`` and share one reset, ``rst_client_n_i``
-passed through a ``qph_reset_sync`` in ``qph_axis_top``. The design file list is
+Both adapters run on ``clk_client_i`` and share the client reset of the core
+(``client_rst_n_o`` of ``qph_core``), which is ``rst_client_n_i`` or the
+software reset, released through a ``qph_reset_sync``. The design file list is
 ``rtl/qph_axis_top.f``.
 
 Stream format
@@ -107,15 +108,18 @@ The clocks, resets, line and management ports are those of ``qph_gmii_top``.
      - pulse: a frame ended before any packet byte and was not delivered
 
 The four status pulses are one ``clk_client_i`` cycle long and at most one of
-the three receive pulses is high in a cycle. The management unit does not count
-them yet, so you count them outside the core if you need the figures.
+the three receive pulses is high in a cycle. The management unit counts them
+(``STAT_TX_PACKET_DRY``, ``STAT_RX_PACKET_CUT``, ``STAT_RX_DROPPED`` and
+``STAT_RX_FRAME_EMPTY`` in :doc:`interface`).
 
 Transmit adapter
 ----------------
 
 Accepted beats go into a buffer of four beats (parameter ``BEATS``) held in
-flops. ``s_axis_tready_o`` is high when the adapter is out of reset and the
-buffer has room, and it does not depend on ``s_axis_tvalid_i``. The byte path
+flops. ``s_axis_tready_o`` is high when the adapter is out of reset, the line is
+ready and the buffer has room, and it does not depend on ``s_axis_tvalid_i``.
+The line is ready (``line_ready_i``, from ``client_tx_ready_o`` of the core)
+while the transmitter of the core is out of reset and the link is up. The byte path
 reads the buffer one byte a cycle, so over a long packet the sink takes one
 beat in eight cycles.
 
@@ -203,21 +207,23 @@ Resets
 
 While the client domain is in reset, ``s_axis_tready_o`` and
 ``m_axis_tvalid_o`` are low, both buffers are empty and ``gmii_tx_en`` is low.
-``s_axis_tready_o`` rises in the second cycle after the reset ends, so a beat
-offered in the first cycle is taken one cycle later. Packets in flight at the
-reset are lost on both sides and the core ends a frame on the line with an
-error code, as the specification describes for ``rst_client_n_i``. A sink that
-shares the reset drops its partial packet.
+The client domain is in reset while ``rst_client_n_i`` is low and while
+``CONTROL.SW_RESET`` holds the datapaths. ``s_axis_tready_o`` rises no earlier
+than the second cycle after the reset ends, and only once the line is ready, so
+a beat offered in the first cycle is taken when ``tready`` rises. After a reset
+of the client domain alone the core needs a few more cycles to see link up again
+through its synchronizer. Packets in flight at the reset are lost on both sides
+and the core ends a frame on the line with an error code, as the specification
+describes for ``rst_client_n_i``. A sink that shares the reset drops its partial
+packet.
 
-Note the following two limits of the adapters:
-
-* The software reset (``CONTROL.SW_RESET``) resets the client side of
-  ``qph_core`` but not the adapters, because the core does not bring its client
-  reset out. A frame that the core cuts on its receive side this way may reach
-  the source as a short packet without ``tuser``.
-* ``s_axis_tready_o`` does not follow the client FIFO of the core. While the tx
-  domain is in reset or the link is down, the adapter keeps taking packets and
-  the core drops their frames and counts them.
+While the tx domain is in reset or the link is down, ``s_axis_tready_o`` stays
+low and the beats wait at the source. A beat offered while the line is not
+ready is taken in the first cycle in which the line is ready again, if the
+buffer has room. If the line goes down inside a packet, the adapter takes no
+further beat of it, and the packet ends dry as described above once the buffer
+runs out. The frames that the core still receives while it discards them are
+counted in ``FRAME_DROP``.
 
 Assertions
 ----------
@@ -232,7 +238,7 @@ Each adapter checks its stream port with concurrent assertions:
    * - sink
      - ``tvalid`` stays high until ``tready``, the payload is stable while
        stalled, ``tkeep`` is contiguous from lane 0 and not zero, only the last
-       beat is partial, ``tready`` is low in reset
+       beat is partial, ``tready`` is low in reset and while the line is not ready
    * - source
      - the same four stream rules for ``m_axis``, ``tuser`` only with ``tlast``,
        ``tvalid`` low in reset, payload known while valid
@@ -301,10 +307,16 @@ drives ``tready`` at random and adds long stalls. The checks are:
    * - ``client_reset_held``
      - as above with ``tvalid`` held through the reset
      - 396 intact, 4 lost to the resets
+   * - ``line_ready``
+     - 500 packets, the line not ready for 40 to 200 cycles 25 times between
+       packets, a beat offered throughout
+     - ``tready`` low whenever the line is not ready, the waiting beat taken in
+       the first ready cycle each time, all packets as sent
    * - ``top_reset``
      - two ``qph_axis_top`` instances (``CW_PER_SB`` = 1) from reset for
-       36,000 tx cycles
-     - outputs equal, reset values as above, S1 on the DAC
+       36,000 tx cycles, one beat offered throughout
+     - outputs equal, reset values as above, S1 on the DAC, ``tready`` low
+       and the beat not taken because the link never comes up
 
 Verilator simulates two states, so ``top_reset`` shows known outputs by running
 two instances with different random initial values and the same inputs: any

@@ -110,6 +110,8 @@ module tb_axis;
 
   assign rst_n = rst_sync[1];
 
+  bit line_ready = 1'b1;
+
   qph_axis_tx_adapter #(
       .BEATS(TX_BEATS)
   ) u_tx (
@@ -121,6 +123,7 @@ module tb_axis;
       .s_axis_tuser_i (s_tuser),
       .s_axis_tvalid_i(s_tvalid),
       .s_axis_tready_o(s_tready),
+      .line_ready_i   (line_ready),
       .gmii_txd_o     (tx_d),
       .gmii_tx_en_o   (tx_en),
       .gmii_tx_er_o   (tx_er),
@@ -585,6 +588,7 @@ module tb_axis;
         if (m_tvalid) fail("tvalid high in reset");
         if (tx_en) fail("tx_en high in reset");
       end else begin
+        sample_line();
         sample_source();
         sample_tx();
         sample_rx_status();
@@ -744,6 +748,7 @@ module tb_axis;
     if (!top_check) begin
       drive_reset();
       drive_source();
+      drive_line();
       drive_loop();
       drive_sink();
     end
@@ -855,6 +860,8 @@ module tb_axis;
     end
   endtask
 
+  `include "tb_axis_line.svh"
+
   // ---------------------------------------------------------------------------
   // Progress, drain and verdict
 
@@ -921,6 +928,7 @@ module tb_axis;
            resets_done
            ));
     end
+    line_checks();
     if (expect_clean && (dry_frames != 0 || cut_pulses != 0 || drop_pulses != 0)) begin
       fail("a clean case ended a packet dry, cut or dropped one");
     end

@@ -12,7 +12,6 @@ module tb_axis_top_check (
   localparam int RUN_TX_CYCLES = 36000;
   localparam int RESET_TX_CYCLES = 20;
   localparam int RESET_CLIENT_CYCLES = 40;
-  localparam int READY_CYCLES = 4;
   localparam int SETTLE_CYCLES = 4;
 
   // Clocks, resets and shared inputs
@@ -128,21 +127,19 @@ module tb_axis_top_check (
     $display("[top] releasing the client reset");
     rst_client_n = 1'b1;
 
-    // Offer one beat, which the core drops while the link is down
+    // Offer one beat and hold it, since no partner brings the link up
     repeat (20) @(negedge clk_client);
     s_tdata  = 64'h0123_4567_89AB_CDEF;
     s_tkeep  = 8'h0F;
     s_tlast  = 1'b1;
     s_tvalid = 1'b1;
-    while (!beat_taken) @(negedge clk_client);
-    s_tvalid = 1'b0;
 
     while (tx_cycles < RUN_TX_CYCLES) begin
       repeat (6000) @(posedge clk_tx);
       $display("[top] %0d tx cycles, %0d with a nonzero DAC word", tx_cycles, dac_active);
     end
     if (dac_active == 0) fail("the DAC word stayed zero for a whole block after reset");
-    if (!beat_taken) fail("the sink never took the beat");
+    if (beat_taken) fail("the sink took a beat while the link was down");
     done_o = 1'b1;
   end
 
@@ -184,9 +181,7 @@ module tb_axis_top_check (
         end
         for (int i = 0; i < INSTANCES; i++) begin
           if (!rst_client_n && s_tready[i]) fail("tready high in client reset");
-          if (client_out_of_reset > READY_CYCLES && !s_tready[i] && !s_tvalid) begin
-            fail("tready low after the client reset with the buffer empty");
-          end
+          if (s_tready[i]) fail("tready high while the link is down");
           if (m_tvalid[i]) fail("packet delivered from an idle line");
           if (status[i] != '0) fail($sformatf("status pulses 0x%0x with no traffic", status[i]));
           if ({m_tdata[i], m_tkeep[i], m_tlast[i], m_tuser[i]} != '0) begin
