@@ -333,6 +333,26 @@ A receiver takes the phase from the first good header after it starts, and
 afterwards checks every good header against its own count. A mismatch is
 counted and the header's value is taken.
 
+Payload PRBS
+~~~~~~~~~~~~
+
+The payload test sequence is PRBS31 with the polynomial ``1 + x^28 + x^31``,
+uninverted: bit ``s[n] = s[n-28] XOR s[n-31]``. The generator sits between the
+PCS and the MLCC encoder. When it is on, it gives the encoder the next PRBS bits
+in place of the scrambled PCS bits, 7 or 3 a point as the encoder takes them.
+The generator runs only while it is on, and its 31 bits of history start as all
+ones at a tx reset. It is switched on and off only at the first point of a block,
+so a block carries either the PCS stream or the PRBS from its first payload bit.
+
+The checker takes the merged bits of each point ahead of the descrambler and
+keeps the last 31 bits received. Each new bit is compared with the XOR of the
+bits received 28 and 31 positions before it. The first 31 bits after the checker
+is enabled or its rx reset ends only fill the history. Every later bit is
+counted as checked, and a mismatch as an error. An isolated bit error on the
+line produces exactly 3 mismatches, at its own position and 28 and 31 bits
+later, so a run of ``e`` isolated errors counts ``3e``. Two errors closer than
+32 bits can cancel or add in the later positions.
+
 MLCC
 ----
 
@@ -657,6 +677,22 @@ configured number of blocks, on a run of header failures counted as above, or on
 a partner reset. S1 is sent in every state, so neither side waits for the other
 to relock.
 
+Link-quality figure
+~~~~~~~~~~~~~~~~~~~
+
+The receiver rates each transmit block from the decoder results of its
+codewords. A codeword weighs its corrected-bit count, or 29 when it failed. With
+``W`` the sum of the weights of the codewords of one block, the figure is
+
+``Q = max(0, 255 - floor(W / (4 * CW_PER_SB)))``
+
+so 255 is a block without corrections, and a block in which every codeword
+carried 28 corrections rates 59. A block that held a codeword received while the
+link was not up rates 0. The figure is taken when the first codeword of the next
+block leaves the decoder, and it is 0 after an rx reset until a whole block has
+been seen. The figure is reported in the statistics. The fallback threshold and
+the header field that carries it to the partner are not yet fed from it.
+
 Coefficient sets under management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -708,3 +744,10 @@ every flop that management samples changes only on a clock edge.
 
 The three domain resets never clear a register. The software reset bit resets
 the datapaths of all three domains but not the registers.
+
+The AXI4-Stream adapters of variant B take their reset from the client reset
+of ``qph_core``, which includes the software reset. The transmit adapter also
+holds ``tready`` low while the transmitter is in reset or the link is not up.
+``qph_core`` brings both signals out in the client domain (``client_rst_n_o``
+and ``client_tx_ready_o``, the second from a two-flop synchronizer of the tx
+reset and of link up), so no beat is accepted that the core would discard.
