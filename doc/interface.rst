@@ -115,7 +115,8 @@ instance links with a variant B instance. Both take the parameters
      - client
      - AXI4-Stream sink of packets without preamble. Lane 0 is sent first.
        ``tuser`` on any beat marks the packet bad. ``tready`` is low while the
-       client domain is in reset.
+       client domain is in reset (``CONTROL.SW_RESET`` included), while the tx
+       domain is in reset and while the link is not up.
    * - ``m_axis_tdata_o[63:0]``, ``m_axis_tkeep_o[7:0]``, ``m_axis_tlast_o``,
        ``m_axis_tuser_o``, ``m_axis_tvalid_o``, ``m_axis_tready_i``
      - out/in
@@ -127,7 +128,8 @@ instance links with a variant B instance. Both take the parameters
        ``rx_frame_empty_o``
      - out
      - client
-     - One-cycle status pulses. The adapters are described in :doc:`axis`.
+     - One-cycle status pulses, also counted in the statistics. The adapters
+       are described in :doc:`axis`.
 
 MDIO
 ----
@@ -907,6 +909,236 @@ sample that the rate adaptation took.
      - 0x0
      - Last elastic buffer fill sample of the receiver in entries
 
+Statistics
+~~~~~~~~~~
+
+The statistics are read as one snapshot. Writing 1 to ``STATS_CONTROL.SNAPSHOT``
+copies every statistic into a bank of registers in the ``clk_tx_i`` cycle in
+which the write takes effect, and ``STATS_CONTROL.SEQ`` counts the snapshots
+taken. The bank does not change until the next snapshot, so you can read it at
+leisure and in any order, and both halves of a value always belong to the same
+snapshot. The registers read 0 until the first snapshot.
+
+Each statistic counts in its own clock domain and reaches the bank through a
+handshake that sends it continuously, so a value in the bank is one that its
+counter held in the microsecond before the snapshot. All statistics of the
+client domain come from one instant of that domain, and so do the PRBS counters
+and the link-quality figure of the rx domain. ``CW_CORRECTED`` and ``CW_FAIL``
+are the values that the counters of the same names held at that moment. To
+compare a snapshot with a scoreboard exactly, stop the traffic, wait 2 µs and
+then take the snapshot.
+
+The 32-bit statistics wrap from 0xFFFFFFFF to 0. Only the management reset
+clears them, and the datapath resets and ``CONTROL.SW_RESET`` do not. A
+statistic counts nothing while its domain is in reset.
+
+.. list-table:: Statistics (read-only, reset value 0)
+   :header-rows: 1
+   :widths: 24 9 9 8 50
+
+   * - Statistic
+     - ``*_LO``
+     - ``*_HI``
+     - Domain
+     - Counts
+   * - ``STAT_TX_FRAMES``
+     - 0x0220
+     - 0x0221
+     - client
+     - frames on the client transmit port, each in the cycle of its first byte
+   * - ``STAT_TX_BYTES``
+     - 0x0222
+     - 0x0223
+     - client
+     - cycles with ``tx_en`` on the client transmit port, preamble and SFD included
+   * - ``STAT_TX_BAD_FRAMES``
+     - 0x0224
+     - 0x0225
+     - client
+     - transmit frames with ``tx_er`` on at least one byte, once per frame
+   * - ``STAT_TX_DROPPED``
+     - 0x0226
+     - 0x0227
+     - client
+     - transmit frames discarded whole by the PCS (the events of ``FRAME_DROP``)
+   * - ``STAT_RX_FRAMES``
+     - 0x0228
+     - 0x0229
+     - client
+     - frames on the client receive port, each in the cycle of its first byte
+   * - ``STAT_RX_BYTES``
+     - 0x022A
+     - 0x022B
+     - client
+     - cycles with ``rx_dv`` on the client receive port
+   * - ``STAT_RX_BAD_FRAMES``
+     - 0x022C
+     - 0x022D
+     - client
+     - receive frames with ``rx_er`` on at least one byte, once per frame
+   * - ``STAT_RX_DROPPED``
+     - 0x022E
+     - 0x022F
+     - client
+     - frames dropped whole by the AXI4-Stream receive adapter (``rx_packet_drop_o``)
+   * - ``STAT_TX_PACKET_DRY``
+     - 0x0230
+     - 0x0231
+     - client
+     - pulses of ``tx_packet_dry_o``
+   * - ``STAT_RX_PACKET_CUT``
+     - 0x0232
+     - 0x0233
+     - client
+     - pulses of ``rx_packet_cut_o``
+   * - ``STAT_RX_FRAME_EMPTY``
+     - 0x0234
+     - 0x0235
+     - client
+     - pulses of ``rx_frame_empty_o``
+   * - ``STAT_CW_CORRECTED``
+     - 0x0236
+     - 0x0237
+     - rx
+     - level-1 bits corrected, as ``CW_CORRECTED``
+   * - ``STAT_CW_FAIL``
+     - 0x0238
+     - 0x0239
+     - rx
+     - level-1 codewords that failed, as ``CW_FAIL``
+   * - ``STAT_PRBS_ERRORS``
+     - 0x023A
+     - 0x023B
+     - rx
+     - payload bits that differ from the PRBS prediction (see `Payload test`_)
+   * - ``STAT_PRBS_BITS``
+     - 0x023C
+     - 0x023D
+     - rx
+     - payload bits checked against the PRBS
+
+``STAT_LINK_QUALITY`` (0x023E, bits 7:0) holds the link-quality figure of the
+last complete transmit block received, defined in the specification (Link-quality
+figure). A block received even in part while the link was not up rates 0.
+
+The client statistics watch the byte interface of ``qph_core``, which is the
+GMII port in variant A and the bytes between the adapters and the core in
+variant B. A frame is a run of cycles with the enable high. False carrier
+(``rx_er`` with ``rx_dv`` low) is never counted. Nothing is counted in the first
+``clk_client_i`` cycle after a client reset. In variant B, a packet of ``n``
+bytes accepted whole on the sink therefore adds 1 to ``STAT_TX_FRAMES`` and
+``n + 8`` to ``STAT_TX_BYTES``, and a packet ended dry after ``k`` bytes adds
+``k + 9`` bytes and one bad frame. The three AXI4-Stream statistics stay 0 in
+variant A.
+
+.. list-table:: Statistics control
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0580
+     - ``STATS_CONTROL``
+     - 0
+     - ``SNAPSHOT``
+     - cmd
+     - 0
+     - Latches every statistic and figure at once
+   * -
+     -
+     - 15:8
+     - ``SEQ``
+     - ro
+     - 0x00
+     - Number of snapshots taken, wrapping from 255 to 0
+   * - 0x0581
+     - ``PRBS_CONTROL``
+     - 0
+     - ``TX_ENABLE``
+     - rw
+     - 0
+     - Sends the payload PRBS in place of the PCS stream from the next block
+   * -
+     -
+     - 1
+     - ``RX_ENABLE``
+     - rw
+     - 0
+     - Checks the received payload against the PRBS
+   * -
+     -
+     - 8
+     - ``RX_LOCKED``
+     - ro
+     - 0
+     - The checker holds 31 received bits and checks every further bit
+
+Test modes
+~~~~~~~~~~
+
+Two kinds of test run without a client. ``MODE.TEST_MODE`` replaces what the
+framer puts on the DAC, and ``PRBS_CONTROL`` replaces the payload.
+
+.. list-table:: Framer test patterns (``MODE.TEST_MODE``)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Value
+     - Pattern
+     - DAC word
+   * - 0
+     - normal
+     - as the startup state gives it
+   * - 1
+     - S1 only
+     - S1 at the pilot amplitude in small sub-block 0 of every block, 0 elsewhere
+   * - 2
+     - PAM16
+     - the THP output in every data slot whatever the state, small sub-blocks as
+       the state gives them
+   * - 3
+     - PAM2
+     - the S1 generator on every symbol at the pilot amplitude, restarted at the
+       first block in the mode and then free-running, first output at block
+       position 1
+   * - 4
+     - zeros
+     - 0 on every symbol
+
+The framer takes a new pattern at its next block start. Values 5 to 7 act as 0.
+Pattern 2 with ``TX_ENABLE`` sends PRBS symbols through the whole transmit
+chain without a link.
+
+Payload test
+~~~~~~~~~~~~
+
+With ``PRBS_CONTROL.TX_ENABLE`` set, the transmitter sends the PRBS31 sequence
+of the specification (Payload PRBS) in every payload bit position in place of
+the scrambled PCS stream, starting at the first payload bit of the next block.
+Clearing the bit returns to the PCS stream at the next block start in the same
+way. The PCS keeps running and discards client frames as usual.
+
+With ``PRBS_CONTROL.RX_ENABLE`` set, the receiver compares the merged payload
+bits ahead of its descrambler with the PRBS. The checker is self-synchronizing:
+it predicts each bit from the 31 bits received before it, so it needs no seed
+and no alignment. It locks once it holds 31 bits after the bit is set or after
+an rx reset, and from then on every bit is counted in ``STAT_PRBS_BITS`` and
+every mismatch in ``STAT_PRBS_ERRORS``. Because each received bit also enters
+two later predictions, a single bit error on the line counts as 3 errors
+when it lies more than 31 bits from any other error. The bit error rate is
+therefore ``STAT_PRBS_ERRORS / (3 * STAT_PRBS_BITS)`` for sparse errors.
+
+Every codeword is checked, including those that fail, so the count is the
+residual error after the level-1 decoder. While the partner sends PRBS, the
+receive PCS decodes it as noise, so the client port shows false carrier and the
+other receive counters move. Both instances of a link can run the test in both
+directions at once.
+
 Coefficient commits
 -------------------
 
@@ -982,6 +1214,15 @@ Where two requests meet on one resource, the outcome is fixed as follows.
    * - Link drop in the cycle of a ``STATUS`` read
      - The read returns the latched value, and ``LINK`` stays 0 until the next
        read.
+   * - Snapshot command while a statistic counts
+     - The bank takes the value before or after the event, never a mixture,
+       and the next snapshot has the event.
+   * - Read of the bank while a snapshot is taken
+     - Taken in order of arrival at the register file. A read that follows the
+       command sees the new bank.
+   * - ``PRBS_CONTROL.TX_ENABLE`` written in the cycle of a block start
+     - Taken as arriving after the block start, so the change applies at the
+       next block.
    * - Register write in the first cycle after a domain reset ends
      - Taken. A tx setting applies at once, and the rx handshake sends the new
        value.
@@ -1013,13 +1254,14 @@ Resets
        and the number of the set that was live are offered to the transmitter
        again when the domain leaves reset.
    * - ``rst_rx_n_i``
-     - No register or counter changes. When the domain leaves reset it receives
+     - No register, counter or statistic changes. The PRBS checker fills its
+       history again before it counts. When the domain leaves reset it receives
        the current settings and the last FFE commit again. A commit that was live
        goes live again at the first block start, so the link returns with the
        loaded taps without any MDIO write. A commit that was still armed is armed
        again.
    * - ``rst_client_n_i``
-     - No register or counter changes.
+     - No register, counter or statistic changes.
    * - ``CONTROL.SW_RESET``
      - The tx, rx and client datapaths are reset together for 32 ``clk_tx_i``
        cycles, with the effects of the three rows above. The registers are not

@@ -33,9 +33,10 @@ Features not built yet
        ``qph_timing`` closes the loop on the channel model (see
        :doc:`acquisition`), but the two-instance runs use ideal sampling with
        the loop held.
-   * - AXI4-Stream status counters
-     - The four status pulses of ``qph_axis_top`` are top-level outputs and are
-       not counted by management.
+   * - Link-quality figure in use
+     - The figure is computed and reported in the statistics, but the header
+       field ``link_quality`` is still sent as 0 and no fallback acts on it,
+       because the startup machine is not built.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
    * - Mutation shares
@@ -71,11 +72,11 @@ Limits of the design as built
    * - Receive restart
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
-   * - Variant B resets
-     - The AXI4-Stream adapters follow the client reset input. The software
-       reset bit does not reach them, and ``tready`` does not show that the tx
-       domain is in reset or the link is down. Frames sent then are dropped and
-       counted by the core.
+   * - Variant B line drop inside a packet
+     - ``tready`` falls when the link goes down or the transmitter is reset, so a
+       packet that is open at that moment ends dry. The ``line_ready`` case of
+       ``tb_axis`` drops the line only between packets, and no top-level case
+       takes the link down under AXI4-Stream traffic.
    * - Reference model corners
      - The model's receive decoder merges two frames when a start block arrives
        inside a frame, leaves a frame unmarked when its terminate in lane 0 has

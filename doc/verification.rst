@@ -252,6 +252,9 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        bound in rx cycles
    * - ``+max_cycles=N``
      - watchdog in tx cycles of A
+   * - ``+prbs_case``, ``+pattern_case``
+     - run the payload PRBS case or the framer pattern case after link up
+       instead of traffic
    * - ``+ffe_shift=K``, ``+acq_threshold=N``
      - move the FFE along its delay line by K taps, write ``ACQ_THRESHOLD``
        (for isolating receive faults)
@@ -308,6 +311,20 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 8
      - 15 m, 25.01 dB
      - ADC-to-client latency below 3,250 rx cycles (10 µs)
+   * - ``prbs_errors``
+     - 1
+     - ideal, no noise
+     - payload PRBS both ways: no error and one block of payload bits checked
+       per block, link quality 255, the DAC words decoded and checked against
+       PRBS31 in the testbench, then 12 data symbols from A to B moved by 16
+       symbol units in the channel, which must count exactly 54 errors at B
+       (6 for a first coordinate and 3 for a second, see Payload test)
+   * - ``framer_patterns``
+     - 1
+     - ideal, no noise
+     - test patterns 4, 1, 3, 2 and 0 on A: zeros, S1 at the block start, the S1
+       generator from its seed on every symbol, and the model comparison of
+       the normal stream in patterns 2 and 0
 
 ``dv/tb/top/cases_long.txt`` holds the throughput target, whose runs take
 several minutes each and are left out of ``make test``:

@@ -186,7 +186,8 @@ module qph_mgmt_stats
     end
   end
 
-  // Answer in step with the register file, which reads 0 at these addresses
+  // Answer in step with the register file, which reads 0 at these addresses,
+  // and give 0 in every other cycle because the two answers are merged
   always_ff @(posedge clk_tx_i or negedge rst_mgmt_ni) begin
     if (!rst_mgmt_ni) begin
       sel_q  <= 1'b0;
@@ -199,7 +200,7 @@ module qph_mgmt_stats
         sel_q  <= stat_hit || req_i.addr == EXT_STATS_CONTROL || req_i.addr == EXT_PRBS_CONTROL;
         data_q <= rdata;
       end
-      if (rd_q) rsp_q <= sel_q ? data_q : '0;
+      rsp_q <= rd_q && sel_q ? data_q : '0;
     end
   end
 

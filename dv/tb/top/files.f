@@ -1,5 +1,6 @@
 --timescale 1ps/1fs
 -Irtl/common
+-Idv/tb/top
 -f rtl/qph_gmii_top.f
 dv/model/qph_model_dpi.sv
 dv/channel/qph_channel_dpi.sv

@@ -303,7 +303,7 @@ module tb_top;
       int word;
       word = int'($signed(dac[i]));
       if (chan[i] != 0) begin
-        qph_chan_push(chan[i], word);
+        qph_chan_push(chan[i], inject_word(i, word));
         sample <= 9'(qph_chan_pull(chan[i], 0, int'(pga_gain[1-i])));
       end
       if (line[i] != null) line[i].push(word, $realtime);
@@ -375,6 +375,8 @@ module tb_top;
   function automatic logic [15:0] mode_word(bit force_data);
     return (force_data ? MODE_FORCE_DATA : 16'h0) | MODE_LOOP_HOLD | MODE_AGC_HOLD | 16'(countdown_len << 8);
   endfunction
+
+  `include "tb_top_test_modes.svh"
 
   //--------------------------------------------------------------------------
   // Coefficient sets from the model for the channel into and out of an instance
@@ -941,6 +943,8 @@ module tb_top;
       read_failures(0, start_failures[0], "when traffic starts");
       read_failures(1, start_failures[1], "when traffic starts");
     join
+
+    run_test_case();
 
     // Traffic in both directions
     traffic_on = 1'b1;

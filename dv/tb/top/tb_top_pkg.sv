@@ -114,6 +114,13 @@ package tb_top_pkg;
     int last_state = -1;
     int last_tx_set = -1;
 
+    // Payload PRBS31 decoded from the DAC words, checked as the specification defines it
+    bit prbs_check;
+    bit prbs_hist[31];
+    int prbs_fill;
+    longint prbs_bits;
+    longint prbs_mismatches;
+
     function new(string line_name, int cw, realtime tx_period);
       int s1_raw[128];
       int s2_raw[1664];
@@ -434,6 +441,7 @@ package tb_top_pkg;
         fail = qph_dpi_mlcc_decode(q, payload, hard, corrected, count);
         if (fail != 0 || count != 0) failed++;
         for (int i = 0; i < int'(CW_PAYLOAD_BITS); i++) begin
+          if (prbs_check) prbs_bit(payload[i]);
           stream_bit(payload[i] ^ int'(bscr[p]), p);
           p++;
         end
@@ -450,6 +458,17 @@ package tb_top_pkg;
       compare_model(phase, set, taps);
     endfunction
 
+    function void prbs_bit(int value);
+      if (prbs_fill == 31) begin
+        prbs_bits++;
+        if (value[0] != (prbs_hist[27] ^ prbs_hist[30])) prbs_mismatches++;
+      end else begin
+        prbs_fill++;
+      end
+      for (int k = 30; k > 0; k--) prbs_hist[k] = prbs_hist[k-1];
+      prbs_hist[0] = value[0];
+    endfunction
+
     function void stream_bit(int value, int p);
       if (carry_bits == 0) begin
         int n = symbol_of_bit(p);
@@ -462,7 +481,7 @@ package tb_top_pkg;
       if (carry_bits == 65) begin
         longint last_sb = block_seq * SUBBLOCKS + symbol_of_bit(p) / period_length;
         model_blocks.push_back(carry);
-        if (carry_known) line_block(carry, carry_time, carry_sb, last_sb);
+        if (carry_known && !prbs_check) line_block(carry, carry_time, carry_sb, last_sb);
         carry_bits = 0;
         carry_known = 1'b1;
       end
