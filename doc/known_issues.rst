@@ -38,9 +38,10 @@ Features not built yet
        ``qph_timing`` closes the loop on the channel model (see
        :doc:`acquisition`), but the two-instance runs use ideal sampling with
        the loop held.
-   * - AXI4-Stream status counters
-     - The four status pulses of ``qph_axis_top`` are top-level outputs and are
-       not counted by management.
+   * - Link-quality figure in use
+     - The figure is computed and reported in the statistics, but the header
+       field ``link_quality`` is still sent as 0 and no fallback acts on it,
+       because the startup machine is not built.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
    * - Mutation shares
@@ -83,6 +84,17 @@ Limits of the design as built
        client cycles before the core's client datapath, whose reset is asserted
        and released through a longer chain. Frames sent then are dropped and
        counted by the core.
+   * - Variant B line drop inside a packet
+     - ``tready`` falls when the link goes down or the transmitter is reset, so a
+       packet that is open at that moment ends dry. The ``line_ready`` case of
+       ``tb_axis`` drops the line only between packets, and no top-level case
+       takes the link down under AXI4-Stream traffic.
+   * - Reference model corners
+     - The model's receive decoder merges two frames when a start block arrives
+       inside a frame, leaves a frame unmarked when its terminate in lane 0 has
+       ``bad`` set, and does not saturate pilot and header amplitudes above 255.
+       The RTL follows the specification in all three. The testbenches that
+       compare with the model work around these corners.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.

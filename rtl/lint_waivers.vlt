@@ -74,3 +74,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_lms.sv" -match "*ctl4_q*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_train.sv" -match "*cfg_i*"
 // Equalizer estimate: only the kind, symbol and block start of the tag are needed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_est.sv" -match "*tag_i*"
+// The statistics package serves units in three domains; a unit linted alone uses few of its constants
+lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_stats_pkg.sv"
+// Assertions in the payload test and statistics units disable on the asynchronous resets
+lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_prbs_gen.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_prbs_check.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link_quality.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_stats_*.sv" -match "*rst_*"
+lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_mgmt_stats.sv" -match "*rst_*"
