@@ -13,7 +13,8 @@ QPH_LIST_OTHER := $(filter-out %.sv %.svh %.v,$(QPH_LIST_ENTRIES))
 ifneq ($(QPH_LIST_OTHER),)
   $(error $(QPH_FILE_LIST): cannot read entries $(QPH_LIST_OTHER))
 endif
-export VERILOG_FILES = $(addprefix $(QPH_ROOT)/,$(filter %.sv %.v,$(QPH_LIST_ENTRIES)))
+# The macro models are for simulation only, the flow takes the macros from their views
+export VERILOG_FILES = $(addprefix $(QPH_ROOT)/,$(filter-out rtl/macro/%,$(filter %.sv %.v,$(QPH_LIST_ENTRIES))))
 export VERILOG_INCLUDE_DIRS = $(QPH_ROOT)/rtl/common
 export SDC_FILE = $(QPH_ROOT)/syn/constraints.sdc
 
@@ -29,7 +30,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Memory macros
+# Memory macros that the RAM wrappers instantiate
+QPH_MACROS = fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

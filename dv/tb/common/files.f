@@ -9,6 +9,11 @@ rtl/common/qph_cdc_handshake.sv
 rtl/common/qph_async_fifo.sv
 rtl/common/qph_ram_1p.sv
 rtl/common/qph_ram_1r1w.sv
+// Behavioural models of the memory macros, left out of synthesis
+rtl/macro/fakeram7_128x64.sv
+rtl/macro/fakeram7_256x32.sv
+rtl/macro/fakeregfile_64x64.sv
+rtl/macro/fakeregfile_128x64.sv
 dv/tb/common/tb_common_pkg.sv
 dv/tb/common/tb_fifo_env.sv
 dv/tb/common/tb_hs_env.sv

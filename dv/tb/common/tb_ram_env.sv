@@ -11,7 +11,7 @@ module tb_ram_env (
   localparam int P = 3077;
 
   logic clk = 1'b0;
-  logic [3:0] fin;
+  logic [6:0] fin;
   logic main_done = 1'b0;
 
   assign done = main_done;
@@ -51,6 +51,35 @@ module tb_ram_env (
       .clk,
       .en,
       .fin(fin[3])
+  );
+
+  // Sizes that the wrappers build from macros
+  tb_ram_check #(
+      .DEPTH(741),
+      .WIDTH(40),
+      .TWO_PORT(1'b0)
+  ) u_1p_macro_wide (
+      .clk,
+      .en,
+      .fin(fin[4])
+  );
+  tb_ram_check #(
+      .DEPTH(741),
+      .WIDTH(8),
+      .TWO_PORT(1'b0)
+  ) u_1p_macro_narrow (
+      .clk,
+      .en,
+      .fin(fin[5])
+  );
+  tb_ram_check #(
+      .DEPTH(64),
+      .WIDTH(74),
+      .TWO_PORT(1'b1)
+  ) u_2p_macro (
+      .clk,
+      .en,
+      .fin(fin[6])
   );
 
   initial begin
@@ -157,7 +186,7 @@ module tb_ram_check #(
       next_rd = AW'($urandom_range(DEPTH - 1));
       rd_addr <= next_rd;
       wr_addr <= ($urandom_range(2) == 0) ? next_rd : AW'($urandom_range(DEPTH - 1));
-      wdata   <= WIDTH'($urandom());
+      wdata   <= WIDTH > 32 ? WIDTH'({$urandom(), $urandom(), $urandom()}) : WIDTH'($urandom());
       cycles++;
       if (cycles == 20000) begin
         $display("ram %0dx%0d two-port %0d: %0d reads checked, %0d same-address", DEPTH, WIDTH,
