@@ -111,10 +111,14 @@ PNR_TOP ?= qph_thp
 PNR_PARAMS ?=
 SYN_BUILD ?= build_syn
 
-.PHONY: synth pnr
+.PHONY: synth pnr gates
 
 synth:
 	@syn/synth.sh $(SYNTH_TOP) $(SYN_BUILD)
 
 pnr:
 	@syn/pnr.sh $(PNR_TOP) $(SYN_BUILD) '$(PNR_PARAMS)'
+
+# Gate-level checks of the synthesized GMII top, see doc/implementation.rst
+gates:
+	@syn/gates.sh $(SYN_BUILD)

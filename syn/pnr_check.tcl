@@ -17,6 +17,20 @@ set handle [open $drc_file r]
 set drc [regexp -all -line {^\s*violation type:} [read $handle]]
 close $handle
 
+# Count signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
 # Write the summary
 set paths [qph_read_paths $::env(QPH_SYN)/paths.txt $::env(DESIGN_NAME)]
-qph_report $::env(QPH_OUT)/summary.txt $::env(QPH_OUT)/timing.rpt {WC BC} $paths [list "drc $drc"]
+qph_report $::env(QPH_OUT)/summary.txt $::env(QPH_OUT)/timing.rpt {WC BC} $paths [list "drc $drc" "unrouted $unrouted"]

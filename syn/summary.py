@@ -13,6 +13,7 @@ PATTERNS = {
     "clock": re.compile(rf"clock (\S+) ({NUMBER})$"),
     "check": re.compile(rf"(setup|hold|recovery|removal|path) (\S+) (\S+) (?:none|({NUMBER}) (\S+) (\S+))$"),
     "drc": re.compile(r"drc (\d+)$"),
+    "unrouted": re.compile(r"unrouted (\d+)$"),
     "end": re.compile(r"end$"),
 }
 
@@ -32,7 +33,7 @@ def parse(path):
                 raise ValueError(f"{path}:{number}: cannot parse '{line}'")
             if kind == "top":
                 result["top"] = match.group(1)
-            elif kind in ("cells", "drc"):
+            elif kind in ("cells", "drc", "unrouted"):
                 result[kind] = int(match.group(1))
             elif kind == "area":
                 result["area"] = float(match.group(1))
@@ -66,8 +67,8 @@ def main():
     scenes = ["WC"] if args.stage == "synth" else ["WC", "BC"]
     kinds = ["setup"] if args.stage == "synth" else ["setup", "hold"]
     missing = [name for name in ("top", "cells", "area") if name not in result]
-    if args.stage == "pnr" and "drc" not in result:
-        missing.append("drc")
+    if args.stage == "pnr":
+        missing += [name for name in ("drc", "unrouted") if name not in result]
     if not result["clocks"]:
         missing.append("clock")
     for scene in scenes:
@@ -111,6 +112,9 @@ def main():
         print(f"{args.stage}: {result['drc']} routing DRC violations")
         if result["drc"] > 0:
             failures.append(f"{result['drc']} routing DRC violations")
+        print(f"{args.stage}: {result['unrouted']} unrouted nets")
+        if result["unrouted"] > 0:
+            failures.append(f"{result['unrouted']} unrouted nets")
 
     for failure in failures:
         print(f"{args.stage}: FAILED {failure}")

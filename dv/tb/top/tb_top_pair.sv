@@ -5,28 +5,28 @@ module tb_top_pair #(
     parameter logic [31:0] PHY_ID_A = 32'h0,
     parameter logic [31:0] PHY_ID_B = 32'h0
 ) (
-    input  logic       enable_i,
-    input  logic       clk_tx_i      [2],
-    input  logic       clk_client_i  [2],
-    input  logic       rst_tx_n_i    [2],
-    input  logic       rst_rx_n_i    [2],
-    input  logic       rst_client_n_i[2],
-    input  logic       rst_mgmt_n_i  [2],
-    output logic [8:0] dac_o         [2],
-    input  logic [8:0] adc_i         [2],
-    output logic [7:0] pga_gain_o    [2],
-    output logic [23:0] pll_freq_o   [2],
-    input  logic       mdc_i         [2],
-    input  logic       mdio_i        [2],
-    output logic       mdio_o        [2],
-    output logic       mdio_oe_o     [2],
-    input  logic [4:0] phy_addr_i    [2],
-    input  logic [7:0] gmii_txd_i    [2],
-    input  logic       gmii_tx_en_i  [2],
-    input  logic       gmii_tx_er_i  [2],
-    output logic [7:0] gmii_rxd_o    [2],
-    output logic       gmii_rx_dv_o  [2],
-    output logic       gmii_rx_er_o  [2]
+    input  logic        enable_i,
+    input  logic        clk_tx_i      [2],
+    input  logic        clk_client_i  [2],
+    input  logic        rst_tx_n_i    [2],
+    input  logic        rst_rx_n_i    [2],
+    input  logic        rst_client_n_i[2],
+    input  logic        rst_mgmt_n_i  [2],
+    output logic [ 8:0] dac_o         [2],
+    input  logic [ 8:0] adc_i         [2],
+    output logic [ 7:0] pga_gain_o    [2],
+    output logic [23:0] pll_freq_o    [2],
+    input  logic        mdc_i         [2],
+    input  logic        mdio_i        [2],
+    output logic        mdio_o        [2],
+    output logic        mdio_oe_o     [2],
+    input  logic [ 4:0] phy_addr_i    [2],
+    input  logic [ 7:0] gmii_txd_i    [2],
+    input  logic        gmii_tx_en_i  [2],
+    input  logic        gmii_tx_er_i  [2],
+    output logic [ 7:0] gmii_rxd_o    [2],
+    output logic        gmii_rx_dv_o  [2],
+    output logic        gmii_rx_er_o  [2]
 );
 
   // Resets of the pair that is not selected stay low
@@ -42,34 +42,69 @@ module tb_top_pair #(
     assign rst_mgmt_n[i] = enable_i & rst_mgmt_n_i[i];
   end
 
+  // Instance A of the short pair can be the synthesized netlist of the top,
+  // which was built with PHY_ID_A
+`ifdef QPH_GATE_A
+  localparam bit GATE_A = CW_PER_SB == 1;
+`else
+  localparam bit GATE_A = 1'b0;
+`endif
+
   // Each receiver runs on the partner's transmit clock
-  qph_gmii_top #(
-      .CW_PER_SB(CW_PER_SB),
-      .PHY_ID   (PHY_ID_A)
-  ) u_a (
-      .clk_tx_i      (clk_tx_i[0]),
-      .clk_rx_i      (clk_tx_i[1]),
-      .clk_client_i  (clk_client_i[0]),
-      .rst_tx_n_i    (rst_tx_n[0]),
-      .rst_rx_n_i    (rst_rx_n[0]),
-      .rst_client_n_i(rst_client_n[0]),
-      .rst_mgmt_n_i  (rst_mgmt_n[0]),
-      .dac_o         (dac_o[0]),
-      .adc_i         (adc_i[0]),
-      .pga_gain_o    (pga_gain_o[0]),
-      .pll_freq_o    (pll_freq_o[0]),
-      .mdc_i         (mdc_i[0]),
-      .mdio_i        (mdio_i[0]),
-      .mdio_o        (mdio_o[0]),
-      .mdio_oe_o     (mdio_oe_o[0]),
-      .phy_addr_i    (phy_addr_i[0]),
-      .gmii_txd_i    (gmii_txd_i[0]),
-      .gmii_tx_en_i  (gmii_tx_en_i[0]),
-      .gmii_tx_er_i  (gmii_tx_er_i[0]),
-      .gmii_rxd_o    (gmii_rxd_o[0]),
-      .gmii_rx_dv_o  (gmii_rx_dv_o[0]),
-      .gmii_rx_er_o  (gmii_rx_er_o[0])
-  );
+  if (GATE_A) begin : g_gate_a
+    qph_gmii_top_netlist u_a (
+        .clk_tx_i      (clk_tx_i[0]),
+        .clk_rx_i      (clk_tx_i[1]),
+        .clk_client_i  (clk_client_i[0]),
+        .rst_tx_n_i    (rst_tx_n[0]),
+        .rst_rx_n_i    (rst_rx_n[0]),
+        .rst_client_n_i(rst_client_n[0]),
+        .rst_mgmt_n_i  (rst_mgmt_n[0]),
+        .dac_o         (dac_o[0]),
+        .adc_i         (adc_i[0]),
+        .pga_gain_o    (pga_gain_o[0]),
+        .pll_freq_o    (pll_freq_o[0]),
+        .mdc_i         (mdc_i[0]),
+        .mdio_i        (mdio_i[0]),
+        .mdio_o        (mdio_o[0]),
+        .mdio_oe_o     (mdio_oe_o[0]),
+        .phy_addr_i    (phy_addr_i[0]),
+        .gmii_txd_i    (gmii_txd_i[0]),
+        .gmii_tx_en_i  (gmii_tx_en_i[0]),
+        .gmii_tx_er_i  (gmii_tx_er_i[0]),
+        .gmii_rxd_o    (gmii_rxd_o[0]),
+        .gmii_rx_dv_o  (gmii_rx_dv_o[0]),
+        .gmii_rx_er_o  (gmii_rx_er_o[0])
+    );
+  end else begin : g_rtl_a
+    qph_gmii_top #(
+        .CW_PER_SB(CW_PER_SB),
+        .PHY_ID   (PHY_ID_A)
+    ) u_a (
+        .clk_tx_i      (clk_tx_i[0]),
+        .clk_rx_i      (clk_tx_i[1]),
+        .clk_client_i  (clk_client_i[0]),
+        .rst_tx_n_i    (rst_tx_n[0]),
+        .rst_rx_n_i    (rst_rx_n[0]),
+        .rst_client_n_i(rst_client_n[0]),
+        .rst_mgmt_n_i  (rst_mgmt_n[0]),
+        .dac_o         (dac_o[0]),
+        .adc_i         (adc_i[0]),
+        .pga_gain_o    (pga_gain_o[0]),
+        .pll_freq_o    (pll_freq_o[0]),
+        .mdc_i         (mdc_i[0]),
+        .mdio_i        (mdio_i[0]),
+        .mdio_o        (mdio_o[0]),
+        .mdio_oe_o     (mdio_oe_o[0]),
+        .phy_addr_i    (phy_addr_i[0]),
+        .gmii_txd_i    (gmii_txd_i[0]),
+        .gmii_tx_en_i  (gmii_tx_en_i[0]),
+        .gmii_tx_er_i  (gmii_tx_er_i[0]),
+        .gmii_rxd_o    (gmii_rxd_o[0]),
+        .gmii_rx_dv_o  (gmii_rx_dv_o[0]),
+        .gmii_rx_er_o  (gmii_rx_er_o[0])
+    );
+  end
 
   qph_gmii_top #(
       .CW_PER_SB(CW_PER_SB),

@@ -1,0 +1,117 @@
+// Gate-level reset from unknown state
+
+`timescale 1ps / 1ps
+
+module tb_gate_reset;
+
+  localparam int unsigned TX_PERIOD = 3077;
+  localparam int unsigned RX_PERIOD = 3119;
+  localparam int unsigned CLIENT_PERIOD = 8000;
+  localparam int unsigned RESET_CYCLES = 40;
+  localparam int unsigned SETTLE_CYCLES = 16;
+  localparam int unsigned RUN_CYCLES = 4000;
+  localparam int unsigned DAC_W = 9;
+  localparam int unsigned GAIN_W = 8;
+  localparam int unsigned FREQ_W = 24;
+
+  logic clk_tx;
+  logic clk_rx;
+  logic clk_client;
+  logic rst_n;
+  logic checking;
+  int unsigned control_unknown;
+  int unsigned data_unknown;
+  int unsigned samples;
+
+  logic [DAC_W-1:0] dac;
+  logic [GAIN_W-1:0] pga_gain;
+  logic [FREQ_W-1:0] pll_freq;
+  logic mdio;
+  logic mdio_oe;
+  logic [7:0] gmii_rxd;
+  logic gmii_rx_dv;
+  logic gmii_rx_er;
+
+  qph_gmii_top u_dut (
+      .clk_tx_i      (clk_tx),
+      .clk_rx_i      (clk_rx),
+      .clk_client_i  (clk_client),
+      .rst_tx_n_i    (rst_n),
+      .rst_rx_n_i    (rst_n),
+      .rst_client_n_i(rst_n),
+      .rst_mgmt_n_i  (rst_n),
+      .dac_o         (dac),
+      .adc_i         ('0),
+      .pga_gain_o    (pga_gain),
+      .pll_freq_o    (pll_freq),
+      .mdc_i         (1'b0),
+      .mdio_i        (1'b1),
+      .mdio_o        (mdio),
+      .mdio_oe_o     (mdio_oe),
+      .phy_addr_i    (5'd1),
+      .gmii_txd_i    ('0),
+      .gmii_tx_en_i  (1'b0),
+      .gmii_tx_er_i  (1'b0),
+      .gmii_rxd_o    (gmii_rxd),
+      .gmii_rx_dv_o  (gmii_rx_dv),
+      .gmii_rx_er_o  (gmii_rx_er)
+  );
+
+  // Run the clocks from unknown state, with unrelated periods
+  initial begin
+    clk_tx = 1'bx;
+    clk_rx = 1'bx;
+    clk_client = 1'bx;
+    #1;
+    clk_tx = 1'b0;
+    clk_rx = 1'b0;
+    clk_client = 1'b0;
+    fork
+      forever #(TX_PERIOD / 2) clk_tx = ~clk_tx;
+      forever #(RX_PERIOD / 2) clk_rx = ~clk_rx;
+      forever #(CLIENT_PERIOD / 2) clk_client = ~clk_client;
+    join_none
+  end
+
+  // Check the outputs between rising edges of the rx clock
+  always @(negedge clk_rx) begin
+    if (checking) begin
+      samples = samples + 1;
+      if ($isunknown({mdio_oe, gmii_rx_dv, gmii_rx_er})) begin
+        if (control_unknown == 0) begin
+          $display("gate: control output unknown at %0t ps: mdio_oe %b rx_dv %b rx_er %b", $time,
+                   mdio_oe, gmii_rx_dv, gmii_rx_er);
+        end
+        control_unknown = control_unknown + 1;
+      end
+      if ($isunknown({dac, pga_gain, pll_freq, mdio, gmii_rxd})) begin
+        data_unknown = data_unknown + 1;
+      end
+    end
+  end
+
+  // Hold every reset from the start, release them together and watch the outputs
+  initial begin
+    rst_n = 1'b0;
+    checking = 1'b0;
+    control_unknown = 0;
+    data_unknown = 0;
+    samples = 0;
+    $display("gate: resets asserted for %0d client cycles", RESET_CYCLES);
+    repeat (RESET_CYCLES) @(posedge clk_client);
+    rst_n = 1'b1;
+    $display("gate: resets released at %0t ps", $time);
+    repeat (SETTLE_CYCLES) @(posedge clk_client);
+    checking = 1'b1;
+    repeat (RUN_CYCLES) @(posedge clk_rx);
+    checking = 1'b0;
+    $display("gate: %0d samples, control outputs unknown in %0d, data outputs unknown in %0d",
+             samples, control_unknown, data_unknown);
+    $display("gate: dac %h pga_gain %h pll_freq %h mdio %b gmii_rxd %h", dac, pga_gain, pll_freq,
+             mdio, gmii_rxd);
+    if (control_unknown == 0 && samples > 0) $display("gate: PASS");
+    else $display("gate: FAIL");
+    $finish;
+  end
+
+endmodule
