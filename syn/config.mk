@@ -13,7 +13,8 @@ QPH_LIST_OTHER := $(filter-out %.sv %.svh %.v,$(QPH_LIST_ENTRIES))
 ifneq ($(QPH_LIST_OTHER),)
   $(error $(QPH_FILE_LIST): cannot read entries $(QPH_LIST_OTHER))
 endif
-export VERILOG_FILES = $(addprefix $(QPH_ROOT)/,$(filter %.sv %.v,$(QPH_LIST_ENTRIES)))
+# The macro models are for simulation only, the flow takes the macros from their views
+export VERILOG_FILES = $(addprefix $(QPH_ROOT)/,$(filter-out rtl/macro/%,$(filter %.sv %.v,$(QPH_LIST_ENTRIES))))
 export VERILOG_INCLUDE_DIRS = $(QPH_ROOT)/rtl/common
 export SDC_FILE = $(QPH_ROOT)/syn/constraints.sdc
 
@@ -29,8 +30,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Memory macros
+# Memory macros that the RAM wrappers instantiate
+QPH_MACROS = fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
+
+# The elastic buffer of qph_msd2 (64 x 87 bits in qph_async_fifo) has two
+# clocks and a read without a register, which no macro offers, so it stays in
+# flops. Raise the flow limit for the blocks that contain it.
+ifneq ($(filter qph_msd2 qph_gmii_top qph_axis_top,$(DESIGN_NAME)),)
+  export SYNTH_MEMORY_MAX_BITS = 5568
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
