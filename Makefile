@@ -20,7 +20,7 @@ VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 TB_LISTS := $(wildcard dv/tb/*/files.f)
 TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
 
-.PHONY: all lint test elab model mutants clean $(addprefix tb-,$(TBS))
+.PHONY: all lint test test-long elab model mutants clean $(addprefix tb-,$(TBS))
 
 all: lint elab test
 
@@ -95,6 +95,10 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 
 test: models model
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TBS)
+
+# Full-size target measurements, marked suite=long in cases.txt
+test-long: models model
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --suite long $(TBS)
 
 # Mutation testing of the units marked for CI in dv/mutants/units.txt
 MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)

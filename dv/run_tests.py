@@ -34,18 +34,21 @@ def load_cases(tb):
             continue
         fields = line.split()
         timeout = 600
+        suite = "short"
         args = []
         for field in fields[1:]:
             if field.startswith("timeout="):
                 timeout = int(field.split("=", 1)[1])
+            elif field.startswith("suite="):
+                suite = field.split("=", 1)[1]
             else:
                 args.append(field)
-        cases.append((f"{tb}/{fields[0]}", args, timeout))
+        cases.append((f"{tb}/{fields[0]}", args, timeout, suite))
     return cases
 
 
 def run_case(build, case):
-    name, args, timeout = case
+    name, args, timeout, _ = case
     tb, case_name = name.split("/", 1)
     model = build / tb / "Vtb"
     log = build / tb / f"{case_name}.log"
@@ -72,12 +75,15 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="")
+    parser.add_argument("--suite", default="short", choices=["short", "long", "all"],
+                        help="cases marked suite=long in cases.txt run only with long or all")
     parser.add_argument("tbs", nargs="+")
     opts = parser.parse_args()
     build = (ROOT / opts.build).resolve()
     known = load_known()
     cases = [c for tb in opts.tbs for c in load_cases(tb)
-             if not opts.only or opts.only in c[0]]
+             if (not opts.only or opts.only in c[0])
+             and opts.suite in ("all", c[3])]
     print(f"running {len(cases)} cases on {opts.jobs} jobs", flush=True)
     results = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
