@@ -336,6 +336,14 @@ from random initial state, all cases except ``straddle`` and ``reset_mgmt``
 stop within the first clock edges on an assertion in the pcs_tx adapter, a
 RAM wrapper or a domain crossing, before the testbench has done anything.
 
+A later run of the ``CW_PER_SB`` = 1 cases under ``dv/run_tests.py``, after
+the client and tx reset changes, passed ``ideal_random``, ``short_frames``,
+``b2b_short``, ``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``,
+``hdr_crc_50m``, ``straddle``, ``reset_tx``, ``reset_rx``, ``reset_rx_a`` and
+``reset_client`` from random initial state, and ``reset_mgmt`` failed as listed
+in :doc:`known_issues`. ``latency_full`` and the throughput cases were not run
+then, so the table below still holds for them.
+
 .. list-table:: Results with zero initial state
    :header-rows: 1
 
