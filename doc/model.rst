@@ -134,11 +134,12 @@ comparison.
   group is sent as an error block. ``tx_er`` outside a frame is ignored.
 * While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
   is 0.
-* ``qph_tx_restart`` models a reset of the transmit domain alone. The set that
-  was live stays live from the first block, a pending switch is dropped, the
-  queued client bytes are flushed, and the block counter and the 65-bit phase
-  start again at 0. The specification leaves the counter and the phase open,
-  so only the set rule is compared with the RTL.
+* ``qph_tx_restart`` models a reset of the transmit domain alone. The first
+  block after it is sent as in S1-only, the set that was live stays live, a
+  pending switch is dropped, the queued client bytes are flushed, and the block
+  counter and the 65-bit phase start again at 0. The S1-only block takes no
+  payload, so the block after it starts at phase 0 as well, a point that the
+  specification leaves open.
 * Pilot and header amplitudes above the DAC range are sent as +255 and -256.
   The receiver takes the amplitude register, unsaturated, as the known level.
 

@@ -27,6 +27,8 @@ struct qph_tx {
   int next_taps[QPH_NUM_TAPS];
   double next_taps_float[QPH_NUM_TAPS];
   int64_t switch_block;
+  int s1_only_blocks;
+  int s1_only;
 
   qph_lfsr_t bscr;
   qph_lfsr_t sscr;
@@ -103,8 +105,10 @@ void qph_tx_announce(qph_tx_t *tx, int next_set, const int taps[QPH_NUM_TAPS], c
   tx->switch_block = tx->next_start + (countdown & 15);
 }
 
-/* Restart after a reset of the transmit domain alone. The live THP set stays and a pending switch is dropped.
-   The client bytes and the partial 65-bit block are flushed, and the bit stream starts again at phase 0. */
+/* Restart after a reset of the transmit domain alone. The first block is sent as in S1-only, the live THP set
+   stays and a pending switch is dropped. The client bytes and the partial 65-bit block are flushed, and the
+   block counter and the bit stream start again at 0. The S1-only block takes no payload, so the phase stays 0
+   for the block after it. */
 void qph_tx_restart(qph_tx_t *tx) {
   qph_enc65_free(&tx->enc);
   qph_enc65_init(&tx->enc);
@@ -118,6 +122,7 @@ void qph_tx_restart(qph_tx_t *tx) {
   tx->phase = 0;
   tx->current_bit = 65;
   tx->current.ctrl = -1;
+  tx->s1_only_blocks = 1;
 }
 
 void qph_tx_set_header(qph_tx_t *tx, const qph_hdr_fields_t *fields) { tx->header = *fields; }
@@ -145,6 +150,14 @@ static void start_block(qph_tx_t *tx) {
   qph_hdr_fields_t fields = tx->header;
   uint8_t msg[QPH_HDR_MSG_BITS];
   int phase_now = tx->current_bit % 65;
+
+  /* Send a block as in S1-only after a restart */
+  tx->s1_only = tx->s1_only_blocks > 0;
+  if (tx->s1_only) {
+    tx->s1_only_blocks--;
+    tx->next_start = tx->block + 1;
+    return;
+  }
 
   /* Stop on a broken phase count, which no input can cause */
   if (phase_now != tx->phase) {
@@ -190,7 +203,9 @@ double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info) {
   qph_position(tx->cfg.cw_per_sb, tx->index, &pos);
 
   /* Send pilots, header symbols and guard zeros */
-  if (pos.kind != QPH_SB_DATA) {
+  if (tx->s1_only && pos.kind != QPH_SB_S1) {
+    dac = 0.0;
+  } else if (pos.kind != QPH_SB_DATA) {
     int active = pos.sym - QPH_GUARD_LEN;
     if (active >= 0 && active < QPH_PILOT_LEN) {
       if (pos.kind == QPH_SB_S1)
@@ -241,7 +256,7 @@ double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info) {
   if (++tx->index == tx->block_len) {
     tx->index = 0;
     tx->block++;
-    tx->phase = (tx->phase + qph_phase65_step(tx->cfg.cw_per_sb)) % 65;
+    if (!tx->s1_only) tx->phase = (tx->phase + qph_phase65_step(tx->cfg.cw_per_sb)) % 65;
   }
   return dac;
 }

@@ -611,16 +611,35 @@ module tb_model;
     pull_tx_block(tx, 1, dac, fields);
     check(fields[3] == 2 && fields[4] == 3 && fields[5] == 2, "countdown to set 3 before the restart");
     qph_dpi_tx_restart(tx);
+
+    // The first block is S1 and zeros
+    begin
+      int info[TX_INFO];
+      int s1_words = 0;
+      for (int n = 0; n < int'(block_len(1)); n++) begin
+        int word = qph_dpi_tx_pull(tx, info);
+        if (n >= int'(GUARD_LEN) && n < int'(GUARD_LEN + PILOT_LEN)) s1_words += word != 0;
+        else differ += word != 0;
+      end
+      check(differ == 0 && s1_words == int'(PILOT_LEN),
+            $sformatf("first block after the restart: %0d S1 words, %0d other words not zero", s1_words, differ));
+    end
     pull_tx_block(tx, 1, dac, fields);
     check(fields[3] == 2 && fields[4] == 2 && fields[5] == 0,
-          $sformatf("first block after the restart carries set %0d, next %0d, countdown %0d", fields[3], fields[4],
+          $sformatf("first header after the restart carries set %0d, next %0d, countdown %0d", fields[3], fields[4],
                     fields[5]));
 
-    // The same block from a transmitter started fresh with the live set
+    // Data and pilots of the same block from a transmitter started fresh with the live set
     fresh = qph_dpi_tx_create(1, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), 0, 2, taps[1]);
     pull_tx_block(fresh, 1, expected, fields);
-    foreach (dac[n]) differ += dac[n] != expected[n];
-    check(differ == 0, $sformatf("%0d words of the first block after the restart differ from set 2", differ));
+    differ = 0;
+    foreach (dac[n]) begin
+      int sb = n / int'(SMALL_LEN + data_sb_len(1));
+      int offset = n % int'(SMALL_LEN + data_sb_len(1));
+      if (sb % 2 == 1 && offset < int'(SMALL_LEN)) continue;
+      differ += dac[n] != expected[n];
+    end
+    check(differ == 0, $sformatf("%0d words of the first data block after the restart differ from set 2", differ));
     repeat (3) pull_tx_block(tx, 1, dac, fields);
     check(fields[3] == 2 && fields[5] == 0, "dropped switch to set 3 went live");
     qph_dpi_tx_free(tx);
