@@ -443,38 +443,40 @@ several minutes each and are left out of ``make test``:
 Results
 ~~~~~~~
 
-All cases were run with zero initial state (``+verilator+rand+reset+0`` added
-to the line of the case). Under ``dv/run_tests.py``, which starts every model
-from random initial state, all cases except ``straddle`` and ``reset_mgmt``
-stop within the first clock edges on an assertion in the pcs_tx adapter, a
-RAM wrapper or a domain crossing, before the testbench has done anything.
+The cases of this page were last run under ``dv/run_tests.py``, which starts
+every model from random initial state, on the design with the reset changes of
+the transmitter, the client port and the software reset. Each ran alone or
+beside one other case on a shared machine, so the times are rough.
 
-.. list-table:: Results with zero initial state
+.. list-table:: Results under ``dv/run_tests.py``
    :header-rows: 1
 
    * - Case
      - Result
-     - Reason for a failure
-   * - ``ideal_random``, ``short_frames``, ``b2b_short``, ``ch15_clean``,
-       ``straddle``, ``reset_rx``, ``reset_rx_a``
+     - Wall-clock time
+   * - ``ideal_random``, ``short_frames``, ``b2b_short``, ``ch15_snr``,
+       ``straddle``
      - pass
-     -
-   * - ``ch15_snr``, ``latency_full``, ``throughput_15m``
-     - fail
-     - ``CW_FAIL`` counts the all-zero data sub-blocks that an S1-only partner
-       sends, decoded in noise, before Data is forced. Under traffic the
-       counters do not move and no frame is lost or marked.
-   * - ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``, ``throughput_50m``
-     - fail
-     - on the 50 m channel no header is accepted and every codeword fails, so
-       the link never comes up. Both transmitters are bit-exact with the model.
-   * - ``reset_tx``, ``reset_client``
+     - 49 to 95 s
+   * - ``reset_rx``, ``reset_rx_a``, ``reset_client``
      - pass
-     - run only under ``dv/run_tests.py``, from random initial state
-   * - ``reset_mgmt``
-     - fail
-     - while B is back in S1-only, A delivers decoded zero data sub-blocks to
-       its client, including three short frames without ``rx_er``
+     - 96 to 121 s
+   * - ``thp_change_a``, ``thp_change_b``
+     - pass, no failed codeword or header across the switch
+     - 86 and 101 s
+   * - ``ppm_step_full``, ``ppm_step_full_a``
+     - pass
+     - 206 and 133 s
+   * - ``latency_full``
+     - pass
+     - 95 s
+   * - ``reset_tx``, ``reset_mgmt``, ``reset_sw``, ``partner_reset``,
+       ``thp_reset_tx``
+     - fail, listed in :doc:`known_issues`
+     - 75 to 157 s
+   * - ``thp_change_c``
+     - fail, listed in :doc:`known_issues`
+     - 229 s
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -504,6 +506,13 @@ RAM wrapper or a domain crossing, before the testbench has done anything.
    * - Transmit words compared bit for bit with the model
      - 2,016,000 per line (9 full blocks)
      - ``throughput_15m``
+   * - Fill samples through a step from -100 to +100 ppm, back-to-back frames
+     - client FIFO 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64, no
+       frame lost or marked (331 and 308, 344 and 336 frames)
+     - ``ppm_step_full``, ``ppm_step_full_a``
+   * - Codewords failed at B while it runs the old FFE against A's new set
+     - 402 within 12 blocks, and the set armed after the switch is not applied
+     - ``thp_change_c``
    * - Wall-clock time of one run on one core
      - 33 to 59 s for ``CW_PER_SB`` = 1 cases, 92 s for ``latency_full``,
        132 s for ``throughput_15m``
