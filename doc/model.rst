@@ -113,9 +113,12 @@ in, and the results wait in FIFOs that you pull.
      - decoded header fields, CRC and PHS status
      - ``QPH_TRACE_HDR``
 
-``qph_rx_arm`` loads a new FFE and feedback set. It goes live at symbol 0 of the
-block that the partner's header names for its next THP set, or at the next block
-start when no switch is pending.
+``qph_rx_arm`` loads a new FFE and feedback set for a partner THP set number. It
+goes live at symbol 0 of the block at which the partner's countdown brings that
+set live, or at the next block start while the partner's last good header
+reports that set in use and announces no switch. A set that the partner neither
+announces nor runs stays armed, and a good header with ``countdown`` 0 cancels a
+switch that was expected.
 
 Decisions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -141,7 +144,8 @@ comparison.
   payload, so the block after it starts at phase 0 as well, a point that the
   specification leaves open.
 * Pilot and header amplitudes above the DAC range are sent as +255 and -256.
-  The receiver takes the amplitude register, unsaturated, as the known level.
+  The receiver takes the same saturated level as the known pilot and header
+  symbol.
 
 .. list-table:: Receive side of the 64B/65B code
    :header-rows: 1
@@ -333,7 +337,7 @@ streams run in fixed-point mode.
      - THP switch, header fields, 65-bit blocks sent
    * - ``qph_dpi_rx_create(cw_per_sb, pilot_amp, hdr_amp, start_offset, phase65, delay, ffe[16], fb[16])``
      - streaming receiver
-   * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, delay, ffe[16], fb[16])``,
+   * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, set, delay, ffe[16], fb[16])``,
        ``_trace(h, mask)``
      - ADC input, set switch, traces
    * - ``qph_dpi_rx_pull_byte(h, data, dv, er)``,

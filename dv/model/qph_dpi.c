@@ -432,9 +432,9 @@ void qph_dpi_rx_push(int handle, int adc) {
   if (rx) qph_rx_push(rx, adc);
 }
 
-void qph_dpi_rx_arm(int handle, int delay, const int *ffe, const int *fb) {
+void qph_dpi_rx_arm(int handle, int set, int delay, const int *ffe, const int *fb) {
   qph_rx_t *rx = (qph_rx_t *)lookup(rx_table, handle);
-  if (rx) qph_rx_arm(rx, delay, ffe, fb, NULL, NULL);
+  if (rx) qph_rx_arm(rx, set, delay, ffe, fb, NULL, NULL);
 }
 
 void qph_dpi_rx_trace(int handle, int mask) {

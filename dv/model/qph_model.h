@@ -431,7 +431,7 @@ void qph_rx_default_config(qph_rx_config_t *cfg, int cw_per_sb, int fixed);
 qph_rx_t *qph_rx_create(const qph_rx_config_t *cfg);
 void qph_rx_free(qph_rx_t *rx);
 void qph_rx_push(qph_rx_t *rx, double adc);
-void qph_rx_arm(qph_rx_t *rx, int ffe_delay, const int ffe_taps[QPH_NUM_TAPS], const int fb_taps[QPH_NUM_TAPS],
+void qph_rx_arm(qph_rx_t *rx, int partner_set, int ffe_delay, const int ffe_taps[QPH_NUM_TAPS], const int fb_taps[QPH_NUM_TAPS],
                 const double *ffe_taps_float, const double *fb_taps_float);
 void qph_rx_trace(qph_rx_t *rx, int mask);
 int qph_rx_pull_byte(qph_rx_t *rx, qph_gmii_t *byte);

@@ -88,7 +88,7 @@ package qph_model_dpi;
                                                 input int ffe[16], input int fb[16]);
   import "DPI-C" function void qph_dpi_rx_free(input int handle);
   import "DPI-C" function void qph_dpi_rx_push(input int handle, input int adc);
-  import "DPI-C" function void qph_dpi_rx_arm(input int handle, input int delay, input int ffe[16],
+  import "DPI-C" function void qph_dpi_rx_arm(input int handle, input int set, input int delay, input int ffe[16],
                                               input int fb[16]);
   import "DPI-C" function void qph_dpi_rx_trace(input int handle, input int mask);
   import "DPI-C" function int qph_dpi_rx_pull_byte(input int handle, output int data, output int dv,

@@ -64,6 +64,9 @@ struct qph_rx {
   coef_set_t armed;
   int is_armed;
   int64_t partner_switch;
+  int partner_tx_set;
+  int partner_next_set;
+  int armed_set;
 
   uint8_t s1[QPH_PILOT_LEN];
   uint8_t s2[QPH_S2_BITS];
@@ -128,6 +131,7 @@ qph_rx_t *qph_rx_create(const qph_rx_config_t *cfg) {
   rx->block_len = qph_block_len(cfg->cw_per_sb);
   load_set(&rx->active, cfg->ffe_delay, cfg->ffe_taps, cfg->fb_taps, cfg->ffe_taps_float, cfg->fb_taps_float);
   rx->partner_switch = -1;
+  rx->partner_tx_set = -1;
   rx->header_phase_block = -1;
   qph_s1_bits(rx->s1);
   qph_s2_bits(rx->s2);
@@ -157,10 +161,11 @@ void qph_rx_free(qph_rx_t *rx) {
   free(rx);
 }
 
-void qph_rx_arm(qph_rx_t *rx, int ffe_delay, const int ffe_taps[QPH_NUM_TAPS], const int fb_taps[QPH_NUM_TAPS],
+void qph_rx_arm(qph_rx_t *rx, int partner_set, int ffe_delay, const int ffe_taps[QPH_NUM_TAPS], const int fb_taps[QPH_NUM_TAPS],
                 const double *ffe_taps_float, const double *fb_taps_float) {
   load_set(&rx->armed, ffe_delay, ffe_taps, fb_taps, ffe_taps_float, fb_taps_float);
   rx->is_armed = 1;
+  rx->armed_set = partner_set & 15;
 }
 
 void qph_rx_trace(qph_rx_t *rx, int mask) { rx->trace = mask; }
@@ -248,9 +253,15 @@ static void start_block(qph_rx_t *rx, int64_t block) {
   memset(&rx->hdr_status, 0, sizeof(rx->hdr_status));
 }
 
+/* Apply an armed set at the block the partner's countdown names for its set, or at the next block start
+   while the partner runs that set and announces no switch. Any other armed set waits. */
 static void maybe_switch(qph_rx_t *rx, int64_t block) {
   if (!rx->is_armed) return;
-  if (rx->partner_switch > block) return;
+  if (rx->partner_switch >= 0 && rx->partner_next_set == rx->armed_set) {
+    if (rx->partner_switch > block) return;
+  } else if (rx->partner_switch >= 0 || rx->partner_tx_set != rx->armed_set) {
+    return;
+  }
   rx->active = rx->armed;
   rx->is_armed = 0;
   rx->stats.switches++;
@@ -276,6 +287,8 @@ static void header_done(qph_rx_t *rx, int64_t block) {
   rx->header_phase = rec.fields.phase65;
   rx->header_phase_block = block + 1;
   rx->partner_switch = rec.fields.countdown ? block + rec.fields.countdown : -1;
+  rx->partner_tx_set = rec.fields.tx_set;
+  rx->partner_next_set = rec.fields.next_set;
 }
 
 static void codeword_done(qph_rx_t *rx, int64_t block, const qph_pos_t *pos) {
@@ -367,11 +380,11 @@ static void process(qph_rx_t *rx, int64_t n) {
     /* Record the symbol sent, deciding header bits on H */
     if (active >= 0 && active < QPH_PILOT_LEN) {
       if (pos.kind == QPH_SB_S1) {
-        known = rx->s1[active] ? -rx->cfg.pilot_amp : rx->cfg.pilot_amp;
+        known = qph_pam2_level(rx->s1[active], rx->cfg.pilot_amp);
       } else if (pos.kind == QPH_SB_S2) {
-        known = rx->s2[QPH_PILOT_LEN * pos.small_index + active] ? -rx->cfg.pilot_amp : rx->cfg.pilot_amp;
+        known = qph_pam2_level(rx->s2[QPH_PILOT_LEN * pos.small_index + active], rx->cfg.pilot_amp);
       } else {
-        known = bit ? -rx->cfg.hdr_amp : rx->cfg.hdr_amp;
+        known = qph_pam2_level(bit, rx->cfg.hdr_amp);
         rx->hdr_line[active] = (uint8_t)bit;
       }
     }

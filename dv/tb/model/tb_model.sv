@@ -738,6 +738,7 @@ module tb_model;
     int cw_per_sb = 1;
     int blocks = 3;
     int do_switch = 0;
+    int arm_set = -1;
     int blen;
     int delay, new_delay;
     int ffe[16], fb[16], new_ffe[16], new_fb[16];
@@ -761,6 +762,7 @@ module tb_model;
     void'($value$plusargs("rx_phase=%d", rx_phase));
     void'($value$plusargs("offset=%d", offset));
     do_switch = $test$plusargs("switch");
+    if (!$value$plusargs("arm_set=%d", arm_set)) arm_set = -1;
     blen = int'(block_len(cw_per_sb));
     watchdog_limit = longint'(blocks) * blen + offset + 20000;
 
@@ -843,9 +845,15 @@ module tb_model;
                 $sformatf("THP set fields of block %0d", hdr_block));
           // Arm the new equalizer set once the partner's countdown is known
           if (hdr_block == 0 && !armed) begin
-            qph_dpi_rx_arm(rx, new_delay, new_ffe, new_fb);
+            qph_dpi_rx_arm(rx, 1, new_delay, new_ffe, new_fb);
             armed = 1;
           end
+        end
+
+        // Arm the running set again, which applies at once, or another set, which waits
+        if (arm_set >= 0 && hdr_block == 0 && !armed) begin
+          qph_dpi_rx_arm(rx, arm_set, delay, ffe, fb);
+          armed = 1;
         end
       end
       @(posedge clk);
@@ -861,7 +869,7 @@ module tb_model;
     check(stats[1] == 0 && failed == 0, "failed codewords");
     check(stats[0] >= blocks * 28 * cw_per_sb - 1, "too few codewords");
     check(headers == blocks && stats[4] == 0 && stats[5] == 0, "headers or phase");
-    check(stats[8] == do_switch, "equalizer switch count");
+    check(stats[8] == (do_switch || arm_set == 0), $sformatf("equalizer switch count %0d", stats[8]));
     check(chan_stats[3] == 0 && chan_stats[2] == 0, "ADC clipping or late samples");
     check(dac_min >= -256 && dac_max <= 255, "DAC range");
     qph_dpi_tx_free(tx);

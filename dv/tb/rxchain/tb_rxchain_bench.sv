@@ -539,7 +539,7 @@ module tb_rxchain_bench #(
       // The first good header gives the phase of the next block, where decoding starts
       if (valid && first_blk < 0) first_blk = ((block + 1) * BlockBits + 64) / 65;
       if (do_switch && valid && fields[5] != 0 && !rx_armed) begin
-        qph_dpi_rx_arm(model_rx, delay[1], ffe[1], fb[1]);
+        qph_dpi_rx_arm(model_rx, 2, delay[1], ffe[1], fb[1]);
         rx_armed = 1'b1;
       end
     end
