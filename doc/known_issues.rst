@@ -112,9 +112,9 @@ Failing tests
    * - ``top/thp_change_c``
      - An FFE commit armed for set 2 after the partner's switch to set 2 stays
        armed, so B keeps the old FFE, codewords fail until the end and A-to-B
-       traffic does not recover. The specification does not say whether an armed
-       set whose number the partner already runs applies at the next block
-       start. The test expects it to, because the link must recover.
+       traffic does not recover. The specification (Coefficient sets under
+       management) has the set go live at the next block start, because the
+       partner already runs it. The equalizer does not follow that rule yet.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes

@@ -280,7 +280,8 @@ reads set 1, and B must still run its first commit.
 In cases a and b no codeword or header may fail and every frame must arrive
 intact. In case c the codewords between the switch and B's application fail,
 so a loss window runs from two blocks before B sees the switch until one block
-after B runs the new set. At least one codeword must fail inside it, no
+after B runs the new set, which the specification puts at the next block start
+after the arm, because the partner already runs set 2. At least one codeword must fail inside it, no
 codeword may fail after it, and frames after it must arrive intact.
 
 Clock step under traffic
