@@ -377,7 +377,10 @@ codeword that the decoder releases (``cw_valid_i`` with its failure flag,
 corrected-bit count and the two low bits of its number), and it sends the header
 offer, the link-quality figure and THP loads to its own transmitter as one word
 (``qph_pkg::link_tx_t``). A load is marked by a new ``load_seq``, which the
-coefficient unit in management turns into a THP commit.
+coefficient unit in management turns into a THP commit. ``mgmt/link_load``
+checks that side: a new load number commits its set, which goes live at the
+announced block, while the same number sent again or a word without
+``load_valid`` commits nothing.
 
 .. list-table:: Counters (32 bits, wrapping, cleared by reset)
    :header-rows: 1

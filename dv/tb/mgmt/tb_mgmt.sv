@@ -173,6 +173,8 @@ module tb_mgmt;
   logic [7:0] link_quality = '0;
   relink_cause_e relink_cause = RELINK_NONE;
   logic link_fallback = 1'b0;
+  logic link_updated = 1'b0;
+  link_tx_t link_word = '0;
   count_t rx_total[7];
   logic frame_drop;
   logic frame_cut;
@@ -208,8 +210,8 @@ module tb_mgmt;
       .thp_restart_set_o       (restart_set),
       .thp_refused_clr_o       (refused_clr),
       .thp_refused_i           (refused),
-      .link_updated_i          (1'b0),
-      .link_tx_i               ('0),
+      .link_updated_i          (link_updated),
+      .link_tx_i               (link_word),
       .blk_start_i             (blk_start),
       .blk_count_i             (blk_count),
       .tx_set_i                (tx_set),
@@ -998,6 +1000,22 @@ module tb_mgmt;
     repeat (4) @(posedge clk_tx);
   endtask
 
+  // Deliver a word of the startup machine as its crossing would, and tell the
+  // framer model about the commit that it must cause
+  task automatic link_send(thp_set_t taps, logic [3:0] set, logic [3:0] seq, logic valid,
+                           logic expect_commit);
+    if (expect_commit) commit_queue.push_back('{taps, set});
+    @(posedge clk_tx);
+    link_word.load_valid <= valid;
+    link_word.load_seq <= seq;
+    link_word.load_set <= set;
+    link_word.load_taps <= taps;
+    link_updated <= 1'b1;
+    @(posedge clk_tx);
+    link_updated <= 1'b0;
+    repeat (4) @(posedge clk_tx);
+  endtask
+
   `include "tb_mgmt_cases.svh"
 
   // ---------------------------------------------------------------------------
@@ -1047,6 +1065,7 @@ module tb_mgmt;
       "rx_reset": case_rx_reset();
       "client_reset": case_client_reset();
       "sw_reset": case_sw_reset();
+      "link_load": case_link_load();
       default: check(1'b0, {"unknown case ", case_name});
     endcase
 

@@ -1103,3 +1103,43 @@ task automatic case_sw_reset();
   wait_applies(applies + 1, "after the software reset");
   check(eqm_active == eq_expect(f, ffe_seq, 1'b1), "equalizer set after the software reset");
 endtask
+
+// -----------------------------------------------------------------------------
+// THP loads of the startup machine
+
+task automatic case_link_load();
+  thp_set_t a, b;
+  int unsigned commits;
+  longint unsigned block;
+
+  release_tx();
+  block = block_len(CwPerSb);
+  reg_write("MODE", put("MODE", "COUNTDOWN_LEN", 2));
+
+  $display("step: a load from the startup machine commits its set");
+  a = random_thp();
+  link_send(a, 4'd5, 4'd1, 1'b1, 1'b1);
+  check(m_commits == 1 && !m_last_refused, "the load did not commit");
+  wait_loads(1, 5 * block, "switch to the loaded set");
+  expect_field("TX_STATUS", "TX_SET", 5, "after the switch to the loaded set");
+  expect_field("THP_COMMIT", "LAST_SET", 5, "load shown as the last commit");
+
+  $display("step: the same load number sent again commits nothing");
+  commits = m_commits;
+  link_send(a, 4'd5, 4'd1, 1'b1, 1'b0);
+  repeat (2 * block / 3) @(posedge clk_tx);
+  check(m_commits == commits, "a word sent again committed");
+
+  $display("step: a word without a valid load commits nothing");
+  link_send(random_thp(), 4'd7, 4'd2, 1'b0, 1'b0);
+  repeat (200) @(posedge clk_tx);
+  check(m_commits == commits, "a word without load_valid committed");
+
+  $display("step: a new load number commits the new set");
+  wait_idle_framer("before the second load");
+  b = random_thp();
+  link_send(b, 4'd6, 4'd3, 1'b1, 1'b1);
+  check(m_commits == commits + 1 && !m_last_refused, "the second load did not commit");
+  wait_loads(2, 5 * block, "switch to the second loaded set");
+  expect_field("TX_STATUS", "TX_SET", 6, "after the second switch");
+endtask
