@@ -76,7 +76,8 @@ the Python packages it needs (galois) and runs the three targets.
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 1.7% on the unit testbench | `make test`, `acq/loop_full` |
 
 The acquisition target (both ends in Data within 16 blocks from reset) is not
-measured yet, because the startup machine is not built. See
+measured yet, because the startup machine does not yet run with an adaptive
+equalizer and a closed timing loop. See
 `doc/known_issues.rst` for everything that is not built or not met.
 
 ## Test sizes and run time
