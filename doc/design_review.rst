@@ -73,7 +73,7 @@ not exist yet.
      - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
        either side empties both sides, both ports stay not ready until both sides
        are out of reset, and a cut frame leaves with an error.
-     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_rx`` and ``top/reset_rx_a`` pass. ``top/reset_tx`` and ``top/reset_client`` fail and are listed in :doc:`known_issues`.
+     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. ``top/reset_tx``, ``top/reset_rx``, ``top/reset_rx_a`` and ``top/reset_client`` pass.
    * - 7
      - medium
      - rx reset alone in forced Data: the rx copies of the taps return to
@@ -131,4 +131,4 @@ not exist yet.
        others.
      - The tx datapath reset is asserted synchronously to ``clk_tx_i`` as well as
        released synchronously.
-     - ``qph_core`` asserts the tx datapath reset on a clock edge while management is out of reset. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. The path from the tx reset synchronizer into the management commit logic is an ordinary synchronous path. ``make synth`` found it to be the worst ``clk_tx`` path with +818 ps of slack, on the reset structure before the management reset was added to the tx reset for power-up. It has not been synthesized again since that change.
+     - ``qph_core`` asserts the tx datapath reset on a clock edge unless the tx and management reset inputs are both low. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. The path from the tx reset synchronizer into the management commit logic is an ordinary synchronous path. ``make synth`` found it to be the worst ``clk_tx`` path with +818 ps of slack, on the reset structure before the power-up path was added to the tx reset. It has not been synthesized again since that change.

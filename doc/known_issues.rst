@@ -79,7 +79,9 @@ Limits of the design as built
    * - Variant B resets
      - The AXI4-Stream adapters follow the client reset input. The software
        reset bit does not reach them, and ``tready`` does not show that the tx
-       domain is in reset or the link is down. Frames sent then are dropped and
+       domain is in reset or the link is down. The adapters also leave reset two
+       client cycles before the core's client datapath, whose reset is asserted
+       and released through a longer chain. Frames sent then are dropped and
        counted by the core.
    * - Reference model corners
      - The model's receive decoder merges two frames when a start block arrives
@@ -94,19 +96,7 @@ Limits of the design as built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Case
-     - Failure
-   * - ``top/reset_tx``
-     - After a reset of the tx domain alone the transmitter comes back with THP
-       set 0 instead of the last live set, so the partner's codewords fail until
-       software commits again.
-   * - ``top/reset_client``
-     - A client reset cuts the frame being delivered on the GMII receive port
-       without ``rx_er``.
+No test case fails on the design as it stands.
 
 Missed targets
 --------------

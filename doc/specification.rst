@@ -804,7 +804,14 @@ exception: its assertion is also synchronized to ``clk_tx_i``, because the
 management registers share that clock with their own reset. An asynchronous
 assertion could clear a datapath event pulse just before a clock edge and leave
 a management counter or control bit half updated. With a synchronous assertion
-every flop that management samples changes only on a clock edge.
+every flop that management samples changes only on a clock edge. Only while
+``rst_tx_n_i`` and ``rst_mgmt_n_i`` are both low, as at power-up, is the
+transmit datapath reset asserted at once.
+
+The client datapath reset is also asserted on clock edges. ``rst_client_n_i``
+passes a two-stage synchronizer, and the reset itself follows two cycles later,
+which gives the GMII receive port time to mark a frame that the reset cuts. The
+client clock must therefore run while ``rst_client_n_i`` is low.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -816,6 +823,16 @@ every flop that management samples changes only on a clock edge.
        client FIFO is flushed on both sides and its write port is not ready until
        both sides are out of reset. Registers keep their values, and every
        configuration handshake sends its word again when the domain leaves reset.
+       The transmitter comes back with the THP set that was last live. Its first
+       block is sent as in S1-only, because the startup state reaches the framer
+       again only after that block has started, and the following blocks follow
+       the startup state. The first block loads the taps of the live set at its
+       first data symbol as a switch does, a switch that was still pending is
+       dropped, and the headers carry the set in ``tx_set`` and ``next_set``
+       with ``countdown`` 0 until the next commit. The block counter and the
+       65-bit phase of the first block are 0, as after power-up, and the
+       partner's receiver treats the new phase as any other mismatch (see Bit
+       stream, phase and scrambler).
    * - ``rst_rx_n_i``
      - Acquisition restarts and the link goes down. The elastic buffer is flushed
        on both sides, a frame cut by the flush leaves the client port with
@@ -825,11 +842,16 @@ every flop that management samples changes only on a clock edge.
    * - ``rst_client_n_i``
      - Both client buffers are flushed. A frame in flight on the line ends with an
        error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
-       variant) until both sides of each buffer are out of reset.
+       variant) until both sides of each buffer are out of reset. A frame that the
+       GMII receive port is still delivering when the reset takes hold ends with a
+       byte that has ``gmii_rx_er_o`` set. From the fifth rising edge of
+       ``clk_client_i`` after ``rst_client_n_i`` falls until it rises again,
+       ``gmii_rx_dv_o`` and ``gmii_rx_er_o`` are low.
    * - ``rst_mgmt_n_i``
      - The registers and the MDIO interface return to their reset values. The
        datapaths keep running, and the new register values reach them through the
        configuration handshakes.
 
 The three domain resets never clear a register. The software reset bit resets
-the datapaths of all three domains but not the registers.
+the datapaths of all three domains but not the registers. The cycles in which it
+takes effect are given with the register map (Resets).
