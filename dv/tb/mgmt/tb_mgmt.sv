@@ -168,6 +168,13 @@ module tb_mgmt;
   logic [3:0] partner_next_set = '0;
   logic partner_switch_pending = 1'b0;
   qph_msd2_pkg::fill_t ebuf_fill = '0;
+  logic [15:0] relink_count = '0;
+  logic [15:0] fallback_count = '0;
+  logic [7:0] link_quality = '0;
+  relink_cause_e relink_cause = RELINK_NONE;
+  logic link_fallback = 1'b0;
+  logic link_updated = 1'b0;
+  link_tx_t link_word = '0;
   count_t rx_total[7];
   logic frame_drop;
   logic frame_cut;
@@ -203,6 +210,8 @@ module tb_mgmt;
       .thp_restart_set_o       (restart_set),
       .thp_refused_clr_o       (refused_clr),
       .thp_refused_i           (refused),
+      .link_updated_i          (link_updated),
+      .link_tx_i               (link_word),
       .blk_start_i             (blk_start),
       .blk_count_i             (blk_count),
       .tx_set_i                (tx_set),
@@ -229,6 +238,11 @@ module tb_mgmt;
       .partner_next_set_i      (partner_next_set),
       .partner_switch_pending_i(partner_switch_pending),
       .ebuf_fill_i             (ebuf_fill),
+      .relink_count_i          (relink_count),
+      .fallback_count_i        (fallback_count),
+      .link_quality_i          (link_quality),
+      .relink_cause_i          (relink_cause),
+      .fallback_i              (link_fallback),
       .hdr_fail_count_i        (rx_total[0]),
       .hdr_good_count_i        (rx_total[1]),
       .hdr_corrected_count_i   (rx_total[2]),
@@ -854,6 +868,11 @@ module tb_mgmt;
     bad += !(rx_cfg.acq_threshold == 8'(field_of(v, "ACQ_THRESHOLD", "VALUE")));
     bad += !(rx_cfg.agc_target == 8'(field_of(v, "AGC_TARGET", "VALUE")));
     bad += !(rx_cfg.main_lag == 4'(field_of(v, "MAIN_LAG", "VALUE")));
+    bad += !(rx_cfg.auto_start == 1'(field_of(v, "LINK_CTRL", "AUTO_START")));
+    bad += !(rx_cfg.fallback_enable == 1'(field_of(v, "LINK_CTRL", "FALLBACK_ENABLE")));
+    bad += !(rx_cfg.train_timeout == 8'(field_of(v, "TRAIN_TIMEOUT", "VALUE")));
+    bad += !(rx_cfg.offer_timeout == 8'(field_of(v, "OFFER_TIMEOUT", "VALUE")));
+    bad += !(rx_cfg.data_timeout == 8'(field_of(v, "DATA_TIMEOUT", "VALUE")));
     if (bad != 0 && why != "")
       check(1'b0, $sformatf(
             "%s: %0d rx settings differ (freq 0x%06h, expected 0x%06h)",
@@ -994,6 +1013,22 @@ module tb_mgmt;
     repeat (4) @(posedge clk_tx);
   endtask
 
+  // Deliver a word of the startup machine as its crossing would, and tell the
+  // framer model about the commit that it must cause
+  task automatic link_send(thp_set_t taps, logic [3:0] set, logic [3:0] seq, logic valid,
+                           logic expect_commit);
+    if (expect_commit) commit_queue.push_back('{taps, set});
+    @(posedge clk_tx);
+    link_word.load_valid <= valid;
+    link_word.load_seq <= seq;
+    link_word.load_set <= set;
+    link_word.load_taps <= taps;
+    link_updated <= 1'b1;
+    @(posedge clk_tx);
+    link_updated <= 1'b0;
+    repeat (4) @(posedge clk_tx);
+  endtask
+
   `include "tb_mgmt_cases.svh"
 
   // ---------------------------------------------------------------------------
@@ -1043,6 +1078,7 @@ module tb_mgmt;
       "rx_reset": case_rx_reset();
       "client_reset": case_client_reset();
       "sw_reset": case_sw_reset();
+      "link_load": case_link_load();
       default: check(1'b0, {"unknown case ", case_name});
     endcase
 
