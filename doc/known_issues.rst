@@ -151,6 +151,9 @@ Failing tests
        the feedback outputs after it differ from the model. Every ``eq_o``
        word, ``report_o`` and the estimate outputs agree with the model
        everywhere else.
+       traffic does not recover. The specification (Coefficient sets under
+       management) has the set go live at the next block start, because the
+       partner already runs it. The equalizer does not follow that rule yet.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes

@@ -116,9 +116,12 @@ in, and the results wait in FIFOs that you pull.
      - decoded header fields, CRC and PHS status
      - ``QPH_TRACE_HDR``
 
-``qph_rx_arm`` loads a new FFE and feedback set. It goes live at symbol 0 of the
-block that the partner's header names for its next THP set, or at the next block
-start when no switch is pending.
+``qph_rx_arm`` loads a new FFE and feedback set for a partner THP set number. It
+goes live at symbol 0 of the block at which the partner's countdown brings that
+set live, or at the next block start while the partner's last good header
+reports that set in use and announces no switch. A set that the partner neither
+announces nor runs stays armed, and a good header with ``countdown`` 0 cancels a
+switch that was expected.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~
@@ -173,13 +176,15 @@ comparison.
   group is sent as an error block. ``tx_er`` outside a frame is ignored.
 * While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
   is 0.
-* ``qph_tx_restart`` models a reset of the transmit domain alone. The set that
-  was live stays live from the first block, a pending switch is dropped, the
-  queued client bytes are flushed, and the block counter and the 65-bit phase
-  start again at 0. The specification leaves the counter and the phase open,
-  so only the set rule is compared with the RTL.
+* ``qph_tx_restart`` models a reset of the transmit domain alone. The first
+  block after it is sent as in S1-only, the set that was live stays live, a
+  pending switch is dropped, the queued client bytes are flushed, and the block
+  counter and the 65-bit phase start again at 0. The S1-only block takes no
+  payload, so the block after it starts at phase 0 as well, a point that the
+  specification leaves open.
 * Pilot and header amplitudes above the DAC range are sent as +255 and -256.
-  The receiver takes the amplitude register, unsaturated, as the known level.
+  The receiver takes the same saturated level as the known pilot and header
+  symbol.
 
 .. list-table:: Receive side of the 64B/65B code
    :header-rows: 1
@@ -371,7 +376,7 @@ streams run in fixed-point mode.
      - THP switch, header fields, 65-bit blocks sent
    * - ``qph_dpi_rx_create(cw_per_sb, pilot_amp, hdr_amp, start_offset, phase65, delay, ffe[16], fb[16])``
      - streaming receiver
-   * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, delay, ffe[16], fb[16])``,
+   * - ``qph_dpi_rx_push(h, adc)``, ``_arm(h, set, delay, ffe[16], fb[16])``,
        ``_trace(h, mask)``
      - ADC input, set switch, traces
    * - ``qph_dpi_eqa_create(pilot_amp, hdr_amp)``, ``_reset(h)``, ``_free(h)``
