@@ -73,6 +73,7 @@ module qph_eq
   thp_set_t offer_taps;
   gear_num_t gear;
   logic training;
+  logic training_shown;
   logic [REG_W-1:0] err_power;
   logic s2_window;
   upd_ctl_t upd_ctl;
@@ -231,7 +232,9 @@ module qph_eq
           fb_on: pos_ctl_q.fb_on,
           to_train_bank: pos_ctl_q.to_train_bank,
           anchor: pos_ctl_q.anchor,
-          delay: lag_value_t'(main_delay)
+          delay: lag_value_t'(main_delay),
+          ffe_shift: pos_ctl_q.ffe_shift,
+          fb_shift: pos_ctl_q.fb_shift
       };
 
   // Carry the update control to the output, dropping updates on a bank event
@@ -294,29 +297,26 @@ module qph_eq
   );
 
   qph_eq_lms u_lms (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .smp_valid_i      (smp_valid_i),
-      .smp_i            (smp_i),
-      .y_valid_i        (eq_valid_o),
-      .y_i              (eq_o),
-      .ctl_i            (upd_q[UPD_STAGES-1]),
-      .pilot_active_i   (pilot_active),
-      .pilot_negative_i (pilot_negative),
-      .pilot_amp_i      (pilot_amp_i),
-      .train_ffe_shift_i(adapt_cfg_i.gears[gear].ffe_shift),
-      .train_fb_shift_i (adapt_cfg_i.gears[gear].fb_shift),
-      .track_shift_i    (adapt_cfg_i.track_shift),
-      .kill_i           (kill),
-      .est_window_o     (est_window),
-      .measure_o        (measure),
-      .square_o         (square),
-      .ffe_update_o     (ffe_update),
-      .fb_update_o      (fb_update),
-      .to_train_bank_o  (to_train_bank),
-      .ffe_mask_o       (ffe_mask),
-      .ffe_delta_o      (ffe_delta),
-      .fb_delta_o       (fb_delta)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .smp_valid_i     (smp_valid_i),
+      .smp_i           (smp_i),
+      .y_valid_i       (eq_valid_o),
+      .y_i             (eq_o),
+      .ctl_i           (upd_q[UPD_STAGES-1]),
+      .pilot_active_i  (pilot_active),
+      .pilot_negative_i(pilot_negative),
+      .pilot_amp_i     (pilot_amp_i),
+      .kill_i          (kill),
+      .est_window_o    (est_window),
+      .measure_o       (measure),
+      .square_o        (square),
+      .ffe_update_o    (ffe_update),
+      .fb_update_o     (fb_update),
+      .to_train_bank_o (to_train_bank),
+      .ffe_mask_o      (ffe_mask),
+      .ffe_delta_o     (ffe_delta),
+      .fb_delta_o      (fb_delta)
   );
 
   // Keep the live and the training bank
@@ -373,6 +373,9 @@ module qph_eq
   assign est_main_lag_o = qph_acq_pkg::lag_t'(est_main_lag);
 
   // Report the state for the registers
+  assign training_shown = training && !adapt_cfg_i.freeze
+      && (mode_i == EQ_MODE_TRAIN || mode_i == EQ_MODE_FALLBACK);
+
   assign status_o = '{
           offer_taps: report_o.offer_taps,
           est_taps: est_taps,
@@ -382,7 +385,7 @@ module qph_eq
           lag: lag_value_t'(lag_i),
           est_main_lag: est_main_lag,
           est_valid: est_valid_o,
-          training: training,
+          training: training_shown,
           offer_valid: report_o.offer_valid,
           converged: report_o.converged,
           gear: gear,

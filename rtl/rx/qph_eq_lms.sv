@@ -19,11 +19,6 @@ module qph_eq_lms
     input logic     pilot_negative_i,
     input amp_t     pilot_amp_i,
 
-    // Steps
-    input shift_t train_ffe_shift_i,
-    input shift_t train_fb_shift_i,
-    input shift_t track_shift_i,
-
     // Drop every update in flight
     input logic kill_i,
 
@@ -176,8 +171,8 @@ module qph_eq_lms
 
   always_ff @(posedge clk_i) begin
     ctl2_q <= ctl1_q;
-    ffe_shift2_q <= ctl1_q.track ? track_shift_i : train_ffe_shift_i;
-    fb_shift2_q <= train_fb_shift_i;
+    ffe_shift2_q <= ctl1_q.ffe_shift;
+    fb_shift2_q <= ctl1_q.fb_shift;
     for (int i = 0; i < NUM_TAPS; i++) begin
       ffe_prod_q[i] <= error1_q * history_q[INDEX_W'(REG_OFFSET+i)-INDEX_W'(ctl1_q.delay)];
     end

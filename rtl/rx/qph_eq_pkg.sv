@@ -104,6 +104,8 @@ package qph_eq_pkg;
     logic       fb_on;
     logic       to_train_bank;
     lag_value_t anchor;
+    shift_t     ffe_shift;
+    shift_t     fb_shift;
   } pos_ctl_t;
 
   // Updates of a position after the tap window is known
@@ -115,6 +117,8 @@ package qph_eq_pkg;
     logic       to_train_bank;
     lag_value_t anchor;
     lag_value_t delay;
+    shift_t     ffe_shift;
+    shift_t     fb_shift;
   } upd_ctl_t;
 
   // Adaptation state for the registers

@@ -83,6 +83,7 @@ module qph_eq_train
   logic switch_banks;
   logic counts_gear;
   logic training_next;
+  gear_num_t gear_now;
   logic offer_valid_next;
 
   function automatic thp_tap_t round_offer(fb_acc_t value);
@@ -195,6 +196,7 @@ module qph_eq_train
 
   // Control of the position, with the state as the events leave it
   assign training_next = restart_i || (training_q && !switch_banks);
+  assign gear_now = restart_i ? '0 : gear_q;
   assign offer_valid_next = !restart_i && !switch_banks && (offer_valid_q || offer);
 
   always_comb begin
@@ -213,7 +215,9 @@ module qph_eq_train
           track: (mode_i == EQ_MODE_DATA || mode_i == EQ_MODE_FALLBACK) && !cfg_i.freeze,
           fb_on: !offer_valid_next,
           to_train_bank: mode_i == EQ_MODE_FALLBACK,
-          anchor: delay - lag_i
+          anchor: delay - lag_i,
+          ffe_shift: kind_i == SB_DATA ? cfg_i.track_shift : cfg_i.gears[gear_now].ffe_shift,
+          fb_shift: cfg_i.gears[gear_now].fb_shift
       };
 
   // Bank events
