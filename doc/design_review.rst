@@ -47,7 +47,7 @@ not exist yet.
      - Pilot-aided timing error from ADC words against known pilots, never from
        FFE outputs. The decision-directed detector in data mode anchors the FFE
        main tap.
-     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. The two-instance acquisition runs do not exist yet.
+     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. Decision-directed tracking in ``qph_eq`` never updates the main tap (see :doc:`equalizer`, section *LMS updates*), which no test checks yet. The two-instance acquisition runs do not exist yet.
    * - 4
      - medium
      - THP change under traffic. A commits a new THP set for block N and B's
@@ -115,7 +115,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - The rule is in the specification. The second bank is not built, so no test exists yet.
+     - The rule is in the specification and the training bank is built in ``qph_eq`` (see :doc:`equalizer`, section *Restart and bank switch*). No test exists yet.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next

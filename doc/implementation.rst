@@ -236,7 +236,9 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist, with the arrays listed above cut to one row. Cell counts include the
-flops.
+flops. The figures of the two full tops were measured before the equalizer
+adaptation was added, which grew ``qph_eq`` by about 62,000 cells, and have not
+been measured again.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -278,9 +280,9 @@ flops.
      - 806.0
      - clk 1,283.5
    * - ``qph_eq``
-     - 44,952
-     - 5,968.0
-     - clk 1,453.6
+     - 106,666
+     - 13,819.3
+     - clk 1,161.9
    * - ``qph_msd1``
      - 1,406
      - 225.1

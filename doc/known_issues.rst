@@ -21,10 +21,15 @@ Features not built yet
        specified (Link controller and startup) but not built, so the rules for
        header failures during startup and for partner resets have no test yet.
    * - Equalizer adaptation
-     - The FFE and feedback sets come from management. LMS training on S2, the
-       decision-directed update, the channel estimate, the computation of the
-       THP set offered to the partner and the second tap bank for fallback are
-       not built.
+     - LMS training on S2, decision-directed tracking, the channel estimate,
+       the THP offer and the training bank for fallback are built in
+       ``qph_eq`` (see :doc:`equalizer`, section *Adaptation*), but no
+       committed test checks them yet. The existing ``eq`` and ``rxchain``
+       cases run the unit in ``EQ_MODE_FIXED`` only. ``qph_core`` holds the
+       unit in ``EQ_MODE_FIXED`` with no restart until ``qph_link`` drives
+       ``mode_i`` and ``train_restart_i``, so the top level never trains. The
+       target of convergence within 4 full-size blocks on the 50 m channel at
+       25.01 dB is not measured by any committed case.
    * - Decision-directed timing detector
      - Only the pilot-aided detector is built. The loop gains and lock
        thresholds of ``qph_timing`` are constants in ``qph_core``, not registers.

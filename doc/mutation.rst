@@ -383,7 +383,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``mgmt/ffe_commit``
      - killed by the commit word check
    * - M29
-     - ``qph_regfile.sv:292`` (now 294)
+     - ``qph_regfile.sv:292`` (now 297)
      - ``reset_value``
      - ``mgmt/mgmt_reset``
      - survived, equivalent (eqy)

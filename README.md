@@ -33,6 +33,9 @@ own and claims no interoperability with 1000BASE-RH.
   (syndromes, inversionless Berlekamp-Massey, four-position Chien search).
 - THP with 16 taps, only the first tap in the one-cycle loop, tap sets switched
   at a block announced in the header.
+- Equalizer training on the S2 pilots as an MMSE-DFE by LMS with step gears,
+  decision-directed tracking, a channel estimate and the THP set offered to the
+  partner. It is built in `qph_eq` but not yet driven by the startup machine.
 - Client FIFO and elastic buffer with idle insertion and deletion for clocks up
   to 200 ppm apart.
 - Clause 22 MDIO register file with coefficient shadows, counters and a C
