@@ -115,7 +115,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - The rule is in the specification. ``link/fallback`` covers the startup machine's side (Fallback mode for the equalizer, a new offer and the end of the fallback at the partner's switch). The second bank of ``qph_eq`` is not built, so the data path of a fallback has no test yet.
+     - The rule is in the specification and the training bank is built in ``qph_eq`` (see :doc:`equalizer`, section *Restart and bank switch*). ``eq/fallback_15m`` checks the training bank and the bank switch on the unit against the model, and ``link/fallback`` the startup machine's side (Fallback mode for the equalizer, a new offer and the end of the fallback at the partner's switch). No two-instance fallback run exists yet.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next

@@ -30,6 +30,15 @@ Features not built yet
        bank for fallback, and the unit testbench checks it against the model.
        The startup machine does not drive ``mode_i`` and ``train_restart_i``
        yet, so the adaptation has no top-level test.
+     - LMS training on S2, decision-directed tracking, the channel estimate,
+       the THP offer and the training bank for fallback are built in
+       ``qph_eq`` (see :doc:`equalizer`, section *Adaptation*), but no
+       committed test checks them yet. The existing ``eq`` and ``rxchain``
+       cases run the unit in ``EQ_MODE_FIXED`` only. ``qph_core`` holds the
+       unit in ``EQ_MODE_FIXED`` with no restart until ``qph_link`` drives
+       ``mode_i`` and ``train_restart_i``, so the top level never trains. The
+       target of convergence within 4 full-size blocks on the 50 m channel at
+       25.01 dB is not measured by any committed case.
    * - Decision-directed timing detector
      - Only the pilot-aided detector is built. The loop gains and lock
        thresholds of ``qph_timing`` are constants in ``qph_core``, not registers.
