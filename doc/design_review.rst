@@ -115,7 +115,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - The rule is in the specification. The second bank is not built, so no test exists yet.
+     - The rule is in the specification and the training bank is built in ``qph_eq`` (see :doc:`equalizer`, section *Restart and bank switch*). ``eq/fallback_15m`` trains the second bank while the live bank tracks data and switches at the announced block. No top-level test exists yet.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next
