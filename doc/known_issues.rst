@@ -102,16 +102,12 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
-   * - ``eq/estimate_15m``, ``eq/estimate_50m``, ``eq/training_50m``,
-       ``eq/tracking_50m``, ``eq/fallback_15m``, ``eq/restart_15m``,
-       ``eq/freeze_50m``, ``eq/gears_15m``, ``eq/gaps_15m``,
-       ``eq/converge_15m``, ``eq/converge_50m``
-     - ``status_o.training`` reads 1 in ``EQ_MODE_FIXED`` and in
-       ``EQ_MODE_DATA`` before any bank switch, where nothing trains. Every
-       case but the estimate cases also shows a second fault: when a restart
-       acts on a block-start position, the RTL drops the error power of the
-       block that starts there, which the specification shows. In
-       ``eq/gears_15m`` this delays convergence by a block, so the offer and
+   * - ``eq/training_50m``, ``eq/tracking_50m``, ``eq/fallback_15m``,
+       ``eq/restart_15m``, ``eq/freeze_50m``, ``eq/gears_15m``,
+       ``eq/gaps_15m``, ``eq/converge_15m``, ``eq/converge_50m``
+     - When a restart acts on a block-start position, the RTL drops the error
+       power of the block that starts there, which the specification shows.
+       In ``eq/gears_15m`` this delays convergence by a block, so the offer and
        the feedback outputs after it differ from the model. Every ``eq_o``
        word, ``report_o`` and the estimate outputs agree with the model
        everywhere else.
