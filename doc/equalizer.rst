@@ -835,6 +835,10 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
        inside data sub-blocks
    * - ``converge_15m``, ``converge_50m``
      - full-size blocks at 25.01 dB, converged within 4 blocks of the restart
+   * - ``training_mid_50m``, ``tracking_mid_50m``, ``fallback_mid_15m``,
+       ``gaps_mid_15m``
+     - as the cases without ``mid``, with the first restart acting on position
+       300 of a block instead of the block start
 
 In the adaptation cases the expected ``eq_o`` of every sample, ``report_o`` in
 every cycle and ``est_valid_o`` with ``est_main_lag_o`` come from the fixed-point

@@ -171,6 +171,7 @@ module tb_eq;
   bit data_gaps = 0;
   int gap_count = 0;
   int lag_override = -1;
+  int restart_position = 0;
   int eqa;
   int eqa_y[RING];
   longint eqa_pos[RING];
@@ -810,7 +811,7 @@ module tb_eq;
     if (!model_state[ST_EST_VALID]) fail("no channel estimate after a whole block");
     lag_used = lag_override >= 0 ? lag_override : model_state[ST_EST_LAG];
     drv_lag = lag_used;
-    restart_at(0, EQ_MODE_TRAIN);
+    restart_at(restart_position, EQ_MODE_TRAIN);
   endtask
 
   // Train until the offer and one block more
@@ -1348,6 +1349,7 @@ module tb_eq;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("taps=%s", tap_mode)) tap_mode = "mild";
     if (!$value$plusargs("profile=%s", profile_name)) profile_name = "15m";
+    if (!$value$plusargs("restart_pos=%d", restart_position)) restart_position = 0;
     mild = tap_mode == "mild";
     $display("tb_eq: test %s, taps %s, block of %0d symbols, latency %0d", test, tap_mode, BLK_LEN,
              EQ_LAT);
