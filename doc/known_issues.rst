@@ -131,6 +131,6 @@ against about 229 for the designed set on the same pilots, and neither 20
 blocks of training nor 8 blocks of tracking in Data bring it down (``qph_cli
 --adapt --profile 50m --snr 25.01:25.01:1 --train-blocks 20 --track-blocks 8
 --verbose``). The cause has not been found.
-With trained sets the 15 m fixed-point run had one failed codeword in 60,031 at
-25.00 dB, so ``qph_cli --full --adapt`` reports a failure at the reference
-operating point. The throughput target is measured with designed sets only.
+With trained sets the fixed-point runs had one failed codeword in 60,031 at
+25.00 dB on 15 m, and with ``--seed 2`` one on 15 m and two on 50 m, so
+``qph_cli --full --adapt`` reports a failure at the reference operating point. The throughput target is measured with designed sets only.
