@@ -553,8 +553,7 @@ The run reports a failure, because the 15 m fixed-point point at 25.00 dB had
 one failed codeword in 60,031 (see :doc:`known_issues`). No point showed an
 undetected error. The same run with ``--seed 2`` gave gaps of 0.11 dB on 15 m
 and 0.17 dB on 50 m, with one failed 15 m and two failed 50 m fixed-point
-codewords at
-25.00 dB.
+codewords at 25.00 dB.
 
 The fixed-point loss comes mostly from the ADC, whose quantization noise grows
 against the channel noise as the FFE gain rises with the fiber length. No run
