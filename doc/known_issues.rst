@@ -147,16 +147,12 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
-   * - ``eq/estimate_15m``, ``eq/estimate_50m``, ``eq/training_50m``,
-       ``eq/tracking_50m``, ``eq/fallback_15m``, ``eq/restart_15m``,
-       ``eq/freeze_50m``, ``eq/gears_15m``, ``eq/gaps_15m``,
-       ``eq/converge_15m``, ``eq/converge_50m``
-     - ``status_o.training`` reads 1 in ``EQ_MODE_FIXED`` and in
-       ``EQ_MODE_DATA`` before any bank switch, where nothing trains. Every
-       case but the estimate cases also shows a second fault: when a restart
-       acts on a block-start position, the RTL drops the error power of the
-       block that starts there, which the specification shows. In
-       ``eq/gears_15m`` this delays convergence by a block, so the offer and
+   * - ``eq/training_50m``, ``eq/tracking_50m``, ``eq/fallback_15m``,
+       ``eq/restart_15m``, ``eq/freeze_50m``, ``eq/gears_15m``,
+       ``eq/gaps_15m``, ``eq/converge_15m``, ``eq/converge_50m``
+     - When a restart acts on a block-start position, the RTL drops the error
+       power of the block that starts there, which the specification shows.
+       In ``eq/gears_15m`` this delays convergence by a block, so the offer and
        the feedback outputs after it differ from the model. Every ``eq_o``
        word, ``report_o`` and the estimate outputs agree with the model
        everywhere else.
@@ -183,6 +179,6 @@ against about 229 for the designed set on the same pilots, and neither 20
 blocks of training nor 8 blocks of tracking in Data bring it down (``qph_cli
 --adapt --profile 50m --snr 25.01:25.01:1 --train-blocks 20 --track-blocks 8
 --verbose``). The cause has not been found.
-With trained sets the 15 m fixed-point run had one failed codeword in 60,031 at
-25.00 dB, so ``qph_cli --full --adapt`` reports a failure at the reference
-operating point. The throughput target is measured with designed sets only.
+With trained sets the fixed-point runs had one failed codeword in 60,031 at
+25.00 dB on 15 m, and with ``--seed 2`` one on 15 m and two on 50 m, so
+``qph_cli --full --adapt`` reports a failure at the reference operating point. The throughput target is measured with designed sets only.
