@@ -5,9 +5,10 @@ The receive front end takes one ADC word per ``clk_rx`` cycle. ``qph_acq``
 finds S1 in the ADC words, creates the receive position tag that travels with
 every sample from then on, steers the PGA gain word and measures a coarse
 sampling phase and a coarse frequency offset. ``qph_timing`` runs a
-proportional-integral loop that drives the PLL frequency word from a
-pilot-aided timing error detector. Both units work on raw ADC words, never on
-equalizer outputs, and neither has backpressure.
+proportional-integral loop that drives the PLL frequency word. A pilot-aided
+timing error detector on the raw ADC words runs in every state, and in Data a
+decision-directed detector on the FFE outputs joins it. Neither unit has
+backpressure.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -25,9 +26,12 @@ equalizer outputs, and neither has backpressure.
    * - ``qph_acq_agc``
      - PGA gain control on the S1 power
    * - ``qph_timing``
-     - loop filter, frequency word, lock detector
+     - error selection, gears, loop filter, frequency word, phase load, lock
+       detector
    * - ``qph_timing_ted``
      - channel estimate at three lags on S1 and S2, normalized timing error
+   * - ``qph_timing_dd``
+     - decision-directed timing error on FFE outputs
    * - ``qph_acq_pkg``
      - widths, types, S1 levels and S2 start states shared by both units
 
@@ -114,73 +118,106 @@ Coarse phase
 ------------
 
 For every peak that it uses, ``qph_acq`` estimates where the pulse maximum
-lies between samples. Both neighbours of the peak are first corrected for the
-S1 sidelobe at lag 1 (``R(1)`` = -7 of 128), which every neighbour otherwise
-carries from the peak. With ``n`` the larger corrected neighbour, clipped to
-[0, ``c``], the fraction ``n / (c + n)`` is formed by five compare-and-subtract
-stages. ``coarse_phase_o`` is that fraction in 1/32 symbol, positive when the
-later neighbour is larger, which means that the pulse maximum lies after the
-sample. This is exact for a triangular pulse. On a symmetric raised-cosine
-pulse it reads about 0.08 symbol short, and on the asymmetric fiber channels
-it carries the channel's own skew, so you should treat it as a coarse
-figure.
+lies between samples. With ``c`` the correlation of the peak and ``c_e`` and
+``c_l`` those of the samples one before and one after it, both neighbours are
+first corrected for the S1 sidelobe at lag 1 (``R(1)`` = -7 of 128), which
+every neighbour otherwise carries from the peak::
+
+   r    = floor(c * R(1) / 128)
+   c_e' = c_e - r
+   c_l' = c_l - r
+   n    = min(max(late ? c_l' : c_e', 0), c)     late = (c_l' > c_e')
+   q    = floor(32 * n / (c + n))                 0 to 16
+   coarse_phase_o = late ? q : -q
+
+The quotient comes from five compare-and-subtract stages. A positive phase
+means that the pulse maximum lies after the sample. The rule is exact for a
+triangular pulse. On a symmetric raised-cosine pulse it reads about 0.08
+symbol short, and on the asymmetric fiber channels it carries the channel's
+own skew, so you should treat it as a coarse figure.
 
 Coarse frequency
 ----------------
 
 The confirming peak arrives ``d`` samples from where a block of exactly ``L``
-samples would put it. With the coarse phases ``p1`` of the first peak and
-``p2`` of the confirming peak, the spacing error in 1/32 sample is ``D``, and
-the estimate is::
+samples would put it (``d`` is the sample position of the confirming peak
+minus the expected one, within the confirm window). With the coarse phases
+``p1`` of the first peak and ``p2`` of the confirming peak, the spacing error
+in 1/32 sample is ``D``, and the estimate is::
 
-   D = 32 * d + p2 - p1
-   coarse_freq_o = -floor(D * round(2^35 / L) / 2^8)
+   D  = 32 * d + p2 - p1
+   FS = floor((floor(2^36 / L) + 1) / 2)          round(2^35 / L)
+   coarse_freq_o = sat24(-floor(D * FS / 2^8))
 
-saturated to the frequency word. The value is a correction to the frequency
-word that was in effect while the two peaks were measured.
-``coarse_freq_valid_o`` pulses in the cycle in which ``locked_o`` rises.
-If you change ``freq_hold_i`` between the two peaks, the estimate is wrong by
-the change.
+where ``sat24`` saturates to [-2^23, 2^23 - 1]. ``FS`` is 152,174 for
+``CW_PER_SB`` = 8 and 1,068,932 for ``CW_PER_SB`` = 1. The value is a
+correction to the frequency word that was in effect while the two peaks were
+measured. ``coarse_freq_valid_o`` pulses in the cycle in which ``locked_o``
+rises. If you change the held frequency word between the two peaks, the
+estimate is wrong by the change.
 
 AGC
 ---
 
-At every S1 hit, in confirm and in track, the AGC takes the window energy of
-the peak, which is the power of the 128 samples that carry S1. It compares a
-piecewise-linear base-2 logarithm of that energy with the logarithm of
-``128 * agc_target_i^2``, both in 1/16 octave, and moves the gain word by
-three quarters of the difference, which converts the difference to 0.25 dB
-steps. A change of one step or less is ignored, and a change is limited to 24
-steps (6 dB) per block.
+At every S1 hit, in confirm and in track, the AGC takes the window energy
+``E`` of the peak, which is the sum of ``a^2`` over the 128 samples that end
+at the peak sample, an unsigned 24-bit value. Both ``E`` and the target power
+``P = 128 * AGC_TARGET^2`` pass through a piecewise-linear base-2 logarithm
+in 1/16 octave::
 
-While ``agc_enable_i`` is low the gain word follows ``gain_i`` with one cycle
-of delay, which is the mode used while the coefficient sets come from management. When ``agc_enable_i`` rises,
-the loop starts from ``gain_i``. In reset ``pga_gain_o`` is 128 (0 dB).
+   lg(x) = 16 * k + floor(x * 16 / 2^k) - 16     k = index of the leading one of x
+   lg(0) = 0
 
-Timing error detector
----------------------
+For ``k < 4`` the bits below the leading one are taken with zeros appended,
+which the formula above gives exactly. The gain word then moves by three
+quarters of the difference, which converts 1/16 octave of power into 0.25 dB
+gain steps::
+
+   delta = lg(P) - lg(E)
+   s     = floor(3 * delta / 4)
+   s     = 0            if -1 <= s <= 1
+   s     = clip(s, -24, 24)
+   GAIN  = clip(GAIN + s, 0, 255)
+
+The gain word is ``pga_gain_o``, 0.25 dB a step with 128 at 0 dB. The step
+of an S1 hit lands 2 cycles after ``s1_hit_o``. While ``AGC_HOLD`` is set the
+gain word follows the register ``GAIN`` one cycle later. When ``AGC_HOLD`` is
+cleared the loop starts from ``GAIN``, and a step is used only if
+``AGC_HOLD`` was clear at the unit in the cycle before ``s1_hit_o`` and in the
+two cycles after that one. In reset the gain word is 128.
+
+Pilot-aided timing error detector
+---------------------------------
 
 For every S1 and S2 sub-block ``qph_timing`` correlates the ADC words with the
-known pilot symbols at three lags around the main cursor ``m = main_lag_i``::
+known pilot symbols at three lags around the main cursor ``m`` (``MAIN_LAG``)::
 
-   h(l) = sum over i = 0 to 127 of s[i] * a[16 + i + l],  l = m - 1, m, m + 1
+   h(l) = sum over i = 0 to 127 of s[i] * a[16 + i + l],   l = m - 1, m, m + 1
+   E_m  = sum over i = 0 to 127 of a[16 + i + m]^2
 
-where ``a[k]`` is the sample tagged with symbol ``k`` of the sub-block and
-``s[i]`` the pilot levels (S1 from its seed, S2k from the S2 generator state at
-the start of S2k, kept in a table of 13 constants). The timing error is::
+where ``a[k]`` is the ADC word tagged with symbol ``k`` of the sub-block and
+``s[i]`` the pilot levels (+1 for bit 0; S1 from its seed, S2k from the S2
+generator state at the start of S2k). All sums are exact. The error is the
+difference of the outer lags divided by the main lag, truncated toward zero
+and limited to 13 bits of magnitude::
 
    e = h(m - 1) - h(m + 1)
-   ted_o = sign(e) * min(floor(|e| * 4096 / h(m)), 8191)
+   t = sign(e) * 8191                          if |e| >= 2 * h(m)
+   t = sign(e) * floor(|e| * 4096 / h(m))      otherwise
 
-in units of 1/4096. A sample late against the detector zero gives a positive
+``t`` is a 14-bit signed value in 1/4096 of the main cursor (``ted_t``), and
+``sign(0)`` is +1. A sample late against the detector zero gives a positive
 error. The quotient comes from a shift-and-subtract divider, one bit a cycle,
-which has 2,296 cycles or more between pilots. A pilot gives no output when
-one of its samples arrived with a gap or a jump in the tag, when
-``h(m) <= 0``, or when ``h(m)^2 < 32 E_m``, with ``E_m`` the energy of the 128
-samples at lag ``m``. The last test rejects the S2 slots of a partner that
-sends S1 only, where noise passes it with a probability near 1e-8, while a
-real pilot within half a symbol of the main cursor has a normalized
-correlation above 0.34 on either fiber channel.
+which has 2,296 cycles or more between pilots. A pilot gives no error when
+any of the samples tagged ``15 + m`` to ``144 + m`` of the sub-block arrived
+without ``smp_valid`` or with a tag that does not follow the one before, when
+``h(m) <= 0``, or when ``h(m)^2 < 32 * E_m``. The last test rejects the S2
+slots of a partner that sends S1 only, where noise passes it with a
+probability near 1e-8, while a real pilot within half a symbol of the main
+cursor has a normalized correlation above 0.34 on either fiber channel.
+
+The detector runs in every state of the link, whether or not the
+decision-directed detector is on.
 
 The detector zero is where ``h(m - 1)`` equals ``h(m + 1)``. On the 15 m
 channel it lies 0.31 symbol after the pulse maximum and on the 50 m channel
@@ -188,37 +225,123 @@ channel it lies 0.31 symbol after the pulse maximum and on the 50 m channel
 there. The gain of the detector around its zero is about 0.7 per symbol on
 the ideal channel, 1.6 on 15 m and 1.5 on 50 m.
 
+Decision-directed timing error detector
+---------------------------------------
+
+In Data the pilots come once per data sub-block, so a second detector works on
+the data symbols themselves. It is a Mueller-Muller detector on the FFE
+outputs ``z`` (``ffe_i``, 7 fractional bits) against decisions on the
+THP-expanded lattice, the odd integers::
+
+   v[n] = 2 * floor(z[n] / 256) + 1                 odd integer, -63 to 63
+   u[n] = z[n-1] * v[n] - z[n] * v[n-1]             exact, 1/128 symbol^2
+
+The detector is blind to the post-cursors that THP cancels, which is why it
+may work on FFE outputs where a detector against the transmitted symbols may
+not. With ``x`` the THP output and ``c = (1, b1, b2, ...)`` the response that
+the FFE leaves, the expanded symbols are ``v = c * x``, and at the phase where
+the FFE was trained the FFE output is ``z = c * x`` too. The mean of ``u`` is
+then ``sigma_x^2`` times the cross-correlation of ``c`` with itself at lag -1
+minus that at lag +1, and an autocorrelation is symmetric, so the mean is zero
+whatever ``b1`` is. Away from that phase the mean follows the pre-cursor minus
+the post-cursor that the sampling offset adds, with the sign of the
+pilot-aided detector. The FFE and the loop must not trade phase, so the
+equalizer keeps its main tap anchored in Data, and the detector zero stays
+where the equalizer was trained, which is the pilot-aided detector zero.
+
+A pair ``(n-1, n)`` is used when both FFE outputs arrived with ``ffe_valid``,
+both tags are of kind data in the same data sub-block and the symbol index of
+``n`` is that of ``n-1`` plus one. Pairs are summed and an error is formed
+every ``N = 2^DD_LENGTH`` pairs::
+
+   S = sum of u over N pairs                         exact
+   t = clip(floor(S / 2^DD_SHIFT), -8191, 8191)
+
+``t`` has the format of the pilot-aided error. ``DD_LENGTH`` values below 4 act
+as 4. A pair counts only if ``dd_enable_i`` is high in the cycle in which its
+second output is at ``ffe_i``. The sum and its pair count are cleared in every
+such cycle in which ``dd_enable_i`` is low, and they continue across pilots,
+headers and gaps while it is high.
+
+With ``g`` the response at the FFE output, the mean of ``u`` per pair is
+``128 * sigma_v^2 * (g(-1) - g(+1))``, where ``sigma_v^2`` is the power of the
+expanded symbols (85.3 times the energy of ``c``). The pilot-aided error is
+``4096 * (g(-1) - g(+1))`` in the same sense, so ``DD_SHIFT = DD_LENGTH + 2``
+gives a decision-directed error of 2/3 of the pilot-aided one or more.
+
 Loop
 ----
 
-The loop is closed when ``locked_i`` is high and ``loop_hold_i`` is low. In
-the cycle in which it closes, the integrator and the frequency word both take
-the current frequency word plus the latest coarse estimate that has not been
-used yet. On every timing error while closed, with ``t`` the error in its own
-units, ``g = t * 2^20`` and ``I`` the integrator with 8 fractional bits below
-the frequency word (so a unit of error is worth ``2^24`` frequency steps
-before the shift)::
+Both detectors feed one proportional-integral loop. Its state is the
+integrator ``I``, a 32-bit signed value with 8 fractional bits below the
+frequency word, and the loop word ``F``, 24 bits signed. The output
+``freq_word_o`` is ``F`` plus a phase pulse described below.
 
-   I           <- sat32(I + (g >>> ki_shift_i))
-   freq_word_o <- sat24((I + (g >>> kp_shift_i)) >>> 8)
+The loop is closed while ``locked_i`` is high and ``LOOP_HOLD`` is clear.
 
-While ``loop_hold_i`` is high, ``freq_word_o`` and the integrator follow
-``freq_hold_i`` one cycle later. While the loop is neither held nor closed
-the frequency word stays where it is.
+* While ``LOOP_HOLD`` is set, ``I = 256 * FREQ`` and ``F = FREQ`` one cycle
+  later, with ``FREQ`` the held frequency word of the registers.
+* In the cycle in which the loop closes, ``F = sat24(F + c)`` and
+  ``I = 256 * F``, where ``c`` is the latest coarse frequency estimate that
+  has not yet been used (0 if there is none). An estimate is used by this
+  step, and only by it.
+* While the loop is neither held nor closed, ``I`` and ``F`` keep their values.
+* In reset both are 0.
 
-The lock detector filters ``|ted_o|`` as ``F <- F + (|t| - F) / 4``, starting
-from the first error after the loop closes. ``lock_o`` rises after
-``lock_count_i`` consecutive errors with ``F < lock_thresh_i`` and falls when
-``F > unlock_thresh_i`` or when the loop opens. ``lock_o`` is never high while
-the loop is open.
+While the loop is closed, every timing error ``t`` that it takes updates both::
 
-.. list-table:: Suggested loop settings
+   g = t * 2^20
+   I = sat32(I + floor(g / 2^KI))
+   F = sat24(floor((I + floor(g / 2^KP)) / 2^8))
+
+The sums are exact before saturation, ``sat32`` saturates to
+[-2^31, 2^31 - 1], and the second line uses the integrator after the first.
+A unit error (the main cursor) is worth ``2^(24 - KP)`` steps of the frequency
+word at once and ``2^(24 - KI)`` steps for good.
+
+The shifts ``KP`` and ``KI`` depend on the source of the error:
+
+.. list-table:: Loop gains
+   :header-rows: 1
+
+   * - Error
+     - Taken while
+     - ``KP``, ``KI``
+   * - pilot-aided
+     - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
+     - ``KP_g``, ``KI_g`` of the current gear ``g``
+   * - decision-directed
+     - ``dd_enable_i`` high
+     - ``DD_KP``, ``DD_KI``
+
+A pilot-aided error that the loop does not take still reaches the lock
+detector.
+
+The gear and its count start when the loop closes. The gear is the first
+of 0, 1 and 2 whose length is not 0 (gear 2 has no length), and the count is
+0. Every pilot-aided error that the loop takes raises the count, and when
+the count reaches ``GEAR0_LENGTH`` in gear 0 or ``GEAR1_LENGTH`` in gear 1 the
+gear moves on to the next gear whose length is not 0 and the count returns to
+0. The error that completes a count is taken in the old gear.
+Decision-directed errors leave the gear alone. While the loop is open the gear
+is 0.
+
+The loop takes one error a cycle. When a pilot-aided and a
+decision-directed error are both to be taken in the same cycle, the
+pilot-aided one is taken first and the decision-directed one in the next
+cycle, under the conditions of that next cycle. An error is
+taken when it is valid in a cycle in which the loop is closed. Its update of
+``I`` lands 2 cycles later and that of ``F`` 3 cycles later, and both land
+even if the loop has opened meanwhile, unless ``LOOP_HOLD`` or a new closing
+sets ``I`` and ``F`` in the same cycle, which takes priority.
+
+.. list-table:: Suggested gains with one gear
    :header-rows: 1
 
    * - Pilots sent
      - ``CW_PER_SB``
-     - ``kp_shift_i``
-     - ``ki_shift_i``
+     - ``KP``
+     - ``KI``
      - Note
    * - S1 and S2
      - 1
@@ -240,6 +363,109 @@ the loop is open.
      - 11
      - 12
      - one error a block, timing lock about 11 blocks after block timing
+
+Phase load
+----------
+
+The coarse frequency removes the drift, and a phase load can move the
+sampling instant to the detector zero in one step. When ``PHASE_LOAD_ENABLE``
+is set and the loop closes in the cycle in which ``coarse_freq_valid_i`` is
+high, the loop takes the coarse phase ``p = coarse_phase_i`` of the confirming
+peak and, for exactly ``2^PHASE_LOAD_LENGTH`` cycles starting in the cycle
+after the closing, drives::
+
+   P = p + PHASE_OFFSET                              1/32 symbol
+   freq_word_o = sat24(F - P * 2^(27 - PHASE_LOAD_LENGTH))
+
+which moves the sampling instant later by ``P / 32`` symbol in all.
+``PHASE_OFFSET`` is where the detector zero lies after the pulse maximum, in
+1/32 symbol (9 suits both fiber channels). ``PHASE_LOAD_LENGTH`` values below
+10 act as 10. In every other cycle ``freq_word_o = F``. The loop keeps taking
+errors during the pulse. An opening of the loop ends the pulse.
+
+Lock detector
+-------------
+
+The lock detector watches the magnitude of every pilot-aided error that
+arrives while the loop is closed, whether or not the loop takes it, and never
+the decision-directed errors. It keeps an average ``A`` with 2 fractional
+bits, set by the first error after the loop closes and then updated::
+
+   A = 4 * |t|                               first error
+   A = A + floor((4 * |t| - A) / 4)          every later error
+   M = floor(A / 4)
+
+In the cycle after each error ``M`` is compared with the thresholds, and two
+counts of consecutive errors are kept:
+
+* ``M > UNLOCK_THRESH``: the count above rises, the count below is cleared,
+  and when the count above reaches ``UNLOCK_COUNT`` the lock falls.
+* ``M < LOCK_THRESH``: the count below rises, the count above is cleared, and
+  when the count below reaches ``LOCK_COUNT`` the lock rises.
+* otherwise both counts are cleared and the lock keeps its value.
+
+Both counts stop at 255. A count register of 0 acts as 1. While the loop is
+open the lock is low, both counts are 0 and ``A`` waits for its first error.
+``timing_lock_o`` is the lock, and ``lock_lost_o`` is high for one cycle,
+the cycle after every fall of the lock, whatever made it fall.
+
+Floating-point mode
+-------------------
+
+The C model's floating-point mode keeps this structure with real numbers. It
+drops every ``floor``, every ``sat24`` and ``sat32`` and the limit of 8191 on
+the errors, so the pilot-aided error is ``4096 * e / h(m)``, the
+decision-directed error is ``S / 2^DD_SHIFT``, and ``I``, ``F``, the phase
+pulse, the lock average, the coarse phase and the coarse frequency are real.
+The AGC takes ``lg(x) = 16 * log2(x)`` and moves a real gain word by
+``0.75 * delta``, with the dead band of one step, the limit of 24 steps and
+the range 0 to 255 kept. The decisions also stay as they are: the peak
+choice, the pilot acceptance tests, the odd-integer decision ``v`` and every
+comparison and count of the lock detector and the gear.
+
+Loop registers
+--------------
+
+The loop settings are registers in the extended map (see the interface
+specification, section *Timing loop registers*). Their reset values keep the
+loop as it ran with fixed settings, and the phase load off.
+
+.. list-table:: Names used above
+   :header-rows: 1
+
+   * - Name
+     - Register field
+     - Reset
+   * - ``KP_g``, ``KI_g``
+     - ``TIM_GEAR0`` to ``TIM_GEAR2``, ``KP`` and ``KI``
+     - 8, 16
+   * - ``GEAR0_LENGTH``, ``GEAR1_LENGTH``
+     - ``TIM_GEAR_LENGTH``
+     - 0, 0
+   * - ``DD_KP``, ``DD_KI``
+     - ``TIM_DD_GAIN``
+     - 8, 16
+   * - ``DD_LENGTH``, ``DD_SHIFT``, ``PILOT_IN_DATA``
+     - ``TIM_DD``
+     - 8, 10, 1
+   * - ``LOCK_THRESH``
+     - ``TIM_LOCK_THRESH``
+     - 256
+   * - ``UNLOCK_THRESH``
+     - ``TIM_UNLOCK_THRESH``
+     - 1024
+   * - ``LOCK_COUNT``, ``UNLOCK_COUNT``
+     - ``TIM_LOCK_COUNT``
+     - 8, 1
+   * - ``PHASE_LOAD_ENABLE``, ``PHASE_LOAD_LENGTH``, ``PHASE_OFFSET``
+     - ``TIM_PHASE_LOAD``
+     - 0, 12, 9
+   * - ``LOOP_HOLD``, ``FREQ``
+     - ``MODE``, ``FREQ_LO`` and ``FREQ_HI``
+     - 0, 0
+   * - ``MAIN_LAG``, ``AGC_HOLD``, ``GAIN``, ``AGC_TARGET``
+     - ``MAIN_LAG``, ``MODE``, ``GAIN``, ``AGC_TARGET``
+     - 2, 0, 128, 64
 
 Ports
 -----
@@ -351,6 +577,14 @@ Ports
      - in
      - logic, ``adc_word_t``, ``rx_tag_t``
      - tagged samples from ``qph_acq``
+   * - ``ffe_valid_i``, ``ffe_i``, ``ffe_tag_i``
+     - in
+     - logic, ``ffe_out_t``, ``rx_tag_t``
+     - FFE outputs and their tags from ``qph_eq``
+   * - ``dd_enable_i``
+     - in
+     - logic
+     - decision-directed detector on (Data)
    * - ``locked_i``
      - in
      - logic
@@ -358,31 +592,19 @@ Ports
    * - ``coarse_freq_valid_i``, ``coarse_freq_i``
      - in
      - logic, ``freq_word_t``
-     - coarse estimate of ``qph_acq``
-   * - ``loop_hold_i``
+     - coarse frequency of ``qph_acq``
+   * - ``coarse_phase_i``
      - in
-     - logic
-     - hold the loop open at ``freq_hold_i``
-   * - ``freq_hold_i``
-     - in
-     - ``freq_word_t``
-     - frequency word while held
+     - ``phase_t``
+     - ``coarse_phase_o`` of ``qph_acq``
    * - ``main_lag_i``
      - in
      - ``lag_t``
      - the same value as for ``qph_acq``
-   * - ``kp_shift_i``, ``ki_shift_i``
+   * - ``cfg_i``
      - in
-     - ``shift_t`` (5)
-     - loop gains ``2^(24 - shift)`` steps per unit of error
-   * - ``lock_thresh_i``, ``unlock_thresh_i``
-     - in
-     - ``ted_mag_t`` (13)
-     - lock and unlock levels of the filtered error, 1/4096
-   * - ``lock_count_i``
-     - in
-     - ``count_t`` (8)
-     - consecutive errors below ``lock_thresh_i`` for lock
+     - ``timing_cfg_t``
+     - loop registers, including ``LOOP_HOLD`` and the held word
    * - ``freq_word_o``
      - out
      - ``freq_word_t``
@@ -391,10 +613,22 @@ Ports
      - out
      - logic
      - timing lock
+   * - ``lock_lost_o``
+     - out
+     - logic
+     - pulse, the cycle after ``lock_o`` falls
+   * - ``gear_o``
+     - out
+     - ``gear_t`` (2)
+     - current gear
    * - ``ted_valid_o``, ``ted_o``
      - out
      - logic, ``ted_t`` (14)
-     - timing error of each accepted pilot, 1/4096
+     - pilot-aided error of each accepted pilot, 1/4096
+   * - ``dd_valid_o``, ``dd_o``
+     - out
+     - logic, ``ted_t`` (14)
+     - decision-directed error, 1/4096
 
 .. list-table:: Latencies
    :header-rows: 1
@@ -420,16 +654,22 @@ Ports
    * - last pilot sample at ``smp_i`` (symbol ``144 + main_lag_i``)
      - ``ted_valid_o``
      - 17
-   * - ``ted_valid_o``
+   * - last pair sample at ``ffe_i``
+     - ``dd_valid_o``
+     - 4
+   * - ``ted_valid_o`` or ``dd_valid_o`` of an error taken at once
      - ``freq_word_o``
      - 3
    * - ``ted_valid_o``
      - ``lock_o``
      - 2
-   * - ``locked_i`` rising or ``loop_hold_i`` falling
-     - seeded ``freq_word_o``
+   * - ``lock_o`` falling
+     - ``lock_lost_o``
      - 1
-   * - ``freq_hold_i``
+   * - ``locked_i`` rising or ``LOOP_HOLD`` falling
+     - seeded ``freq_word_o``, first cycle of the phase pulse
+     - 1
+   * - held word
      - ``freq_word_o`` while held
      - 1
 

@@ -907,6 +907,209 @@ sample that the rate adaptation took.
      - 0x0
      - Last elastic buffer fill sample of the receiver in entries
 
+Timing loop registers
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers set the gains, gears, decision-directed detector, lock
+detector and phase load of the timing loop, whose arithmetic the document
+*Acquisition and timing recovery* gives. They are used in the rx domain and
+reach it as one word, a few cycles after a write, so the loop never sees part
+of an update. The word is sent again whenever the rx domain leaves reset. At
+reset the loop runs one gear with ``KP`` = 8 and ``KI`` = 16, pilot-aided
+errors steer it in Data too, and the coarse phase is not loaded. ``LOOP_HOLD`` and the held
+frequency word stay in ``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
+
+``TIM_STATUS`` and the two frequency word registers come from one snapshot of
+the rx domain, taken again as soon as the previous one has arrived, so the
+three always belong together and are at most about 1 µs old.
+
+.. list-table:: Timing loop registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0500
+     - ``TIM_GEAR0``
+     - 4:0
+     - ``KP``
+     - rw
+     - 8
+     - Proportional shift of gear 0, a unit error is worth 2^(24 - KP) frequency steps
+   * -
+     -
+     - 12:8
+     - ``KI``
+     - rw
+     - 16
+     - Integral shift of gear 0
+   * - 0x0501
+     - ``TIM_GEAR1``
+     - 4:0
+     - ``KP``
+     - rw
+     - 8
+     - Proportional shift of gear 1
+   * -
+     -
+     - 12:8
+     - ``KI``
+     - rw
+     - 16
+     - Integral shift of gear 1
+   * - 0x0502
+     - ``TIM_GEAR2``
+     - 4:0
+     - ``KP``
+     - rw
+     - 8
+     - Proportional shift of gear 2
+   * -
+     -
+     - 12:8
+     - ``KI``
+     - rw
+     - 16
+     - Integral shift of gear 2
+   * - 0x0503
+     - ``TIM_GEAR_LENGTH``
+     - 7:0
+     - ``GEAR0``
+     - rw
+     - 0
+     - Pilot-aided errors taken in gear 0 (0 skips the gear)
+   * -
+     -
+     - 15:8
+     - ``GEAR1``
+     - rw
+     - 0
+     - Pilot-aided errors taken in gear 1 (0 skips the gear)
+   * - 0x0504
+     - ``TIM_DD_GAIN``
+     - 4:0
+     - ``KP``
+     - rw
+     - 8
+     - Proportional shift for decision-directed errors
+   * -
+     -
+     - 12:8
+     - ``KI``
+     - rw
+     - 16
+     - Integral shift for decision-directed errors
+   * - 0x0505
+     - ``TIM_DD``
+     - 3:0
+     - ``LENGTH``
+     - rw
+     - 8
+     - 2^LENGTH symbol pairs per decision-directed error (below 4 acts as 4)
+   * -
+     -
+     - 12:8
+     - ``SHIFT``
+     - rw
+     - 10
+     - Right shift of the pair sum
+   * -
+     -
+     - 15
+     - ``PILOT_IN_DATA``
+     - rw
+     - 1
+     - Pilot-aided errors steer the loop in Data too
+   * - 0x0506
+     - ``TIM_LOCK_THRESH``
+     - 12:0
+     - ``VALUE``
+     - rw
+     - 256
+     - Lock level of the filtered pilot-aided error, 1/4096
+   * - 0x0507
+     - ``TIM_UNLOCK_THRESH``
+     - 12:0
+     - ``VALUE``
+     - rw
+     - 1024
+     - Unlock level of the filtered pilot-aided error, 1/4096
+   * - 0x0508
+     - ``TIM_LOCK_COUNT``
+     - 7:0
+     - ``LOCK``
+     - rw
+     - 8
+     - Consecutive errors below the lock level for lock (0 acts as 1)
+   * -
+     -
+     - 15:8
+     - ``UNLOCK``
+     - rw
+     - 1
+     - Consecutive errors above the unlock level for loss of lock (0 acts as 1)
+   * - 0x0509
+     - ``TIM_PHASE_LOAD``
+     - 5:0
+     - ``OFFSET``
+     - rw
+     - 9
+     - Detector zero after the pulse maximum, signed, 1/32 symbol
+   * -
+     -
+     - 11:8
+     - ``LENGTH``
+     - rw
+     - 12
+     - Phase pulse of 2^LENGTH cycles (below 10 acts as 10)
+   * -
+     -
+     - 15
+     - ``ENABLE``
+     - rw
+     - 0
+     - Load the coarse phase when the loop closes
+   * - 0x050A
+     - ``TIM_STATUS``
+     - 0
+     - ``LOCK``
+     - ro
+     - 0
+     - Timing lock
+   * -
+     -
+     - 2:1
+     - ``GEAR``
+     - ro
+     - 0
+     - Current gear
+   * -
+     -
+     - 3
+     - ``DD``
+     - ro
+     - 0
+     - Decision-directed detector on
+   * - 0x050B
+     - ``TIM_FREQ_LO``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0
+     - Bits 15:0 of the frequency word
+   * - 0x050C
+     - ``TIM_FREQ_HI``
+     - 7:0
+     - ``VALUE``
+     - ro
+     - 0x0
+     - Bits 23:16 of the frequency word
+
 Coefficient commits
 -------------------
 

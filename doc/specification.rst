@@ -488,6 +488,18 @@ Receive numerics
      - 24
      - 0
      - signed, 2^-32 of the nominal frequency a step
+   * - Timing error, both detectors
+     - 14
+     - 12
+     - main cursor, [-8191, 8191] in 1/4096
+   * - Timing loop integrator
+     - 32
+     - 8
+     - frequency word steps, saturated
+   * - Coarse phase
+     - 6
+     - 5
+     - symbol, [-1/2, 1/2]
 
 The FFE output for the symbol at main-tap delay ``D`` is::
 
@@ -523,7 +535,9 @@ frequency.
 
 The C model has a floating-point mode that uses the same structure without any
 rounding, saturation or fixed widths. Its fixed-point mode follows this table
-bit for bit.
+bit for bit. The arithmetic of the AGC, the coarse estimates, both timing error
+detectors, the loop and the lock detector is given in the document
+*Acquisition and timing recovery*.
 
 Unit interfaces
 ---------------
