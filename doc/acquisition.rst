@@ -311,7 +311,7 @@ The shifts ``KP`` and ``KI`` depend on the source of the error:
      - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
      - ``KP_g``, ``KI_g`` of the current gear ``g``
    * - decision-directed
-     - ``dd_enable_i`` high
+     - always
      - ``DD_KP``, ``DD_KI``
 
 A pilot-aided error that the loop does not take still reaches the lock
@@ -380,15 +380,17 @@ after the closing, drives::
 which moves the sampling instant later by ``P / 32`` symbol in all.
 ``PHASE_OFFSET`` is where the detector zero lies after the pulse maximum, in
 1/32 symbol (9 suits both fiber channels). ``PHASE_LOAD_LENGTH`` values below
-10 act as 10. In every other cycle ``freq_word_o = F``. The loop keeps taking
-errors during the pulse. An opening of the loop ends the pulse.
+10 act as 10. In every other cycle ``freq_word_o = F``. From the closing
+cycle to the last cycle of the pulse the loop takes no error and the lock
+detector sees none, because those errors were measured before the phase
+moved. An opening of the loop ends the pulse at once.
 
 Lock detector
 -------------
 
 The lock detector watches the magnitude of every pilot-aided error that
 arrives while the loop is closed, whether or not the loop takes it, and never
-the decision-directed errors. It keeps an average ``A`` with 2 fractional
+the decision-directed errors or an error during the phase pulse. It keeps an average ``A`` with 2 fractional
 bits, set by the first error after the loop closes and then updated::
 
    A = 4 * |t|                               first error
@@ -601,10 +603,14 @@ Ports
      - in
      - ``lag_t``
      - the same value as for ``qph_acq``
+   * - ``loop_hold_i``, ``freq_hold_i``
+     - in
+     - logic, ``freq_word_t``
+     - ``LOOP_HOLD`` and the held frequency word
    * - ``cfg_i``
      - in
-     - ``timing_cfg_t``
-     - loop registers, including ``LOOP_HOLD`` and the held word
+     - ``qph_pkg::timing_cfg_t``
+     - the timing loop registers
    * - ``freq_word_o``
      - out
      - ``freq_word_t``
