@@ -50,6 +50,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv
@@ -57,6 +58,7 @@ rtl/rx/qph_acq_tag.sv
 rtl/rx/qph_acq_agc.sv
 rtl/rx/qph_acq.sv
 rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing_dd.sv
 rtl/rx/qph_timing.sv
 rtl/top/qph_core.sv
 rtl/top/qph_gmii_top.sv

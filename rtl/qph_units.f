@@ -66,6 +66,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 // unit: qph_rx_stats
 // unit: qph_client_stats
@@ -78,6 +79,7 @@ rtl/rx/qph_acq_agc.sv
 rtl/rx/qph_acq.sv
 // unit: qph_timing
 rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing_dd.sv
 rtl/rx/qph_timing.sv
 // unit: qph_axis_tx_adapter
 // unit: qph_axis_rx_adapter

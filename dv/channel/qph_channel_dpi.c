@@ -109,6 +109,25 @@ int qph_chan_coef(int profile, double snr_db, int *delay, int *ffe, int *fb, dou
   return status;
 }
 
+/* Sets for the channel sampled at a fractional phase, FFE scaled to the ADC gain of the channel */
+int qph_chan_coef_at(int profile, double snr_db, double phase, int *delay, int *ffe, int *fb) {
+  qph_coef_t nominal, coef;
+  double taps[MAX_TAPS];
+  int count = qph_channel_symbol_taps(profile, taps, MAX_TAPS - 1);
+  int status, k;
+
+  if (!count || design(profile, snr_db, &nominal) < 0) return -1;
+  for (k = 0; k <= count; k++) taps[k] = qph_channel_pulse(profile, k + phase);
+  status = qph_coef_design(taps, count + 1, snr_db < NOISELESS_DB ? snr_db : 40.0, &coef);
+  if (status < 0) return status;
+  *delay = coef.delay;
+  for (k = 0; k < QPH_NUM_TAPS; k++) {
+    ffe[k] = qph_quantize(coef.ffe[k] / (16.0 * nominal.adc_gain), QPH_FFE_TAP_F, QPH_FFE_TAP_W);
+    fb[k] = coef.fb_fixed[k];
+  }
+  return status;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -21,5 +21,8 @@ package qph_channel_dpi;
   import "DPI-C" function int qph_chan_coef(input int profile, input real snr_db, output int delay,
                                             output int ffe[16], output int fb[16], output real adc_gain);
   import "DPI-C" function real qph_chan_noise_sigma(input int profile, input real snr_db);
+  import "DPI-C" function int qph_chan_coef_at(input int profile, input real snr_db,
+                                               input real phase, output int delay,
+                                               output int ffe[16], output int fb[16]);
 
 endpackage

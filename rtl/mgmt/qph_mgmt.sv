@@ -57,6 +57,8 @@ module qph_mgmt
     output rx_cfg_t rx_cfg_o,
     output logic    eq_cfg_valid_o,
     output eq_cfg_t eq_cfg_o,
+    output timing_cfg_t timing_cfg_o,
+    input  timing_status_t timing_status_i,
 
     // rx domain status
     input logic              eq_armed_i,
@@ -100,6 +102,8 @@ module qph_mgmt
   tx_status_t tx_status;
   counters_t counters;
   eq_cfg_t eq_commit;
+  logic timing_sel;
+  logic [15:0] timing_rdata;
 
   logic rst_rx_stats_n;
   logic rst_client_stats_n;
@@ -159,18 +163,20 @@ module qph_mgmt
   qph_regfile #(
       .PHY_ID(PHY_ID)
   ) u_regfile (
-      .clk_i       (clk_tx_i),
-      .rst_ni      (rst_mgmt_ni),
-      .req_i       (mdio_req),
-      .rsp_valid_o (rsp_valid),
-      .rsp_data_o  (rsp_data),
-      .settings_o  (settings),
-      .sw_reset_o  (sw_reset),
-      .coef_req_o  (coef_req),
-      .coef_rdata_i(coef_rdata),
-      .tx_status_i (tx_status),
-      .rx_status_i (rx_snap.status),
-      .counters_i  (counters)
+      .clk_i         (clk_tx_i),
+      .rst_ni        (rst_mgmt_ni),
+      .req_i         (mdio_req),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_data_o    (rsp_data),
+      .settings_o    (settings),
+      .sw_reset_o    (sw_reset),
+      .coef_req_o    (coef_req),
+      .coef_rdata_i  (coef_rdata),
+      .timing_sel_i  (timing_sel),
+      .timing_rdata_i(timing_rdata),
+      .tx_status_i   (tx_status),
+      .rx_status_i   (rx_snap.status),
+      .counters_i    (counters)
   );
 
   qph_mgmt_coef u_coef (
@@ -191,6 +197,19 @@ module qph_mgmt
       .eq_cfg_o        (eq_commit),
       .eq_armed_i      (rx_snap.status.eq_armed),
       .eq_live_i       (rx_snap.status.eq_live)
+  );
+
+  qph_mgmt_timing u_timing (
+      .clk_i          (clk_tx_i),
+      .rst_ni         (rst_mgmt_ni),
+      .req_i          (coef_req),
+      .sel_o          (timing_sel),
+      .rdata_o        (timing_rdata),
+      .clk_rx_i       (clk_rx_i),
+      .rst_rx_ni      (rst_rx_ni),
+      .rst_rx_stats_ni(rst_rx_stats_n),
+      .cfg_o          (timing_cfg_o),
+      .status_i       (timing_status_i)
   );
 
   assign test_mode_o = settings.test_mode;

@@ -25,6 +25,10 @@ module qph_regfile
     output ext_req_t        coef_req_o,
     input  logic     [15:0] coef_rdata_i,
 
+    // Timing loop registers
+    input logic        timing_sel_i,
+    input logic [15:0] timing_rdata_i,
+
     // Status and counters
     input tx_status_t tx_status_i,
     input rx_status_t rx_status_i,
@@ -37,6 +41,7 @@ module qph_regfile
   localparam logic [7:0] SettingsPage = EXT_MODE[15:8];
   localparam logic [7:0] CoefPage = EXT_FFE_TAP[15:8];
   localparam logic [7:0] StatusPage = EXT_LINK_STATUS[15:8];
+  localparam logic [7:0] TimingPage = EXT_TIM_GEAR0[15:8];
 
   settings_t settings_q;
   logic [15:0] freq_lo_q;
@@ -300,9 +305,10 @@ module qph_regfile
       counter_q      <= '0;
       c22_sel2_q     <= 1'b0;
     end else begin
-      c22_sel2_q    <= c22_sel_q;
-      local_sel_q   <= ext_q.rd && !counter_hit && ext_q.addr[15:8] != CoefPage;
-      coef_sel_q    <= ext_q.rd && ext_q.addr[15:8] == CoefPage;
+      c22_sel2_q <= c22_sel_q;
+      local_sel_q   <= ext_q.rd && !counter_hit && ext_q.addr[15:8] != CoefPage &&
+          ext_q.addr[15:8] != TimingPage;
+      coef_sel_q <= ext_q.rd && ext_q.addr[15:8] == CoefPage;
       counter_sel_q <= ext_q.rd && counter_hit;
       if (ext_q.rd) begin
         local_rdata_q  <= ext_q.addr[15:8] == SettingsPage ? settings_rdata :
@@ -332,6 +338,7 @@ module qph_regfile
       case (1'b1)
         c22_sel2_q: rsp_q <= c22_rdata_q;
         coef_sel_q: rsp_q <= coef_rdata_i;
+        timing_sel_i: rsp_q <= timing_rdata_i;
         counter_sel_q: rsp_q <= counter_rdata;
         local_sel_q: rsp_q <= local_rdata_q;
         default: rsp_q <= '0;
@@ -347,7 +354,7 @@ module qph_regfile
 
   `QPH_ASSERT_NEVER(AccessOverlap, clk_i, rst_ni, (req_i.rd || req_i.wr) && (rd_pipe_q != '0))
   `QPH_ASSERT_NEVER(OneSource, clk_i, rst_ni, $countones
-                    ({c22_sel2_q, coef_sel_q, counter_sel_q, local_sel_q}) > 1)
+                    ({c22_sel2_q, coef_sel_q, counter_sel_q, local_sel_q, timing_sel_i}) > 1)
   `QPH_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, {req_i.rd, req_i.wr})
 
 endmodule

@@ -74,5 +74,18 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TX_BLOCK_COUNT = 16'h0304;
   localparam logic [15:0] EXT_TX_FILL = 16'h0305;
   localparam logic [15:0] EXT_EBUF_FILL = 16'h0306;
+  localparam logic [15:0] EXT_TIM_GEAR0 = 16'h0500;
+  localparam logic [15:0] EXT_TIM_GEAR1 = 16'h0501;
+  localparam logic [15:0] EXT_TIM_GEAR2 = 16'h0502;
+  localparam logic [15:0] EXT_TIM_GEAR_LENGTH = 16'h0503;
+  localparam logic [15:0] EXT_TIM_DD_GAIN = 16'h0504;
+  localparam logic [15:0] EXT_TIM_DD = 16'h0505;
+  localparam logic [15:0] EXT_TIM_LOCK_THRESH = 16'h0506;
+  localparam logic [15:0] EXT_TIM_UNLOCK_THRESH = 16'h0507;
+  localparam logic [15:0] EXT_TIM_LOCK_COUNT = 16'h0508;
+  localparam logic [15:0] EXT_TIM_PHASE_LOAD = 16'h0509;
+  localparam logic [15:0] EXT_TIM_STATUS = 16'h050A;
+  localparam logic [15:0] EXT_TIM_FREQ_LO = 16'h050B;
+  localparam logic [15:0] EXT_TIM_FREQ_HI = 16'h050C;
 
 endpackage

@@ -219,6 +219,64 @@ package qph_pkg;
     LS_DATA    = 3'd3
   } link_state_e;
 
+  // Timing loop settings from the registers
+  localparam int unsigned TIM_GEARS = 3;
+  localparam int unsigned TIM_SHIFT_W = 5;
+  localparam int unsigned TIM_LENGTH_W = 8;
+  localparam int unsigned TIM_THRESH_W = 13;
+  localparam int unsigned TIM_COUNT_W = 8;
+  localparam int unsigned TIM_DD_LENGTH_W = 4;
+  localparam int unsigned TIM_LOAD_LENGTH_W = 4;
+  localparam int unsigned TIM_OFFSET_W = 6;
+  localparam int unsigned TIM_GEAR_W = 2;
+
+  typedef struct packed {
+    logic [TIM_SHIFT_W-1:0] kp;
+    logic [TIM_SHIFT_W-1:0] ki;
+  } loop_gain_t;
+
+  typedef struct packed {
+    loop_gain_t [TIM_GEARS-1:0] gear;
+    logic [1:0][TIM_LENGTH_W-1:0] gear_length;
+    loop_gain_t dd_gain;
+    logic [TIM_DD_LENGTH_W-1:0] dd_length;
+    logic [TIM_SHIFT_W-1:0] dd_shift;
+    logic pilot_in_data;
+    logic [TIM_THRESH_W-1:0] lock_thresh;
+    logic [TIM_THRESH_W-1:0] unlock_thresh;
+    logic [TIM_COUNT_W-1:0] lock_count;
+    logic [TIM_COUNT_W-1:0] unlock_count;
+    logic phase_load_enable;
+    logic [TIM_LOAD_LENGTH_W-1:0] phase_load_length;
+    logic signed [TIM_OFFSET_W-1:0] phase_offset;
+  } timing_cfg_t;
+
+  localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd16};
+
+  localparam timing_cfg_t TIMING_CFG_RESET = '{
+      gear: {TIM_GEARS{LOOP_GAIN_RESET}},
+      gear_length: '0,
+      dd_gain: LOOP_GAIN_RESET,
+      dd_length: 4'd8,
+      dd_shift: 5'd10,
+      pilot_in_data: 1'b1,
+      lock_thresh: 13'd256,
+      unlock_thresh: 13'd1024,
+      lock_count: 8'd8,
+      unlock_count: 8'd1,
+      phase_load_enable: 1'b0,
+      phase_load_length: 4'd12,
+      phase_offset: 6'sd9
+  };
+
+  // Timing loop status for the registers
+  typedef struct packed {
+    logic                  lock;
+    logic [TIM_GEAR_W-1:0] gear;
+    logic                  dd;
+    freq_word_t            freq_word;
+  } timing_status_t;
+
   // Equalizer adaptation mode, set by the startup machine
   typedef enum logic [1:0] {
     EQ_MODE_FIXED    = 2'd0,

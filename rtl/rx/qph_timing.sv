@@ -6,35 +6,47 @@ module qph_timing
   import qph_pkg::*;
   import qph_acq_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       smp_valid_i,
-    input  adc_word_t  smp_i,
-    input  rx_tag_t    smp_tag_i,
-    input  logic       locked_i,
-    input  logic       coarse_freq_valid_i,
-    input  freq_word_t coarse_freq_i,
-    input  logic       loop_hold_i,
-    input  freq_word_t freq_hold_i,
-    input  lag_t       main_lag_i,
-    input  shift_t     kp_shift_i,
-    input  shift_t     ki_shift_i,
-    input  ted_mag_t   lock_thresh_i,
-    input  ted_mag_t   unlock_thresh_i,
-    input  count_t     lock_count_i,
-    output freq_word_t freq_word_o,
-    output logic       lock_o,
-    output logic       ted_valid_o,
-    output ted_t       ted_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         smp_valid_i,
+    input  adc_word_t                    smp_i,
+    input  rx_tag_t                      smp_tag_i,
+    input  logic                         ffe_valid_i,
+    input  ffe_out_t                     ffe_i,
+    input  rx_tag_t                      ffe_tag_i,
+    input  logic                         dd_enable_i,
+    input  logic                         locked_i,
+    input  logic                         coarse_freq_valid_i,
+    input  freq_word_t                   coarse_freq_i,
+    input  phase_t                       coarse_phase_i,
+    input  logic                         loop_hold_i,
+    input  freq_word_t                   freq_hold_i,
+    input  lag_t                         main_lag_i,
+    input  timing_cfg_t                  cfg_i,
+    output freq_word_t                   freq_word_o,
+    output logic                         lock_o,
+    output logic                         lock_lost_o,
+    output logic        [TIM_GEAR_W-1:0] gear_o,
+    output logic                         ted_valid_o,
+    output ted_t                         ted_o,
+    output logic                         dd_valid_o,
+    output ted_t                         dd_o
 );
 
   // Integrator with 8 fractional bits below the frequency word
   localparam int unsigned INT_F = 8;
   localparam int unsigned INTEG_W = FREQ_W + INT_F;
-  localparam int unsigned WIDE_W = INTEG_W + 2;
+  localparam int unsigned WIDE_W = INTEG_W + 3;
 
   // A timing error of one main cursor is worth 2^24 steps before the shift
   localparam int unsigned GAIN_SHIFT = FREQ_W - TED_F + INT_F;
+
+  // Phase pulse: 1/32 symbol over 2^length cycles is 2^(27 - length) steps
+  localparam int unsigned PULSE_SHIFT = 32 - PHASE_F;
+  localparam int unsigned MIN_LOAD_LENGTH = 10;
+  localparam int unsigned PULSE_W = 2 ** TIM_LOAD_LENGTH_W + 1;
+  localparam int unsigned LOAD_PHASE_W = PHASE_W + 2;
+  localparam int unsigned DELTA_W = FREQ_W + 2;
 
   // Lock filter: average of about four updates, two fractional bits
   localparam int unsigned FILTER_SHIFT = 2;
@@ -44,37 +56,87 @@ module qph_timing
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic [AVG_W-1:0] avg_t;
   typedef logic signed [AVG_W:0] avg_diff_t;
+  typedef logic [TIM_GEAR_W-1:0] gear_t;
+  typedef logic [TIM_LENGTH_W-1:0] gear_count_t;
+  typedef logic [TIM_COUNT_W-1:0] lock_count_t;
+  typedef logic [PULSE_W-1:0] pulse_t;
+  typedef logic signed [LOAD_PHASE_W-1:0] load_phase_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
 
   localparam wide_t INTEG_MAX = wide_t'({1'b0, {(INTEG_W - 1) {1'b1}}});
   localparam wide_t INTEG_MIN = -INTEG_MAX - 1;
+  localparam wide_t FREQ_MAX = wide_t'({1'b0, {(FREQ_W - 1) {1'b1}}});
+  localparam wide_t FREQ_MIN = -FREQ_MAX - 1;
+  localparam gear_t LAST_GEAR = gear_t'(TIM_GEARS - 1);
 
-  logic ted_valid;
-  ted_t ted;
+  // Detectors
+  logic pilot_valid;
+  ted_t pilot;
+  logic dd_valid;
+  ted_t dd;
+
+  // Loop state
   logic closed;
   logic closed_q;
   logic closing;
   freq_word_t coarse_q;
   logic coarse_fresh_q;
   freq_word_t seed;
+  freq_word_t seeded;
 
+  // Error selection
+  logic usable;
+  logic pilot_take;
+  logic dd_ready;
+  ted_t dd_ready_value;
+  logic dd_wait_q;
+  ted_t dd_wait_value_q;
+  logic take;
+  logic take_dd;
+  ted_t take_value;
+  loop_gain_t gain;
+
+  // Gears
+  gear_t first_gear;
+  gear_t gear_now;
+  gear_count_t gear_count_now;
+  gear_count_t gear_count_next;
+  gear_t gear_q;
+  gear_count_t gear_count_q;
+  logic gear_done;
+
+  // Loop filter
   wide_t scaled;
   logic term_valid_q;
   wide_t prop_q;
   wide_t integ_step_q;
   logic integ_valid_q;
+  wide_t prop_held_q;
   integ_t integ_q;
   wide_t integ_sum;
-  wide_t seeded;
   wide_t freq_sum;
   freq_word_t freq_q;
 
+  // Phase pulse
+  logic load;
+  logic [TIM_LOAD_LENGTH_W-1:0] load_length;
+  load_phase_t load_phase;
+  pulse_t pulse_q;
+  delta_t delta_q;
+  wide_t pulse_sum;
+  freq_word_t freq_out;
+
+  // Lock detector
   ted_mag_t magnitude;
   avg_t avg_q;
   avg_diff_t avg_diff;
   logic primed_q;
   logic check_q;
-  count_t count_q;
+  lock_count_t below_q;
+  lock_count_t above_q;
   logic lock_q;
+  logic lock_seen_q;
+  logic lost_q;
   ted_mag_t avg_whole;
 
   function automatic integ_t saturate_integ(wide_t value);
@@ -83,8 +145,20 @@ module qph_timing
     return integ_t'(value);
   endfunction
 
-  function automatic freq_word_t integ_to_freq(wide_t value);
-    return freq_word_t'(saturate_integ(value) >>> INT_F);
+  function automatic freq_word_t saturate_freq(wide_t value);
+    if (value > FREQ_MAX) return freq_word_t'(FREQ_MAX);
+    if (value < FREQ_MIN) return freq_word_t'(FREQ_MIN);
+    return freq_word_t'(value);
+  endfunction
+
+  // Saturating count of consecutive errors
+  function automatic lock_count_t count_up(lock_count_t value);
+    return value == '1 ? value : value + 1'b1;
+  endfunction
+
+  // A count register of 0 acts as 1
+  function automatic logic count_reached(lock_count_t value, lock_count_t limit);
+    return {1'b0, value} + 1'b1 >= {1'b0, limit};
   endfunction
 
   qph_timing_ted u_ted (
@@ -94,8 +168,21 @@ module qph_timing
       .smp_i      (smp_i),
       .smp_tag_i  (smp_tag_i),
       .lag_i      (main_lag_i),
-      .ted_valid_o(ted_valid),
-      .ted_o      (ted)
+      .ted_valid_o(pilot_valid),
+      .ted_o      (pilot)
+  );
+
+  qph_timing_dd u_dd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ffe_valid_i(ffe_valid_i),
+      .ffe_i      (ffe_i),
+      .ffe_tag_i  (ffe_tag_i),
+      .enable_i   (dd_enable_i),
+      .length_i   (cfg_i.dd_length),
+      .shift_i    (cfg_i.dd_shift),
+      .dd_valid_o (dd_valid),
+      .dd_o       (dd)
   );
 
   // Close the loop when block timing is confirmed and the hold is off
@@ -129,8 +216,64 @@ module qph_timing
     else if (coarse_fresh_q) seed = coarse_q;
   end
 
-  // Scale the error by the two gains
-  assign scaled = wide_t'(ted) <<< GAIN_SHIFT;
+  assign seeded = saturate_freq(wide_t'(freq_q) + wide_t'(seed));
+
+  // Take a pilot error first and hold a decision-directed one for a cycle.
+  // Errors during the phase pulse are dropped, because they were measured
+  // before the phase moved.
+  assign usable = closed && !load && pulse_q == '0;
+
+  assign pilot_take = usable && pilot_valid && (!dd_enable_i || cfg_i.pilot_in_data);
+  assign dd_ready = dd_valid || dd_wait_q;
+  assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd;
+  assign take = pilot_take || (usable && dd_ready);
+  assign take_dd = !pilot_take;
+  assign take_value = pilot_take ? pilot : dd_ready_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dd_wait_q       <= 1'b0;
+      dd_wait_value_q <= '0;
+    end else begin
+      dd_wait_q <= pilot_take && dd_ready;
+      if (pilot_take && dd_ready) dd_wait_value_q <= dd_ready_value;
+    end
+  end
+
+  // Start in the first gear with a length, count the pilot errors taken
+  always_comb begin
+    first_gear = LAST_GEAR;
+    if (cfg_i.gear_length[1] != '0) first_gear = gear_t'(1);
+    if (cfg_i.gear_length[0] != '0) first_gear = gear_t'(0);
+  end
+
+  assign gear_now = closing ? first_gear : gear_q;
+  assign gear_count_now = closing ? '0 : gear_count_q;
+  assign gear_count_next = gear_count_now + 1'b1;
+  assign gear_done = gear_now != LAST_GEAR && gear_count_next == cfg_i.gear_length[gear_now[0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_q       <= '0;
+      gear_count_q <= '0;
+    end else if (!closed) begin
+      gear_q       <= '0;
+      gear_count_q <= '0;
+    end else if (pilot_take && gear_done) begin
+      gear_q       <= gear_now == '0 && cfg_i.gear_length[1] != '0 ? gear_t'(1) : LAST_GEAR;
+      gear_count_q <= '0;
+    end else if (pilot_take) begin
+      gear_q       <= gear_now;
+      gear_count_q <= gear_count_next;
+    end else begin
+      gear_q       <= gear_now;
+      gear_count_q <= gear_count_now;
+    end
+  end
+
+  // Scale the error by the gains of its source
+  assign gain   = take_dd ? cfg_i.dd_gain : cfg_i.gear[gear_now];
+  assign scaled = wide_t'(take_value) <<< GAIN_SHIFT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,20 +281,21 @@ module qph_timing
       integ_valid_q <= 1'b0;
       prop_q        <= '0;
       integ_step_q  <= '0;
+      prop_held_q   <= '0;
     end else begin
-      term_valid_q  <= closed && ted_valid;
-      integ_valid_q <= closed && term_valid_q;
-      if (ted_valid) begin
-        prop_q       <= scaled >>> kp_shift_i;
-        integ_step_q <= scaled >>> ki_shift_i;
+      term_valid_q  <= take;
+      integ_valid_q <= term_valid_q;
+      if (take) begin
+        prop_q       <= scaled >>> gain.kp;
+        integ_step_q <= scaled >>> gain.ki;
       end
+      if (term_valid_q) prop_held_q <= prop_q;
     end
   end
 
   // Integrate, then add the proportional path
   assign integ_sum = wide_t'(integ_q) + integ_step_q;
-  assign seeded = (wide_t'(freq_q) + wide_t'(seed)) <<< INT_F;
-  assign freq_sum = wide_t'(integ_q) + prop_q;
+  assign freq_sum  = (wide_t'(integ_q) + prop_held_q) >>> INT_F;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,18 +305,40 @@ module qph_timing
       integ_q <= integ_t'(freq_hold_i) <<< INT_F;
       freq_q  <= freq_hold_i;
     end else if (closing) begin
-      integ_q <= saturate_integ(seeded);
-      freq_q  <= integ_to_freq(seeded);
-    end else if (closed && term_valid_q) begin
-      integ_q <= saturate_integ(integ_sum);
-    end else if (closed && integ_valid_q) begin
-      freq_q <= integ_to_freq(freq_sum);
+      integ_q <= integ_t'(seeded) <<< INT_F;
+      freq_q  <= seeded;
+    end else begin
+      if (term_valid_q) integ_q <= saturate_integ(integ_sum);
+      if (integ_valid_q) freq_q <= saturate_freq(freq_sum);
     end
   end
 
-  // Filter the error magnitude for the lock detector, from the first error
-  // after the loop closes
-  assign magnitude = ted[TED_W-1] ? ted_mag_t'(-ted) : ted_mag_t'(ted);
+  // Load the coarse phase as a frequency pulse after the closing
+  assign load = closing && coarse_freq_valid_i && cfg_i.phase_load_enable;
+  assign load_length = cfg_i.phase_load_length < TIM_LOAD_LENGTH_W'(MIN_LOAD_LENGTH) ?
+      TIM_LOAD_LENGTH_W'(MIN_LOAD_LENGTH) : cfg_i.phase_load_length;
+  assign load_phase = LOAD_PHASE_W'(coarse_phase_i) + LOAD_PHASE_W'(cfg_i.phase_offset);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_q <= '0;
+      delta_q <= '0;
+    end else if (!closed) begin
+      pulse_q <= '0;
+    end else if (load) begin
+      pulse_q <= pulse_t'(1) << load_length;
+      delta_q <= -(DELTA_W'(load_phase) <<< (PULSE_SHIFT - 32'(load_length)));
+    end else if (pulse_q != '0) begin
+      pulse_q <= pulse_q - 1'b1;
+    end
+  end
+
+  assign pulse_sum = wide_t'(freq_q) + wide_t'(delta_q);
+  assign freq_out  = closed && pulse_q != '0 ? saturate_freq(pulse_sum) : freq_q;
+
+  // Filter the pilot error magnitude for the lock detector, from the first
+  // error after the loop closes
+  assign magnitude = pilot[TED_W-1] ? ted_mag_t'(-pilot) : ted_mag_t'(pilot);
   assign avg_diff  = avg_diff_t'({magnitude, {FILTER_SHIFT{1'b0}}}) - avg_diff_t'(avg_q);
   assign avg_whole = ted_mag_t'(avg_q >> FILTER_SHIFT);
 
@@ -181,43 +347,66 @@ module qph_timing
       avg_q    <= '1;
       primed_q <= 1'b0;
       check_q  <= 1'b0;
-      count_q  <= '0;
+      below_q  <= '0;
+      above_q  <= '0;
       lock_q   <= 1'b0;
     end else if (!closed) begin
       avg_q    <= '1;
       primed_q <= 1'b0;
       check_q  <= 1'b0;
-      count_q  <= '0;
+      below_q  <= '0;
+      above_q  <= '0;
       lock_q   <= 1'b0;
     end else begin
-      check_q <= ted_valid;
-      if (ted_valid) begin
+      check_q <= pilot_valid && usable;
+      if (pilot_valid && usable) begin
         primed_q <= 1'b1;
         if (!primed_q) avg_q <= {magnitude, {FILTER_SHIFT{1'b0}}};
         else avg_q <= avg_t'(avg_diff_t'(avg_q) + (avg_diff >>> FILTER_SHIFT));
       end
       if (check_q) begin
-        if (avg_whole > unlock_thresh_i) begin
-          count_q <= '0;
-          lock_q  <= 1'b0;
-        end else if (avg_whole < lock_thresh_i) begin
-          if (count_q != '1) count_q <= count_q + 1'b1;
-          if (32'(count_q) + 1 >= 32'(lock_count_i)) lock_q <= 1'b1;
+        if (avg_whole > cfg_i.unlock_thresh) begin
+          below_q <= '0;
+          above_q <= count_up(above_q);
+          if (count_reached(above_q, cfg_i.unlock_count)) lock_q <= 1'b0;
+        end else if (avg_whole < cfg_i.lock_thresh) begin
+          above_q <= '0;
+          below_q <= count_up(below_q);
+          if (count_reached(below_q, cfg_i.lock_count)) lock_q <= 1'b1;
         end else begin
-          count_q <= '0;
+          below_q <= '0;
+          above_q <= '0;
         end
       end
     end
   end
 
-  assign freq_word_o = freq_q;
-  assign lock_o      = lock_q;
-  assign ted_valid_o = ted_valid;
-  assign ted_o       = ted;
+  // Pulse once after every fall of the lock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_seen_q <= 1'b0;
+      lost_q      <= 1'b0;
+    end else begin
+      lock_seen_q <= lock_q;
+      lost_q      <= lock_seen_q && !lock_q;
+    end
+  end
 
-  `QPH_ASSERT_KNOWN(freq_known_a, clk_i, rst_ni, {freq_q, lock_q})
+  assign freq_word_o = freq_out;
+  assign lock_o      = lock_q;
+  assign lock_lost_o = lost_q;
+  assign gear_o      = gear_q;
+  assign ted_valid_o = pilot_valid;
+  assign ted_o       = pilot;
+  assign dd_valid_o  = dd_valid;
+  assign dd_o        = dd;
+
+  `QPH_ASSERT_KNOWN(freq_known_a, clk_i, rst_ni, {freq_q, lock_q, lost_q, gear_q})
   `QPH_ASSERT(hold_word_a, clk_i, rst_ni, !($past(loop_hold_i) && $past(rst_ni)) || freq_q == $past
               (freq_hold_i))
   `QPH_ASSERT(lock_closed_a, clk_i, rst_ni, !lock_q || $past(closed))
+  `QPH_ASSERT_NEVER(wait_overrun_a, clk_i, rst_ni, dd_wait_q && dd_valid)
+  `QPH_ASSERT_NEVER(gear_range_a, clk_i, rst_ni, gear_q > LAST_GEAR)
+  `QPH_ASSERT_NEVER(lost_with_lock_a, clk_i, rst_ni, lost_q && lock_q)
 
 endmodule

@@ -39,13 +39,6 @@ module qph_core
     output logic       gmii_rx_er_o
 );
 
-  // Timing loop settings fixed in this release
-  localparam qph_acq_pkg::shift_t KpShift = qph_acq_pkg::shift_t'(8);
-  localparam qph_acq_pkg::shift_t KiShift = qph_acq_pkg::shift_t'(16);
-  localparam qph_acq_pkg::ted_mag_t LockThresh = qph_acq_pkg::ted_mag_t'(256);
-  localparam qph_acq_pkg::ted_mag_t UnlockThresh = qph_acq_pkg::ted_mag_t'(1024);
-  localparam qph_acq_pkg::count_t LockCount = qph_acq_pkg::count_t'(8);
-
   // Resets
   logic rst_mgmt_n;
   logic rst_tx_n;
@@ -114,9 +107,16 @@ module qph_core
   logic s1_lost;
   qph_acq_pkg::corr_t peak;
   qph_acq_pkg::phase_t coarse_phase;
+  timing_cfg_t timing_cfg;
+  logic dd_enable;
   logic timing_lock;
+  logic timing_lock_lost;
+  logic [TIM_GEAR_W-1:0] timing_gear;
   logic ted_valid;
   qph_acq_pkg::ted_t ted;
+  logic dd_valid;
+  qph_acq_pkg::ted_t dd;
+  timing_status_t timing_status;
   logic eq_valid;
   ffe_out_t eq_out;
   rx_tag_t eq_tag;
@@ -331,29 +331,43 @@ module qph_core
       .coarse_phase_o     (coarse_phase)
   );
 
-  // Timing recovery
+  // Timing recovery, decision-directed in Data
+  assign dd_enable = link_state == LS_DATA;
+
   qph_timing u_timing (
       .clk_i              (clk_rx_i),
       .rst_ni             (rst_rx_n),
       .smp_valid_i        (smp_valid),
       .smp_i              (smp),
       .smp_tag_i          (smp_tag),
+      .ffe_valid_i        (eq_valid),
+      .ffe_i              (eq_out),
+      .ffe_tag_i          (eq_tag),
+      .dd_enable_i        (dd_enable),
       .locked_i           (locked),
       .coarse_freq_valid_i(coarse_freq_valid),
       .coarse_freq_i      (coarse_freq),
+      .coarse_phase_i     (coarse_phase),
       .loop_hold_i        (rx_cfg.loop_hold),
       .freq_hold_i        (rx_cfg.freq_word),
       .main_lag_i         (rx_cfg.main_lag),
-      .kp_shift_i         (KpShift),
-      .ki_shift_i         (KiShift),
-      .lock_thresh_i      (LockThresh),
-      .unlock_thresh_i    (UnlockThresh),
-      .lock_count_i       (LockCount),
+      .cfg_i              (timing_cfg),
       .freq_word_o        (pll_freq_o),
       .lock_o             (timing_lock),
+      .lock_lost_o        (timing_lock_lost),
+      .gear_o             (timing_gear),
       .ted_valid_o        (ted_valid),
-      .ted_o              (ted)
+      .ted_o              (ted),
+      .dd_valid_o         (dd_valid),
+      .dd_o               (dd)
   );
+
+  assign timing_status = '{
+          lock: timing_lock,
+          gear: timing_gear,
+          dd: dd_enable,
+          freq_word: pll_freq_o
+      };
 
   // Equalizer
   qph_eq #(
@@ -550,6 +564,8 @@ module qph_core
       .rx_cfg_o                (rx_cfg),
       .eq_cfg_valid_o          (eq_cfg_valid),
       .eq_cfg_o                (eq_cfg),
+      .timing_cfg_o            (timing_cfg),
+      .timing_status_i         (timing_status),
       .eq_armed_i              (eq_armed),
       .eq_active_seq_i         (eq_active_seq),
       .link_state_i            (link_state),

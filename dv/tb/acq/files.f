@@ -7,6 +7,7 @@ rtl/rx/qph_acq_tag.sv
 rtl/rx/qph_acq_agc.sv
 rtl/rx/qph_acq.sv
 rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing_dd.sv
 rtl/rx/qph_timing.sv
 dv/channel/qph_channel_dpi.sv
 dv/tb/acq/tb_acq_pkg.sv

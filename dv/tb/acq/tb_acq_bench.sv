@@ -24,48 +24,52 @@ module tb_acq_bench
   localparam int ACF_SPAN = int'(PILOT_LEN) - 1;
 
   // Acquisition ports
-  logic        rst_n;
-  adc_word_t   adc;
-  logic        restart;
-  thresh_t     thresh;
-  lag_t        main_lag;
-  miss_limit_t miss_limit;
-  logic        agc_enable;
-  gain_t       gain_reg;
-  agc_target_t agc_target;
-  logic        smp_valid;
-  adc_word_t   smp;
-  rx_tag_t     smp_tag;
-  gain_t       pga_gain;
-  logic        coarse_valid;
-  freq_word_t  coarse_freq;
-  logic        locked;
-  logic        s1_hit;
-  logic        s1_miss;
-  logic        s1_lost;
-  corr_t       peak_value;
-  phase_t      coarse_phase;
+  logic              rst_n;
+  adc_word_t         adc;
+  logic              restart;
+  thresh_t           thresh;
+  lag_t              main_lag;
+  miss_limit_t       miss_limit;
+  logic              agc_enable;
+  gain_t             gain_reg;
+  agc_target_t       agc_target;
+  logic              smp_valid;
+  adc_word_t         smp;
+  rx_tag_t           smp_tag;
+  gain_t             pga_gain;
+  logic              coarse_valid;
+  freq_word_t        coarse_freq;
+  logic              locked;
+  logic              s1_hit;
+  logic              s1_miss;
+  logic              s1_lost;
+  corr_t             peak_value;
+  phase_t            coarse_phase;
 
   // Timing ports, fed by the acquisition or directly by the bench
-  logic        direct_mode;
-  logic        direct_valid;
-  adc_word_t   direct_smp;
-  rx_tag_t     direct_tag;
-  logic        tim_valid;
-  adc_word_t   tim_smp;
-  rx_tag_t     tim_tag;
-  logic        tim_locked;
-  logic        loop_hold;
-  freq_word_t  freq_hold;
-  shift_t      kp_shift;
-  shift_t      ki_shift;
-  ted_mag_t    lock_thresh;
-  ted_mag_t    unlock_thresh;
-  count_t      lock_count;
-  freq_word_t  freq_word;
-  logic        lock;
-  logic        ted_valid;
-  ted_t        ted;
+  logic              direct_mode;
+  logic              direct_valid;
+  adc_word_t         direct_smp;
+  rx_tag_t           direct_tag;
+  logic              tim_valid;
+  adc_word_t         tim_smp;
+  rx_tag_t           tim_tag;
+  logic              tim_locked;
+  logic              loop_hold;
+  freq_word_t        freq_hold;
+  timing_cfg_t       cfg;
+  logic              dd_enable;
+  logic              ffe_valid;
+  ffe_out_t          ffe_z;
+  rx_tag_t           ffe_tag;
+  freq_word_t        freq_word;
+  logic              lock;
+  logic              lock_lost;
+  logic        [1:0] gear;
+  logic              ted_valid;
+  ted_t              ted;
+  logic              dd_valid;
+  ted_t              dd_value;
 
   qph_acq #(
       .CW_PER_SB(CW_PER_SB)
@@ -105,21 +109,26 @@ module tb_acq_bench
       .smp_valid_i        (tim_valid),
       .smp_i              (tim_smp),
       .smp_tag_i          (tim_tag),
+      .ffe_valid_i        (ffe_valid),
+      .ffe_i              (ffe_z),
+      .ffe_tag_i          (ffe_tag),
+      .dd_enable_i        (dd_enable),
       .locked_i           (tim_locked),
       .coarse_freq_valid_i(coarse_valid),
       .coarse_freq_i      (coarse_freq),
+      .coarse_phase_i     (coarse_phase),
       .loop_hold_i        (loop_hold),
       .freq_hold_i        (freq_hold),
       .main_lag_i         (main_lag),
-      .kp_shift_i         (kp_shift),
-      .ki_shift_i         (ki_shift),
-      .lock_thresh_i      (lock_thresh),
-      .unlock_thresh_i    (unlock_thresh),
-      .lock_count_i       (lock_count),
+      .cfg_i              (cfg),
       .freq_word_o        (freq_word),
       .lock_o             (lock),
+      .lock_lost_o        (lock_lost),
+      .gear_o             (gear),
       .ted_valid_o        (ted_valid),
-      .ted_o              (ted)
+      .ted_o              (ted),
+      .dd_valid_o         (dd_valid),
+      .dd_o               (dd_value)
   );
 
   // Case settings
@@ -205,7 +214,49 @@ module tb_acq_bench
   bit          model_integ_valid;
   longint      model_prop;
   longint      model_step;
+  longint      model_prop_held;
+  bit          model_wait;
+  int          model_wait_value;
+  int          model_gear;
+  int          model_gear_count;
+  int          model_pulse;
+  longint      model_delta;
+  int          model_avg;
+  bit          model_primed;
+  bit          model_check;
+  int          model_below;
+  int          model_above;
+  bit          model_lock;
+  bit          model_lock_seen;
+  bit          model_lost;
   longint      loop_checks;
+  longint      lock_falls;
+  longint      lost_pulses;
+  int          gear_seen;
+  bit          pulse_seen;
+
+  // Precoder of the bench transmitter and FFE on the timing unit's input
+  bit          thp_on;
+  int          thp_taps            [16                ];
+  int          thp_hist            [16                ];
+  int          ffe_taps            [16                ];
+  int          ffe_delay;
+  bit          ffe_in_valid        [32                ];
+  int          ffe_in_smp          [32                ];
+  rx_tag_t     ffe_in_tag          [32                ];
+  longint      ffe_in_count;
+
+  // Decision-directed reference
+  bit          dd_prev_valid;
+  int          dd_prev_z;
+  rx_tag_t     dd_prev_tag;
+  longint      dd_sum;
+  int          dd_pairs;
+  int          ref_dd_q            [$                 ];
+  longint      ref_dd_edge_q       [$                 ];
+  longint      dd_checks;
+  real         dd_err_sum;
+  int          dd_err_count;
 
   // Timing error against the sampling instant
   bit          measure_timing;
@@ -220,6 +271,11 @@ module tb_acq_bench
   longint      timing_unlock_blocks[$                 ];
   bit          prev_lock;
   longint      freq_count;
+  bit          last_error_valid;
+  real         last_error;
+  longint      agc_due;
+  int          agc_expected;
+  longint      agc_checks;
 
   longint      cycle;
   longint      max_cycles;
@@ -292,7 +348,22 @@ module tb_acq_bench
       return negative ? -PILOT_AMP : PILOT_AMP;
     end
     if (mode == "s1only") return 0;
-    return 16 * (2 * int'($urandom_range(15)) - 15);
+    if (!thp_on) return 16 * (2 * int'($urandom_range(15)) - 15);
+    if (offset == int'(SMALL_LEN)) thp_hist = '{default: 0};
+    return precode(16 * (2 * int'($urandom_range(15)) - 15));
+  endfunction
+
+  // Precode a data symbol in 1/16 symbol, feeding back the wrapped output
+  function automatic int precode(int value);
+    longint feedback;
+    int x;
+    feedback = 0;
+    for (int i = 0; i < 16; i++) feedback += longint'(thp_taps[i]) * thp_hist[i];
+    x = value - int'((feedback + (64'sd1 <<< 10)) >>> 11);
+    x = ((x + 256) % 512 + 512) % 512 - 256;
+    for (int i = 15; i > 0; i--) thp_hist[i] = thp_hist[i-1];
+    thp_hist[0] = x;
+    return x;
   endfunction
 
   function automatic void generate_symbol();
@@ -523,27 +594,79 @@ module tb_acq_bench
     prev_lock = lock;
 
     // Sampling instant of the main cursor against the loop's target
-    if (measure_timing && smp_valid && locked && lock && out_index % 97 == 0 && tx_known(
-            index
-        )) begin
-      real instant;
-      real error;
-      longint nearest;
-      int offset;
-      instant = instant_hist[slot];
-      nearest = longint'($rtoi($floor(instant - timing_target + 0.5)));
-      if (tx_known(nearest) && tx_pos[int'(nearest%RING)] >= 0) begin
-        offset = pos_of_tag(smp_tag) - tx_pos[int'(nearest%RING)];
-        if (offset > BLOCK_LEN / 2) offset -= BLOCK_LEN;
-        if (offset < -BLOCK_LEN / 2) offset += BLOCK_LEN;
-        error = instant - real'(nearest + offset) - timing_target;
-        timing_sum += error;
-        timing_sq += error * error;
-        timing_count++;
-        freq_sum += real'(freq_word);
-        freq_count++;
-      end
+    if (smp_valid && tx_known(index)) last_error_valid = timing_error(slot, last_error);
+    else last_error_valid = 1'b0;
+    if (measure_timing && locked && lock && out_index % 97 == 0 && last_error_valid) begin
+      timing_sum += last_error;
+      timing_sq += last_error * last_error;
+      timing_count++;
+      freq_sum += real'(freq_word);
+      freq_count++;
     end
+
+    // AGC step of the specification, due two cycles after the S1 hit
+    if (agc_due == cycle) begin
+      check(int'(pga_gain) == agc_expected, $sformatf(
+            "pga_gain_o %0d, AGC reference %0d", pga_gain, agc_expected));
+      agc_checks++;
+    end
+    if (s1_hit && agc_enable) begin
+      agc_expected = agc_reference(int'(pga_gain), window_energy(out_index));
+      agc_due = cycle + 2;
+    end
+  endfunction
+
+  // Sampling instant of the tagged sample against the loop's target
+  function automatic bit timing_error(int slot, output real error);
+    real instant;
+    longint nearest;
+    int offset;
+    instant = instant_hist[slot];
+    nearest = longint'($rtoi($floor(instant - timing_target + 0.5)));
+    error   = 0.0;
+    if (!tx_known(nearest) || tx_pos[int'(nearest%RING)] < 0) return 1'b0;
+    offset = pos_of_tag(smp_tag) - tx_pos[int'(nearest%RING)];
+    if (offset > BLOCK_LEN / 2) offset -= BLOCK_LEN;
+    if (offset < -BLOCK_LEN / 2) offset += BLOCK_LEN;
+    error = instant - real'(nearest + offset) - timing_target;
+    return 1'b1;
+  endfunction
+
+  // Energy of the 128 samples that end at a sample
+  function automatic longint window_energy(longint last);
+    longint sum;
+    sum = 0;
+    for (int i = 0; i < int'(PILOT_LEN); i++) begin
+      int sample;
+      sample = adc_hist[int'((last-int'(PILOT_LEN)+1+i)%RING)];
+      sum += sample * sample;
+    end
+    return sum;
+  endfunction
+
+  // Piecewise-linear logarithm in 1/16 octave
+  function automatic int log16(longint value);
+    int k;
+    if (value <= 0) return 0;
+    k = 0;
+    while ((value >> (k + 1)) != 0) k++;
+    return 16 * k + int'((value * 16) >> k) - 16;
+  endfunction
+
+  function automatic int agc_reference(int gain_word, longint energy);
+    int delta;
+    int step;
+    longint target;
+    target = 128 * longint'(agc_target) * longint'(agc_target);
+    delta = log16(target) - log16(energy);
+    step = (3 * delta) >>> 2;
+    if (step >= -1 && step <= 1) step = 0;
+    if (step > 24) step = 24;
+    if (step < -24) step = -24;
+    gain_word += step;
+    if (gain_word < 0) gain_word = 0;
+    if (gain_word > 255) gain_word = 255;
+    return gain_word;
   endfunction
 
   // Correlation with S1 of the 128 samples that end at a sample
@@ -663,31 +786,225 @@ module tb_acq_bench
     hist_smp[0] = sample;
   endfunction
 
-  // Loop reference, one step per clock edge
+  // FFE of the specification on the stream that the timing unit sees, one
+  // output per edge for the sample taken 15 edges earlier
+  function automatic void ffe_step(bit valid, int sample, rx_tag_t tag);
+    int slot;
+    longint n;
+    longint acc;
+    int z;
+    slot = int'(ffe_in_count % 32);
+    ffe_in_valid[slot] = valid;
+    ffe_in_smp[slot] = valid ? sample : 0;
+    ffe_in_tag[slot] = tag;
+    ffe_in_count++;
+    n = ffe_in_count - 16;
+    if (n < 0) return;
+    acc = 0;
+    for (int i = 0; i < 16; i++) begin
+      longint k;
+      k = n + longint'(ffe_delay) - i;
+      if (k >= 0) acc += longint'(ffe_taps[i]) * ffe_in_smp[int'(k%32)];
+    end
+    z = int'((acc + 32) >>> 6);
+    if (z > 8191) z = 8191;
+    if (z < -8192) z = -8192;
+    ffe_valid <= ffe_in_valid[int'(n%32)];
+    ffe_z <= ffe_out_t'(z);
+    ffe_tag <= ffe_in_tag[int'(n%32)];
+  endfunction
+
+  // Decision-directed detector of the specification on the FFE stream
+  function automatic void dd_reference(bit valid, int z, rx_tag_t tag, bit enable);
+    bit pair;
+    int length;
+    pair = enable && valid && dd_prev_valid && tag.kind == SB_DATA &&
+        dd_prev_tag.kind == SB_DATA && tag.sb_index == dd_prev_tag.sb_index &&
+        int'(tag.sym) == int'(dd_prev_tag.sym) + 1;
+    length = int'(cfg.dd_length) < 4 ? 4 : int'(cfg.dd_length);
+    if (!enable) begin
+      dd_sum   = 0;
+      dd_pairs = 0;
+    end else if (pair) begin
+      int decision;
+      int prev_decision;
+      decision = 2 * (z >>> 8) + 1;
+      prev_decision = 2 * (dd_prev_z >>> 8) + 1;
+      dd_sum += longint'(dd_prev_z) * decision - longint'(z) * prev_decision;
+      dd_pairs++;
+      if (dd_pairs == (1 << length)) begin
+        longint value;
+        value = dd_sum >>> cfg.dd_shift;
+        if (value > TED_MAX) value = TED_MAX;
+        if (value < -TED_MAX) value = -TED_MAX;
+        ref_dd_q.push_back(int'(value));
+        ref_dd_edge_q.push_back(edges);
+        dd_sum   = 0;
+        dd_pairs = 0;
+      end
+    end
+    dd_prev_valid = valid;
+    dd_prev_z = z;
+    dd_prev_tag = tag;
+  endfunction
+
+  function automatic int sat_freq(longint value);
+    if (value > FREQ_LIMIT) return int'(FREQ_LIMIT);
+    if (value < -FREQ_LIMIT - 1) return int'(-FREQ_LIMIT - 1);
+    return int'(value);
+  endfunction
+
+  // Frequency word expected in this cycle
+  function automatic int loop_output();
+    bit closed;
+    closed = tim_locked && !loop_hold;
+    if (closed && model_pulse != 0) return sat_freq(longint'(model_freq) + model_delta);
+    return model_freq;
+  endfunction
+
+  // Loop, gears, phase pulse and lock detector of the specification, one
+  // step per clock edge
   function automatic void loop_reference();
     bit closed;
     bit closing;
+    bit pilot_take;
+    bit dd_ready;
+    bit take;
+    int dd_ready_value;
+    int take_value;
     int seed_word;
+    int first_gear;
+    int gear_now;
+    int gear_count_now;
+    int kp;
+    int ki;
+    int integ_before;
+    bit lock_before;
+    int avg_before;
+    bit loading;
+    bit usable;
     closed = tim_locked && !loop_hold;
     closing = closed && !model_closed;
     seed_word = coarse_valid ? int'(coarse_freq) : (model_fresh ? model_coarse : 0);
+
+    // Error taken in this cycle, none from the closing with a phase load to
+    // the end of the pulse
+    loading = closing && coarse_valid && cfg.phase_load_enable;
+    usable = closed && !loading && model_pulse == 0;
+    pilot_take = usable && ted_valid && (!dd_enable || cfg.pilot_in_data);
+    dd_ready = dd_valid || model_wait;
+    dd_ready_value = model_wait ? model_wait_value : int'(dd_value);
+    take = pilot_take || (usable && dd_ready);
+    take_value = pilot_take ? int'(ted) : dd_ready_value;
+    model_wait = pilot_take && dd_ready;
+    if (model_wait) model_wait_value = dd_ready_value;
+
+    // Gear of the error
+    first_gear = cfg.gear_length[0] != 0 ? 0 : (cfg.gear_length[1] != 0 ? 1 : 2);
+    gear_now = closing ? first_gear : model_gear;
+    gear_count_now = closing ? 0 : model_gear_count;
+    if (pilot_take) begin
+      kp = int'(cfg.gear[gear_now].kp);
+      ki = int'(cfg.gear[gear_now].ki);
+    end else begin
+      kp = int'(cfg.dd_gain.kp);
+      ki = int'(cfg.dd_gain.ki);
+    end
+
+    // Integrator and loop word
+    integ_before = int'(model_integ);
     if (loop_hold) begin
       model_integ = longint'(freq_hold) <<< INT_F;
       model_freq  = int'(freq_hold);
     end else if (closing) begin
-      model_integ = sat_integ((longint'(model_freq) + seed_word) <<< INT_F);
-      model_freq  = integ_to_freq((longint'(model_freq) + seed_word) <<< INT_F);
-    end else if (closed && model_term_valid) begin
-      model_integ = sat_integ(model_integ + model_step);
-    end else if (closed && model_integ_valid) begin
-      model_freq = integ_to_freq(model_integ + model_prop);
+      model_freq  = sat_freq(longint'(model_freq) + seed_word);
+      model_integ = longint'(model_freq) <<< INT_F;
+    end else begin
+      if (model_term_valid) model_integ = sat_integ(model_integ + model_step);
+      if (model_integ_valid)
+        model_freq = sat_freq((longint'(integ_before) + model_prop_held) >>> INT_F);
     end
-    model_integ_valid = closed && model_term_valid;
-    model_term_valid  = closed && ted_valid;
-    if (ted_valid) begin
-      model_prop = (longint'(ted) <<< 20) >>> kp_shift;
-      model_step = (longint'(ted) <<< 20) >>> ki_shift;
+    if (model_term_valid) model_prop_held = model_prop;
+    model_integ_valid = model_term_valid;
+    model_term_valid  = take;
+    if (take) begin
+      model_prop = (longint'(take_value) <<< 20) >>> kp;
+      model_step = (longint'(take_value) <<< 20) >>> ki;
     end
+
+    // Gear count
+    if (!closed) begin
+      model_gear = 0;
+      model_gear_count = 0;
+    end else if (pilot_take) begin
+      int count;
+      count = (gear_count_now + 1) % 256;
+      if (gear_now != 2 && count == int'(cfg.gear_length[gear_now])) begin
+        model_gear = (gear_now == 0 && cfg.gear_length[1] != 0) ? 1 : 2;
+        model_gear_count = 0;
+      end else begin
+        model_gear = gear_now;
+        model_gear_count = count;
+      end
+    end else begin
+      model_gear = gear_now;
+      model_gear_count = gear_count_now;
+    end
+
+    // Phase pulse
+    if (!closed) begin
+      model_pulse = 0;
+    end else if (loading) begin
+      int length;
+      int phase;
+      length = int'(cfg.phase_load_length) < 10 ? 10 : int'(cfg.phase_load_length);
+      phase = int'(coarse_phase) + int'($signed(cfg.phase_offset));
+      model_pulse = 1 << length;
+      model_delta = -(longint'(phase) <<< (27 - length));
+    end else if (model_pulse != 0) begin
+      model_pulse--;
+    end
+
+    // Lock detector on the pilot errors
+    lock_before = model_lock;
+    avg_before = model_avg;
+    model_lost = model_lock_seen && !model_lock;
+    model_lock_seen = model_lock;
+    if (!closed) begin
+      model_avg    = (1 << 15) - 1;
+      model_primed = 1'b0;
+      model_check  = 1'b0;
+      model_below  = 0;
+      model_above  = 0;
+      model_lock   = 1'b0;
+    end else begin
+      if (model_check) begin
+        int level;
+        level = avg_before >> 2;
+        if (level > int'(cfg.unlock_thresh)) begin
+          if (model_above + 1 >= int'(cfg.unlock_count)) model_lock = 1'b0;
+          model_below = 0;
+          model_above = model_above == 255 ? 255 : model_above + 1;
+        end else if (level < int'(cfg.lock_thresh)) begin
+          if (model_below + 1 >= int'(cfg.lock_count)) model_lock = 1'b1;
+          model_above = 0;
+          model_below = model_below == 255 ? 255 : model_below + 1;
+        end else begin
+          model_below = 0;
+          model_above = 0;
+        end
+      end
+      model_check = ted_valid && usable;
+      if (ted_valid && usable) begin
+        int magnitude;
+        magnitude = ted < 0 ? -int'(ted) : int'(ted);
+        if (!model_primed) model_avg = 4 * magnitude;
+        else model_avg = model_avg + ((4 * magnitude - model_avg) >>> 2);
+        model_primed = 1'b1;
+      end
+    end
+    if (lock_before && !model_lock) lock_falls++;
+
     if (coarse_valid) begin
       model_coarse = int'(coarse_freq);
       model_fresh  = 1'b1;
@@ -707,6 +1024,21 @@ module tb_acq_bench
     model_integ_valid = 1'b0;
     model_prop = 0;
     model_step = 0;
+    model_prop_held = 0;
+    model_wait = 1'b0;
+    model_wait_value = 0;
+    model_gear = 0;
+    model_gear_count = 0;
+    model_pulse = 0;
+    model_delta = 0;
+    model_avg = (1 << 15) - 1;
+    model_primed = 1'b0;
+    model_check = 1'b0;
+    model_below = 0;
+    model_above = 0;
+    model_lock = 1'b0;
+    model_lock_seen = 1'b0;
+    model_lost = 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -715,17 +1047,61 @@ module tb_acq_bench
       if (!rst_n) begin
         ref_ted_q.delete();
         ref_edge_q.delete();
+        ref_dd_q.delete();
+        ref_dd_edge_q.delete();
         hist_valid = '{default: 1'b0};
-        hist_cont  = 1'b0;
-        acc_clean  = 1'b0;
+        hist_cont = 1'b0;
+        acc_clean = 1'b0;
+        ffe_in_valid = '{default: 1'b0};
+        ffe_in_smp = '{default: 0};
+        ffe_in_count = 0;
+        ffe_valid <= 1'b0;
+        dd_prev_valid = 1'b0;
+        dd_sum = 0;
+        dd_pairs = 0;
         loop_reset();
       end else begin
         // Compare the outputs of the last edge
-        if (int'(freq_word) != model_freq) begin
-          fail($sformatf("freq_word_o %0d, reference %0d", freq_word, model_freq));
-          model_freq = int'(freq_word);
+        if (int'(freq_word) != loop_output()) begin
+          fail($sformatf("freq_word_o %0d, reference %0d", freq_word, loop_output()));
+          model_freq  = int'(freq_word);
+          model_pulse = 0;
         end
+        if (lock != model_lock || lock_lost != model_lost || int'(gear) != model_gear) begin
+          fail($sformatf(
+               "lock_o %0d lock_lost_o %0d gear_o %0d, reference %0d %0d %0d",
+               lock,
+               lock_lost,
+               gear,
+               model_lock,
+               model_lost,
+               model_gear
+               ));
+          model_lock = lock;
+        end
+        if (lock_lost) lost_pulses++;
+        if (int'(gear) > gear_seen) gear_seen = int'(gear);
+        if (model_pulse != 0) pulse_seen = 1'b1;
         loop_checks++;
+        if (dd_valid) begin
+          if (ref_dd_q.size() == 0) begin
+            fail($sformatf("dd_o %0d without pairs in the reference", dd_value));
+          end else begin
+            int expected;
+            longint delay;
+            expected = ref_dd_q.pop_front();
+            delay = edges - ref_dd_edge_q.pop_front();
+            if (delay != DD_LAT) begin
+              fail($sformatf(
+                   "dd_valid_o %0d cycles after the last pair sample, not %0d", delay, DD_LAT));
+            end
+            if (int'(dd_value) != expected)
+              fail($sformatf("dd_o %0d, reference %0d", dd_value, expected));
+            dd_checks++;
+            dd_err_sum += real'(dd_value) / TED_ONE;
+            dd_err_count++;
+          end
+        end
         if (ted_valid) begin
           if (ref_ted_q.size() == 0) begin
             fail($sformatf("ted_o %0d without a pilot in the reference", ted));
@@ -755,6 +1131,8 @@ module tb_acq_bench
         check(!(lock && !model_closed), "lock_o while the loop is open");
         loop_reference();
         ted_reference(tim_valid, int'(tim_smp), tim_tag);
+        dd_reference(ffe_valid, int'(ffe_z), ffe_tag, dd_enable);
+        ffe_step(tim_valid, int'(tim_smp), tim_tag);
       end
     end
   end
@@ -1044,6 +1422,7 @@ module tb_acq_bench
     int  measure_from;
     int  lock_by;
     int  first_pos;
+    int  gear_want;
     lock_by = 6;
     void'($value$plusargs("lock_by=%d", lock_by));
     ppm = 100.0;
@@ -1063,8 +1442,8 @@ module tb_acq_bench
     loop_hold = 1'b0;
     timing_target = ted_zero() - real'(main_lag);
     first_pos = first_pos_pick();
-    $display("loop: %0.1f ppm, gains 2^-%0d and 2^-%0d, %0d blocks", ppm, kp_shift, ki_shift,
-             blocks);
+    $display("loop: %0.1f ppm, gains 2^-%0d and 2^-%0d, %0d blocks", ppm, cfg.gear[0].kp,
+             cfg.gear[0].ki, blocks);
     begin_run(urand(), ppm, first_pos);
     if (step_block > 0) begin
       run_to(block_start(step_block, first_pos) + 5 * SB_LEN);
@@ -1084,6 +1463,12 @@ module tb_acq_bench
     check(locked && lock, $sformatf("locked_o %0d lock_o %0d at the end", locked, lock));
     check(timing_lock_blocks.size() > 0 && timing_lock_blocks[0] <= lock_by, $sformatf(
           "timing lock later than block %0d", lock_by));
+    $display("  highest gear %0d, %0d lock falls, %0d lock_lost_o pulses", gear_seen, lock_falls,
+             lost_pulses);
+    check(lost_pulses == lock_falls, "lock_lost_o pulses differ from the falls of lock_o");
+    if ($value$plusargs("gear_reach=%d", gear_want))
+      check(gear_seen == gear_want, $sformatf("highest gear %0d, expected %0d", gear_seen, gear_want
+            ));
     if (step_block > 0) begin
       check(
           timing_unlock_blocks.size() > 0 && timing_unlock_blocks[0] >= step_block &&
@@ -1111,17 +1496,212 @@ module tb_acq_bench
     end
   endtask
 
+  // Precode the data and load the FFE for the channel sampled at a phase
+  function automatic void load_sets(real phase);
+    int delay;
+    int ffe[16];
+    int fb[16];
+    int status;
+    status = qph_chan_coef_at(profile, snr, phase, delay, ffe, fb);
+    check(status >= 0, "no equalizer design for the channel");
+    ffe_delay = delay;
+    foreach (ffe[i]) ffe_taps[i] = ffe[i];
+    foreach (fb[i]) thp_taps[i] = fb[i];
+    thp_hist = '{default: 0};
+    thp_on = 1'b1;
+    $display("  sets for phase %0.3f: FFE delay %0d, b1 %0.3f, b2 %0.3f%s", phase, delay,
+             real'(fb[0]) / 2048.0, real'(fb[1]) / 2048.0, status > 0 ? ", saturated" : "");
+  endfunction
+
+  // Decision-directed error against a fixed sampling offset from the pilot
+  // detector zero, where the FFE was designed
+  task automatic test_dd();
+    real offsets[5];
+    real means[5];
+    real pilot_means[5];
+    real zero;
+    real step;
+    step = 0.01;
+    void'($value$plusargs("dd_step=%f", step));
+    foreach (offsets[n]) offsets[n] = real'(n - 2) * step;
+    zero = ted_zero() - real'(main_lag);
+    direct_mode = 1'b1;
+    check_tags = 1'b0;
+    dd_enable = 1'b1;
+    $display("dd: detector zero at %0.3f symbol, FFE and THP designed there", zero);
+    load_sets(zero);
+    for (int n = 0; n < 5; n++) begin
+      dd_err_sum = 0.0;
+      dd_err_count = 0;
+      ted_sum = 0.0;
+      ted_count = 0;
+      begin_run(zero + offsets[n], 0.0, first_pos_pick());
+      run(2 * BLOCK_LEN);
+      means[n] = dd_err_count > 0 ? dd_err_sum / real'(dd_err_count) : 0.0;
+      pilot_means[n] = ted_count > 0 ? ted_sum / real'(ted_count) : 0.0;
+      $display("  offset %0.2f symbol: %0d decision-directed errors, mean %0.4f (pilot-aided %0.4f)",
+               offsets[n], dd_err_count, means[n], pilot_means[n]);
+      check(dd_err_count >= 20, $sformatf("only %0d decision-directed errors", dd_err_count));
+    end
+    for (int n = 0; n < 5; n++) begin
+      if (offsets[n] < 0.0)
+        check(means[n] < 0.0, $sformatf("error %0.4f at %0.2f is not negative", means[n], offsets[n]
+              ));
+      if (offsets[n] > 0.0)
+        check(means[n] > 0.0, $sformatf("error %0.4f at %0.2f is not positive", means[n], offsets[n]
+              ));
+      if (n > 0) check(means[n] > means[n-1], "error does not rise with the offset");
+    end
+    // Blind to b1: near zero where the FFE was designed, whatever the post-cursors
+    check(means[2] < 0.2 * means[3] && -means[2] < 0.2 * -means[1], $sformatf(
+          "error %0.4f at the design phase is not near zero", means[2]));
+  endtask
+
+  // Loop in Data with the decision-directed detector, after a pilot-aided pull-in
+  task automatic test_dd_loop();
+    real ppm;
+    real max_rms;
+    real mean_error;
+    real rms;
+    real total;
+    real freq_mean;
+    int  blocks;
+    int  data_block;
+    int  measure_from;
+    int  first_pos;
+    ppm = 100.0;
+    max_rms = 0.02;
+    blocks = 10;
+    data_block = 3;
+    void'($value$plusargs("ppm=%f", ppm));
+    void'($value$plusargs("max_rms=%f", max_rms));
+    void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("data_block=%d", data_block));
+    measure_from = data_block + 2;
+    check_tags = 1'b0;
+    loop_hold = 1'b0;
+    timing_target = ted_zero() - real'(main_lag);
+    first_pos = first_pos_pick();
+    $display("dd_loop: %0.1f ppm, Data from block %0d, decision-directed gains 2^-%0d and 2^-%0d,",
+             ppm, data_block, cfg.dd_gain.kp, cfg.dd_gain.ki);
+    $display("  2^%0d pairs an error, shift %0d, pilot errors %0s in Data", cfg.dd_length,
+             cfg.dd_shift, cfg.pilot_in_data ? "steer" : "do not steer");
+    load_sets(timing_target);
+    begin_run(urand(), ppm, first_pos);
+    for (int b = 1; b < blocks; b++) begin
+      // Train the FFE and the partner's THP set at the phase where the
+      // pilot-aided loop sat during the block before Data
+      if (b == data_block) begin
+        check(lock, "no timing lock before Data");
+        check(timing_count > 0, "no timing measurement before Data");
+        if (timing_count > 0) timing_target += timing_sum / real'(timing_count);
+        load_sets(timing_target);
+        dd_enable = 1'b1;
+      end
+      if (b == data_block - 1 || b == measure_from) begin
+        timing_sum = 0.0;
+        timing_sq = 0.0;
+        timing_count = 0;
+        freq_sum = 0.0;
+        freq_count = 0;
+      end
+      measure_timing = b == data_block - 1 || b >= measure_from;
+      dd_err_sum = 0.0;
+      dd_err_count = 0;
+      run_to(block_start(b + 1, first_pos));
+      $display(
+          "  block %0d: sampling %0.3f symbol from the design phase, %0.3f ppm off, lock %0d%s",
+          b, last_error, (real'(model_integ >>> INT_F) - real'(ppm_word(ppm))) / 4294.967296, lock,
+          dd_enable ? $sformatf(", Data, %0d errors of mean %0.4f", dd_err_count,
+                                dd_err_count > 0 ? dd_err_sum / real'(dd_err_count) : 0.0) : "");
+    end
+    measure_timing = 1'b0;
+    $display("  timing lock in block%s, unlock in block%s, %0d decision-directed errors checked",
+             blocks_text(timing_lock_blocks), blocks_text(timing_unlock_blocks), dd_checks);
+    check(locked && lock, $sformatf("locked_o %0d lock_o %0d at the end", locked, lock));
+    check(timing_unlock_blocks.size() == 0, "timing lock lost");
+    check(dd_checks > 100, "too few decision-directed errors");
+    check(timing_count > 100, "too few timing measurements");
+    if (timing_count > 0) begin
+      mean_error = timing_sum / real'(timing_count);
+      rms = $sqrt(timing_sq / real'(timing_count) - mean_error * mean_error);
+      total = $sqrt(timing_sq / real'(timing_count));
+      freq_mean = freq_sum / real'(freq_count);
+      $display("  frequency word %0.1f, offset %0d (%0.3f ppm off)", freq_mean, ppm_word(ppm),
+               (freq_mean - real'(ppm_word(ppm))) / 4294.967296);
+      $display("  measured over blocks %0d to %0d: sampling %0.4f symbol from the design phase,",
+               measure_from, blocks - 1, mean_error);
+      $display("  rms %0.4f about the mean, rms timing error %0.4f symbol", rms, total);
+      check((freq_mean - real'(ppm_word(ppm))) / 4294.967296 < 1.0 &&
+                (real'(ppm_word(ppm)) - freq_mean) / 4294.967296 < 1.0, "frequency word off");
+      check(total <= max_rms, $sformatf("rms timing error %0.4f above %0.3f", total, max_rms));
+    end
+  endtask
+
+  // Phase pulse at the loop closing, measured before the loop takes an error
+  task automatic test_phase_load();
+    int runs;
+    real worst;
+    runs = 4;
+    void'($value$plusargs("runs=%d", runs));
+    check_tags = 1'b0;
+    loop_hold = 1'b0;
+    timing_target = ted_zero() - real'(main_lag);
+    worst = 0.0;
+    $display("phase_load: offset %0d/32, pulse of 2^%0d cycles, %0d runs",
+             int'($signed(cfg.phase_offset)), cfg.phase_load_length, runs);
+    for (int n = 0; n < runs; n++) begin
+      real phase;
+      int first_pos;
+      real error_before;
+      real error_after;
+      real moved;
+      real miss;
+      longint start;
+      phase = (real'(n) + urand()) / real'(runs);
+      first_pos = first_pos_pick();
+      begin_run(phase, 0.0, first_pos);
+      pulse_seen = 1'b0;
+      while (!locked) tick();
+      tick();
+      error_before = last_error;
+      start = cycle;
+      moved = real'(int'(coarse_phase) + int'($signed(cfg.phase_offset))) / 32.0;
+      while (model_pulse != 0) tick();
+      run(64);
+      error_after = last_error;
+
+      // Remove the drift of the seeded frequency word over the same cycles
+      moved -= real'(model_freq) * real'(cycle - start) / 4294967296.0;
+      miss = error_after - error_before - moved;
+      miss -= $floor(miss + 0.5);
+      $display(
+          "  start phase %0.3f: coarse phase %0d/32, error %0.3f before and %0.3f after a move of %0.3f",
+          phase, coarse_phase, error_before, error_after, moved);
+      check(pulse_seen, "no phase pulse");
+      check(last_error_valid, "no timing measurement after the pulse");
+      check(miss < 0.02 && miss > -0.02, $sformatf(
+            "sampling instant moved %0.3f symbol from the phase load", miss));
+      if ((error_after < 0 ? -error_after : error_after) > worst)
+        worst = error_after < 0 ? -error_after : error_after;
+    end
+    $display("  worst error after the pulse %0.3f symbol (not a target)", worst);
+  endtask
+
   task automatic test_agc();
     int  first_pos;
     real level;
     real target_db;
     int  blocks;
     int  gain_before;
+    int  value;
     blocks = 6;
     first_pos = first_pos_pick();
     agc_enable = 1'b1;
     gain_reg = gain_t'(100);
     agc_target = agc_target_t'(80);
+    if ($value$plusargs("gain=%d", value)) gain_reg = gain_t'(value);
+    if ($value$plusargs("agc_target=%d", value)) agc_target = agc_target_t'(value);
     $display("agc: start at gain word %0d, target rms %0d", gain_reg, agc_target);
     begin_run(urand(), 0.0, first_pos);
     tick();
@@ -1139,6 +1719,8 @@ module tb_acq_bench
           "S1 level %0.2f dB from the target", target_db));
     check(int'(pga_gain) - gain_before <= 1 && gain_before - int'(pga_gain) <= 1,
           "gain still moving");
+    $display("  %0d gain steps checked against the AGC rule", agc_checks);
+    check(agc_checks >= blocks - 1, "too few AGC steps checked");
     agc_enable = 1'b0;
     run(3);
     check(pga_gain == gain_reg, "pga_gain_o does not follow gain_i with the AGC off");
@@ -1194,6 +1776,42 @@ module tb_acq_bench
     check(locked, "not locked at the end of the run");
   endtask
 
+  // Loop registers: one gear unless a case asks for more
+  function automatic void init_cfg();
+    int value;
+    cfg = TIMING_CFG_RESET;
+    for (int g = 0; g < 3; g++) begin
+      cfg.gear[g].kp = CW_PER_SB == 1 ? 5'd5 : 5'd8;
+      cfg.gear[g].ki = CW_PER_SB == 1 ? 5'd10 : 5'd13;
+    end
+    cfg.lock_thresh = 13'(TED_ONE / 10);
+    cfg.unlock_thresh = 13'(3 * TED_ONE / 10);
+    cfg.lock_count = 8'd8;
+    cfg.unlock_count = 8'd1;
+    if ($value$plusargs("kp_shift=%d", value))
+      for (int g = 0; g < 3; g++) cfg.gear[g].kp = 5'(value);
+    if ($value$plusargs("ki_shift=%d", value))
+      for (int g = 0; g < 3; g++) cfg.gear[g].ki = 5'(value);
+    for (int g = 0; g < 3; g++) begin
+      if ($value$plusargs($sformatf("gear%0d_kp=%%d", g), value)) cfg.gear[g].kp = 5'(value);
+      if ($value$plusargs($sformatf("gear%0d_ki=%%d", g), value)) cfg.gear[g].ki = 5'(value);
+    end
+    if ($value$plusargs("gear0_length=%d", value)) cfg.gear_length[0] = 8'(value);
+    if ($value$plusargs("gear1_length=%d", value)) cfg.gear_length[1] = 8'(value);
+    if ($value$plusargs("dd_kp=%d", value)) cfg.dd_gain.kp = 5'(value);
+    if ($value$plusargs("dd_ki=%d", value)) cfg.dd_gain.ki = 5'(value);
+    if ($value$plusargs("dd_length=%d", value)) cfg.dd_length = 4'(value);
+    if ($value$plusargs("dd_shift=%d", value)) cfg.dd_shift = 5'(value);
+    if ($value$plusargs("pilot_in_data=%d", value)) cfg.pilot_in_data = value != 0;
+    if ($value$plusargs("lock_thresh=%d", value)) cfg.lock_thresh = 13'(value);
+    if ($value$plusargs("unlock_thresh=%d", value)) cfg.unlock_thresh = 13'(value);
+    if ($value$plusargs("lock_count=%d", value)) cfg.lock_count = 8'(value);
+    if ($value$plusargs("unlock_count=%d", value)) cfg.unlock_count = 8'(value);
+    if ($value$plusargs("phase_load=%d", value)) cfg.phase_load_enable = value != 0;
+    if ($value$plusargs("load_length=%d", value)) cfg.phase_load_length = 4'(value);
+    if ($value$plusargs("phase_offset=%d", value)) cfg.phase_offset = 6'(value);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main
 
@@ -1236,19 +1854,15 @@ module tb_acq_bench
       agc_target = 8'd64;
       loop_hold = 1'b1;
       freq_hold = '0;
-      kp_shift = CW_PER_SB == 1 ? 5'd5 : 5'd8;
-      ki_shift = CW_PER_SB == 1 ? 5'd10 : 5'd13;
-      lock_thresh = ted_mag_t'(TED_ONE / 10);
-      unlock_thresh = ted_mag_t'(3 * TED_ONE / 10);
-      lock_count = 8'd8;
+      dd_enable = 1'b0;
+      thp_on = 1'b0;
+      ffe_valid = 1'b0;
+      ffe_z = '0;
+      ffe_tag = '0;
+      init_cfg();
       if ($value$plusargs("thresh=%d", value)) thresh = thresh_t'(value);
       if ($value$plusargs("miss_limit=%d", value)) miss_limit = miss_limit_t'(value);
       if ($value$plusargs("freq_hold=%d", value)) freq_hold = freq_word_t'(value);
-      if ($value$plusargs("kp_shift=%d", value)) kp_shift = shift_t'(value);
-      if ($value$plusargs("lock_thresh=%d", value)) lock_thresh = ted_mag_t'(value);
-      if ($value$plusargs("unlock_thresh=%d", value)) unlock_thresh = ted_mag_t'(value);
-      if ($value$plusargs("lock_count=%d", value)) lock_count = count_t'(value);
-      if ($value$plusargs("ki_shift=%d", value)) ki_shift = shift_t'(value);
 
       // The main cursor of the symbol-spaced channel
       taps = qph_chan_taps(profile, taps_out);
@@ -1267,6 +1881,13 @@ module tb_acq_bench
       s1_off_first = -1;
       s1_off_last = -2;
       errors = 0;
+      agc_due = -1;
+      agc_checks = 0;
+      lock_falls = 0;
+      lost_pulses = 0;
+      gear_seen = 0;
+      pulse_seen = 1'b0;
+      dd_checks = 0;
       cycle = 0;
       init_pilots();
       $display(
@@ -1283,6 +1904,9 @@ module tb_acq_bench
         "hold":    test_hold();
         "loop":    test_loop();
         "agc":     test_agc();
+        "dd":      test_dd();
+        "dd_loop": test_dd_loop();
+        "phase_load": test_phase_load();
         "reset":   test_reset();
         default:   fail($sformatf("unknown test %s", test_name));
       endcase
@@ -1295,7 +1919,8 @@ module tb_acq_bench
       check(test_name == "silent" || test_name == "coarse" || ted_checks > 0,
             "no detector output checked");
       if (test_name != "coarse" && test_name != "loop" && test_name != "ted" &&
-          test_name != "silent") begin
+          test_name != "silent" && test_name != "dd" && test_name != "dd_loop" &&
+          test_name != "phase_load") begin
         check(tag_checks > 0 && phase_checks > 0, "no tag or peak checked");
       end
       if (errors == 0) begin

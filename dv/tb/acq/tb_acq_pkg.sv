@@ -7,6 +7,8 @@ package tb_acq_pkg;
   localparam real NOISELESS_DB = 300.0;
   localparam int ACQ_LAT = 11;
   localparam int TED_LAT = 17;
+  localparam int DD_LAT = 4;
+  localparam longint FREQ_LIMIT = (64'sd1 <<< 23) - 1;
   localparam int LOCK_LAT = 9;
   localparam int PHASE_LAT = 7;
   localparam int TED_ONE = 4096;

@@ -20,6 +20,7 @@ rtl/mgmt/qph_mdio_slave.sv
 rtl/mgmt/qph_regfile.sv
 rtl/mgmt/qph_mgmt_coef.sv
 rtl/mgmt/qph_mgmt_eq_cfg.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/tx/qph_pilot_gen.sv
 rtl/tx/qph_hdr_builder.sv

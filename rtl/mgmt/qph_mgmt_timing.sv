@@ -1,0 +1,152 @@
+// Timing loop registers
+
+`include "qph_assert.svh"
+
+module qph_mgmt_timing
+  import qph_pkg::*;
+  import qph_mgmt_pkg::*;
+  import qph_regs_pkg::*;
+(
+    // Management, clk_tx_i domain
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  ext_req_t        req_i,
+    output logic            sel_o,
+    output logic     [15:0] rdata_o,
+
+    // rx domain
+    input  logic           clk_rx_i,
+    input  logic           rst_rx_ni,
+    input  logic           rst_rx_stats_ni,
+    output timing_cfg_t    cfg_o,
+    input  timing_status_t status_i
+);
+
+  localparam logic [15:0] LAST_ADDR = EXT_TIM_FREQ_HI;
+
+  timing_cfg_t cfg_q;
+  timing_status_t status;
+  logic page;
+  logic sel_q;
+  logic [15:0] rdata_q;
+  logic unused_busy_cfg;
+  logic unused_updated_cfg;
+  logic unused_busy_status;
+  logic unused_updated_status;
+
+  // Decode the block of the timing registers
+  assign page = req_i.addr >= EXT_TIM_GEAR0 && req_i.addr <= LAST_ADDR;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= TIMING_CFG_RESET;
+    end else if (req_i.wr) begin
+      case (req_i.addr)
+        EXT_TIM_GEAR0: begin
+          cfg_q.gear[0].kp <= req_i.wdata[4:0];
+          cfg_q.gear[0].ki <= req_i.wdata[12:8];
+        end
+        EXT_TIM_GEAR1: begin
+          cfg_q.gear[1].kp <= req_i.wdata[4:0];
+          cfg_q.gear[1].ki <= req_i.wdata[12:8];
+        end
+        EXT_TIM_GEAR2: begin
+          cfg_q.gear[2].kp <= req_i.wdata[4:0];
+          cfg_q.gear[2].ki <= req_i.wdata[12:8];
+        end
+        EXT_TIM_GEAR_LENGTH:   cfg_q.gear_length <= req_i.wdata;
+        EXT_TIM_DD_GAIN: begin
+          cfg_q.dd_gain.kp <= req_i.wdata[4:0];
+          cfg_q.dd_gain.ki <= req_i.wdata[12:8];
+        end
+        EXT_TIM_DD: begin
+          cfg_q.dd_length     <= req_i.wdata[3:0];
+          cfg_q.dd_shift      <= req_i.wdata[12:8];
+          cfg_q.pilot_in_data <= req_i.wdata[15];
+        end
+        EXT_TIM_LOCK_THRESH:   cfg_q.lock_thresh <= req_i.wdata[TIM_THRESH_W-1:0];
+        EXT_TIM_UNLOCK_THRESH: cfg_q.unlock_thresh <= req_i.wdata[TIM_THRESH_W-1:0];
+        EXT_TIM_LOCK_COUNT: begin
+          cfg_q.lock_count   <= req_i.wdata[7:0];
+          cfg_q.unlock_count <= req_i.wdata[15:8];
+        end
+        EXT_TIM_PHASE_LOAD: begin
+          cfg_q.phase_offset      <= req_i.wdata[5:0];
+          cfg_q.phase_load_length <= req_i.wdata[11:8];
+          cfg_q.phase_load_enable <= req_i.wdata[15];
+        end
+        default:               ;
+      endcase
+    end
+  end
+
+  // Read one cycle after the request, as the other register blocks do
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q   <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      sel_q <= req_i.rd && page;
+      if (req_i.rd) begin
+        rdata_q <= '0;
+        case (req_i.addr)
+          EXT_TIM_GEAR0: rdata_q <= {3'd0, cfg_q.gear[0].ki, 3'd0, cfg_q.gear[0].kp};
+          EXT_TIM_GEAR1: rdata_q <= {3'd0, cfg_q.gear[1].ki, 3'd0, cfg_q.gear[1].kp};
+          EXT_TIM_GEAR2: rdata_q <= {3'd0, cfg_q.gear[2].ki, 3'd0, cfg_q.gear[2].kp};
+          EXT_TIM_GEAR_LENGTH: rdata_q <= cfg_q.gear_length;
+          EXT_TIM_DD_GAIN: rdata_q <= {3'd0, cfg_q.dd_gain.ki, 3'd0, cfg_q.dd_gain.kp};
+          EXT_TIM_DD: rdata_q <= {cfg_q.pilot_in_data, 2'd0, cfg_q.dd_shift, 4'd0, cfg_q.dd_length};
+          EXT_TIM_LOCK_THRESH: rdata_q[TIM_THRESH_W-1:0] <= cfg_q.lock_thresh;
+          EXT_TIM_UNLOCK_THRESH: rdata_q[TIM_THRESH_W-1:0] <= cfg_q.unlock_thresh;
+          EXT_TIM_LOCK_COUNT: rdata_q <= {cfg_q.unlock_count, cfg_q.lock_count};
+          EXT_TIM_PHASE_LOAD: begin
+            rdata_q <= {
+              cfg_q.phase_load_enable, 3'd0, cfg_q.phase_load_length, 2'd0, cfg_q.phase_offset
+            };
+          end
+          EXT_TIM_STATUS: rdata_q[3:0] <= {status.dd, status.gear, status.lock};
+          EXT_TIM_FREQ_LO: rdata_q <= status.freq_word[15:0];
+          EXT_TIM_FREQ_HI: rdata_q[7:0] <= status.freq_word[FREQ_W-1:16];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Settings to the rx domain, sent again whenever the rx domain leaves reset
+  qph_cdc_handshake #(
+      .WIDTH      ($bits(timing_cfg_t)),
+      .RESET_VALUE(TIMING_CFG_RESET)
+  ) u_cfg_cdc (
+      .clk_src_i    (clk_i),
+      .rst_src_ni   (rst_ni),
+      .src_data_i   (cfg_q),
+      .src_send_i   (1'b0),
+      .src_busy_o   (unused_busy_cfg),
+      .clk_dst_i    (clk_rx_i),
+      .rst_dst_ni   (rst_rx_ni),
+      .dst_data_o   (cfg_o),
+      .dst_updated_o(unused_updated_cfg)
+  );
+
+  // Status snapshot from the rx domain
+  qph_cdc_handshake #(
+      .WIDTH($bits(timing_status_t))
+  ) u_status_cdc (
+      .clk_src_i    (clk_rx_i),
+      .rst_src_ni   (rst_rx_stats_ni),
+      .src_data_i   (status_i),
+      .src_send_i   (1'b0),
+      .src_busy_o   (unused_busy_status),
+      .clk_dst_i    (clk_i),
+      .rst_dst_ni   (rst_ni),
+      .dst_data_o   (status),
+      .dst_updated_o(unused_updated_status)
+  );
+
+  assign sel_o   = sel_q;
+  assign rdata_o = rdata_q;
+
+  `QPH_ASSERT_KNOWN(TimingSelKnown, clk_i, rst_ni, sel_o)
+
+endmodule
