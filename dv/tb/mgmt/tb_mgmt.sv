@@ -155,6 +155,8 @@ module tb_mgmt;
   logic tx_idle_delete = 1'b0;
   logic tx_frame_cut = 1'b0;
   rx_cfg_t rx_cfg;
+  timing_cfg_t timing_cfg;
+  timing_status_t timing_status = '0;
   logic eq_cfg_valid;
   eq_cfg_t eq_cfg;
   logic eqm_armed;
@@ -218,6 +220,8 @@ module tb_mgmt;
       .rx_cfg_o                (rx_cfg),
       .eq_cfg_valid_o          (eq_cfg_valid),
       .eq_cfg_o                (eq_cfg),
+      .timing_cfg_o            (timing_cfg),
+      .timing_status_i         (timing_status),
       .eq_armed_i              (eqm_armed),
       .eq_active_seq_i         (eqm_active_seq),
       .link_state_i            (link_state),
@@ -841,6 +845,24 @@ module tb_mgmt;
     bad += !(rx_cfg.acq_threshold == 8'(field_of(v, "ACQ_THRESHOLD", "VALUE")));
     bad += !(rx_cfg.agc_target == 8'(field_of(v, "AGC_TARGET", "VALUE")));
     bad += !(rx_cfg.main_lag == 4'(field_of(v, "MAIN_LAG", "VALUE")));
+    for (int g = 0; g < 3; g++) begin
+      bad += !(timing_cfg.gear[g].kp == 5'(field_of(v, $sformatf("TIM_GEAR%0d", g), "KP")));
+      bad += !(timing_cfg.gear[g].ki == 5'(field_of(v, $sformatf("TIM_GEAR%0d", g), "KI")));
+    end
+    bad += !(timing_cfg.gear_length[0] == 8'(field_of(v, "TIM_GEAR_LENGTH", "GEAR0")));
+    bad += !(timing_cfg.gear_length[1] == 8'(field_of(v, "TIM_GEAR_LENGTH", "GEAR1")));
+    bad += !(timing_cfg.dd_gain.kp == 5'(field_of(v, "TIM_DD_GAIN", "KP")));
+    bad += !(timing_cfg.dd_gain.ki == 5'(field_of(v, "TIM_DD_GAIN", "KI")));
+    bad += !(timing_cfg.dd_length == 4'(field_of(v, "TIM_DD", "LENGTH")));
+    bad += !(timing_cfg.dd_shift == 5'(field_of(v, "TIM_DD", "SHIFT")));
+    bad += !(timing_cfg.pilot_in_data == 1'(field_of(v, "TIM_DD", "PILOT_IN_DATA")));
+    bad += !(timing_cfg.lock_thresh == 13'(field_of(v, "TIM_LOCK_THRESH", "VALUE")));
+    bad += !(timing_cfg.unlock_thresh == 13'(field_of(v, "TIM_UNLOCK_THRESH", "VALUE")));
+    bad += !(timing_cfg.lock_count == 8'(field_of(v, "TIM_LOCK_COUNT", "LOCK")));
+    bad += !(timing_cfg.unlock_count == 8'(field_of(v, "TIM_LOCK_COUNT", "UNLOCK")));
+    bad += !(timing_cfg.phase_offset == 6'(field_of(v, "TIM_PHASE_LOAD", "OFFSET")));
+    bad += !(timing_cfg.phase_load_length == 4'(field_of(v, "TIM_PHASE_LOAD", "LENGTH")));
+    bad += !(timing_cfg.phase_load_enable == 1'(field_of(v, "TIM_PHASE_LOAD", "ENABLE")));
     if (bad != 0 && why != "")
       check(1'b0, $sformatf(
             "%s: %0d rx settings differ (freq 0x%06h, expected 0x%06h)",

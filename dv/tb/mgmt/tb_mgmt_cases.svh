@@ -693,6 +693,25 @@ task automatic case_status();
   check((data & ~mask_of("STATUS", "LINK")) == (reg_named("STATUS").reset & ~mask_of(
         "STATUS", "LINK")), "fixed status bits");
 
+  $display("step: timing loop status follows its inputs");
+  for (int k = 0; k < 6; k++) begin
+    @(posedge clk_rx);
+    timing_status <= '{
+        lock: 1'($urandom),
+        gear: 2'($urandom_range(2)),
+        dd: 1'($urandom),
+        freq_word: freq_word_t'($urandom)
+    };
+    settle();
+    expect_field("TIM_STATUS", "LOCK", timing_status.lock, "timing status");
+    expect_field("TIM_STATUS", "GEAR", timing_status.gear, "timing status");
+    expect_field("TIM_STATUS", "DD", timing_status.dd, "timing status");
+    expect_field("TIM_FREQ_LO", "VALUE", timing_status.freq_word[15:0], "timing status");
+    expect_field("TIM_FREQ_HI", "VALUE", timing_status.freq_word[23:16], "timing status");
+  end
+  @(posedge clk_rx) timing_status <= '0;
+  settle();
+
   $display("step: receive status follows its inputs");
   for (int k = 0; k < 6; k++) begin
     @(posedge clk_rx);
