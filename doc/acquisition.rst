@@ -636,6 +636,9 @@ Ports
      - logic, ``ted_t`` (14)
      - decision-directed error, 1/4096
 
+``ted_o`` and ``dd_o`` hold their last error between valid cycles and are 0
+after reset.
+
 .. list-table:: Latencies
    :header-rows: 1
 
