@@ -364,6 +364,11 @@ sets ``I`` and ``F`` in the same cycle, which takes priority.
      - 12
      - one error a block, timing lock about 11 blocks after block timing
 
+The decision-directed errors come every ``2^DD_LENGTH`` data symbol pairs
+whatever the block size. With ``DD_LENGTH`` = 8 and ``DD_SHIFT`` = 10,
+``DD_KP`` = 6 and ``DD_KI`` = 13 suit both block sizes (``acq/dd_loop_15m``,
+``acq/dd_loop_full``).
+
 Phase load
 ----------
 
@@ -694,10 +699,22 @@ keeps its own position counter. Every ADC word that leaves ``qph_acq`` is
 compared with the word that went in 11 cycles earlier, and with ``ppm`` = 0
 every tag is compared with the bench's own. At every peak that ``qph_acq``
 uses, ``peak_o`` and ``coarse_phase_o`` are compared with the bench's own
-correlation of the ADC words and its own evaluation of the phase rule. Every ``ted_o`` is compared with
-an independent computation on the stream that ``qph_timing`` receives, and
-``freq_word_o`` is compared in every cycle with a model of the loop equations
-above. ``+cw=8`` runs the full block size.
+correlation of the ADC words and its own evaluation of the phase rule, and
+with the AGC on every gain step is compared with the AGC rule above on the
+bench's own window energy.
+
+For the decision-directed detector the bench precodes its data with THP and
+runs an FFE of the specification's formula on the stream that ``qph_timing``
+receives. Both sets come from an MMSE-DFE design for the channel sampled at
+the pilot-aided detector zero. In ``dd_loop`` cases the sets are designed
+again when Data starts, at the mean phase where the pilot-aided loop sat
+during the block before, which stands in for equalizer training. Every
+``ted_o`` and ``dd_o`` is compared with an independent computation on the
+streams that ``qph_timing`` receives. ``freq_word_o``, ``lock_o``,
+``lock_lost_o`` and ``gear_o`` are compared in every cycle with a model of the
+loop, gear, phase pulse and lock rules above. ``+cw=8`` runs the full block
+size. Timing errors are measured against the sampling instants of the
+channel model, every 97th sample.
 
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
@@ -729,19 +746,46 @@ above. ``+cw=8`` runs the full block size.
      - mean error -0.425, -0.149, 0.007, 0.178, 0.556
    * - ``ted_50m``
      - mean error -0.401, -0.133, 0.009, 0.158, 0.461
+   * - ``dd_ideal``
+     - decision-directed mean error -0.0090, -0.0045, 0.0000, 0.0042, 0.0087
+       at -0.02 to 0.02 symbol from the design phase
+   * - ``dd_15m`` (b1 = 1.35)
+     - -0.0146, -0.0101, 0.0005, 0.0108, 0.0134, where the pilot-aided error
+       reads 0.0039 at the design phase
+   * - ``dd_50m`` (b1 = 1.63)
+     - -0.0183, -0.0137, 0.0006, 0.0140, 0.0188, pilot-aided 0.0077 at the
+       design phase
    * - ``loop_15m_p100``, ``loop_50m_m100``
      - frequency word within 0.02 ppm, rms timing error 0.012 and 0.016
        symbol, timing lock in block 3
    * - ``loop_full``
      - 50 m, +100 ppm, ``CW_PER_SB`` = 8: within 0.01 ppm, mean -0.010 and
        rms 0.014 symbol about the mean, 0.017 in all
-   * - ``loop_step``
+   * - ``dd_loop_full``
+     - 50 m, +100 ppm, ``CW_PER_SB`` = 8, decision-directed detector alone in
+       Data from block 6 (``DD_KP`` = 6, ``DD_KI`` = 13): rms timing error
+       0.0010 symbol over blocks 8 to 11, frequency word within 0.001 ppm
+   * - ``dd_loop_full_pilots``
+     - the same with ``PILOT_IN_DATA`` set: rms timing error 0.0007 symbol
+   * - ``dd_loop_15m``
+     - 15 m, -100 ppm, ``CW_PER_SB`` = 1, decision-directed detector alone in
+       Data from block 8: rms timing error 0.0008 symbol over blocks 10 to 13
+   * - ``loop_gears``
+     - gears of 6 and 12 pilot errors before gear 2, timing lock in block 3,
+       within 0.08 ppm
+   * - ``loop_step``, ``loop_unlock_count``
      - a 0.45 symbol phase step drops ``lock_o`` in the same block and lock
-       returns one block later, block timing kept
+       returns one block later, block timing kept, one ``lock_lost_o`` pulse
+       per fall of ``lock_o``, with ``UNLOCK_COUNT`` 1 and 2
    * - ``loop_s1only``, ``loop_s1only_full``
      - timing lock in block 13, frequency within 0.01 ppm
-   * - ``agc``
-     - from 7 dB low, S1 level within 0.1 dB of the target after 3 blocks
+   * - ``phase_load_15m``, ``phase_load_50m``
+     - S1 only, 4 phases each: the pulse moves the sampling instant by
+       ``P / 32`` within 0.02 symbol. The instant then lies from -0.02 to 0.44
+       (15 m) and -0.02 to 0.53 symbol (50 m) from the detector zero
+   * - ``agc``, ``agc_high``
+     - from 7 dB low and from 8 dB high (50 m, target 48), S1 level within
+       0.05 dB of the target after 3 blocks, every gain step as the AGC rule
    * - ``reset``
      - reset in the data of block 3, sample of the first cycle after reset
        delivered, detection in block 4 and every tag exact
@@ -752,3 +796,8 @@ above. ``+cw=8`` runs the full block size.
 The bias of the detector zero is the sidelobe pattern of the pilots. With
 S1 alone it moves the loop 0.03 symbol early of the pulse's own detector
 zero. With all 14 pilots it stays within 0.01 symbol.
+
+The requirement of at most 2% of a symbol rms timing error after lock is met
+on the unit by ``dd_loop_full`` (0.0010 symbol), ``dd_loop_full_pilots``
+(0.0007) and ``loop_full`` (0.017). These runs use the bench's FFE and a
+fixed partner, so they do not replace the two-instance runs.
