@@ -45,9 +45,11 @@ not exist yet.
        leaves ``c(+1) = b1`` for the feedback filter, so the detector reads b1 at
        every phase and the main tap walks off the FFE.
      - Pilot-aided timing error from ADC words against known pilots, never from
-       FFE outputs. The decision-directed detector in data mode anchors the FFE
-       main tap.
-     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/loop_full`` measures rms timing error on the unit. The two-instance acquisition runs do not exist yet.
+       FFE outputs. In Data a Mueller-Muller detector works on FFE outputs
+       against decisions on the THP-expanded lattice, which is blind to the
+       post-cursors because the expanded symbols carry the same response as
+       the FFE output. The FFE main tap stays anchored.
+     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/dd_15m`` and ``acq/dd_50m`` show the decision-directed error at zero where the FFE was designed, with b1 of 1.3 and 1.6. ``acq/loop_full`` and ``acq/dd_loop_full`` measure rms timing error on the unit. The two-instance acquisition runs and the main-tap check do not exist yet, because equalizer training is not built.
    * - 4
      - medium
      - THP change under traffic. A commits a new THP set for block N and B's

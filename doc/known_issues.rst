@@ -25,9 +25,12 @@ Features not built yet
        decision-directed update, the channel estimate, the computation of the
        THP set offered to the partner and the second tap bank for fallback are
        not built.
-   * - Decision-directed timing detector
-     - Only the pilot-aided detector is built. The loop gains and lock
-       thresholds of ``qph_timing`` are constants in ``qph_core``, not registers.
+   * - Decision-directed timing detector at the top level
+     - ``qph_timing`` takes the FFE outputs and turns the decision-directed
+       detector on when the startup state is Data. Only the unit testbench
+       runs it, with its own FFE model. ``timing_lock_o`` and the
+       ``lock_lost_o`` pulse of the timing instance do not reach the link
+       controller yet, because the startup machine is not built.
    * - Acquisition and tracking targets
      - Not measured at the top level. The unit testbench of ``qph_acq`` and
        ``qph_timing`` closes the loop on the channel model (see
@@ -61,6 +64,23 @@ Limits of the design as built
        of client data. A 125 MHz client then overflows the client FIFO with long
        frames, so the top-level cases at that size run the client clocks at the
        shortened line's byte rate. Full-rate traffic is tested at full size.
+   * - Decision-directed pull-in range
+     - The decision-directed detector reads the timing error only within about
+       0.025 symbol of the phase the FFE was trained at (``acq/dd_15m``,
+       ``acq/dd_50m``), because a larger offset closes the eye of the
+       THP-expanded lattice. With ``PILOT_IN_DATA`` cleared the loop must
+       therefore be settled before Data. ``acq/dd_loop_full`` enters Data in
+       block 6. In block 4 at full size the pilot-aided loop was still
+       0.6 ppm and 0.036 symbol off, and the loop then walked away in Data.
+       Keep ``PILOT_IN_DATA`` set (its reset value) unless the startup
+       sequence guarantees that.
+   * - Coarse phase load
+     - The phase pulse moves the sampling instant by exactly the loaded amount
+       (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
+       carries the skew of the fiber channels. After the pulse the sampling
+       instant was up to 0.44 symbol (15 m) and 0.53 symbol (50 m) from the
+       detector zero when the later neighbour of the peak is the larger one.
+       ``TIM_PHASE_LOAD.ENABLE`` is therefore cleared at reset.
    * - Main-cursor lag
      - The acquisition tag is placed ``MAIN_LAG`` symbols after the S1
        correlation peak. Software must set ``MAIN_LAG`` to the main cursor of the
