@@ -69,6 +69,7 @@ rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_stats_client.sv
 rtl/mgmt/qph_stats_rx.sv
 rtl/mgmt/qph_mgmt_stats.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/rx/qph_acq_corr.sv
 rtl/rx/qph_acq_phase.sv
@@ -76,6 +77,7 @@ rtl/rx/qph_acq_tag.sv
 rtl/rx/qph_acq_agc.sv
 rtl/rx/qph_acq.sv
 rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing_dd.sv
 rtl/rx/qph_timing.sv
 rtl/top/qph_core.sv
 rtl/top/qph_gmii_top.sv

@@ -83,6 +83,7 @@ rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_stats_client.sv
 rtl/mgmt/qph_stats_rx.sv
 rtl/mgmt/qph_mgmt_stats.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 // unit: qph_prbs_gen
 // unit: qph_prbs_check
@@ -101,6 +102,7 @@ rtl/rx/qph_acq_agc.sv
 rtl/rx/qph_acq.sv
 // unit: qph_timing
 rtl/rx/qph_timing_ted.sv
+rtl/rx/qph_timing_dd.sv
 rtl/rx/qph_timing.sv
 // unit: qph_axis_tx_adapter
 // unit: qph_axis_rx_adapter

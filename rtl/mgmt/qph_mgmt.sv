@@ -61,6 +61,8 @@ module qph_mgmt
     output logic    eq_cfg_valid_o,
     output eq_cfg_t eq_cfg_o,
     output eq_adapt_cfg_t eq_adapt_cfg_o,
+    output timing_cfg_t timing_cfg_o,
+    input  timing_status_t timing_status_i,
 
     // rx domain status
     input logic                 eq_armed_i,
@@ -126,6 +128,8 @@ module qph_mgmt
   tx_status_t tx_status;
   counters_t counters;
   eq_cfg_t eq_commit;
+  logic timing_sel;
+  logic [15:0] timing_rdata;
 
   logic rst_rx_stats_n;
   logic rst_client_stats_n;
@@ -185,19 +189,21 @@ module qph_mgmt
   qph_regfile #(
       .PHY_ID(PHY_ID)
   ) u_regfile (
-      .clk_i       (clk_tx_i),
-      .rst_ni      (rst_mgmt_ni),
-      .req_i       (mdio_req),
-      .rsp_valid_o (rsp_valid),
-      .rsp_data_o  (regfile_rdata),
-      .settings_o  (settings),
-      .sw_reset_o  (sw_reset),
-      .coef_req_o  (coef_req),
-      .coef_rdata_i(coef_rdata),
-      .adapt_rdata_i(adapt_rdata),
-      .tx_status_i (tx_status),
-      .rx_status_i (rx_snap.status),
-      .counters_i  (counters)
+      .clk_i         (clk_tx_i),
+      .rst_ni        (rst_mgmt_ni),
+      .req_i         (mdio_req),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_data_o    (regfile_rdata),
+      .settings_o    (settings),
+      .sw_reset_o    (sw_reset),
+      .coef_req_o    (coef_req),
+      .coef_rdata_i  (coef_rdata),
+      .adapt_rdata_i (adapt_rdata),
+      .timing_sel_i  (timing_sel),
+      .timing_rdata_i(timing_rdata),
+      .tx_status_i   (tx_status),
+      .rx_status_i   (rx_snap.status),
+      .counters_i    (counters)
   );
 
   qph_mgmt_coef u_coef (
@@ -232,6 +238,19 @@ module qph_mgmt
       .rst_rx_stats_ni(rst_rx_stats_n),
       .cfg_o          (eq_adapt_cfg_o),
       .status_i       (eq_adapt_status_i)
+  );
+
+  qph_mgmt_timing u_timing (
+      .clk_i          (clk_tx_i),
+      .rst_ni         (rst_mgmt_ni),
+      .req_i          (coef_req),
+      .sel_o          (timing_sel),
+      .rdata_o        (timing_rdata),
+      .clk_rx_i       (clk_rx_i),
+      .rst_rx_ni      (rst_rx_ni),
+      .rst_rx_stats_ni(rst_rx_stats_n),
+      .cfg_o          (timing_cfg_o),
+      .status_i       (timing_status_i)
   );
 
   assign test_mode_o = settings.test_mode;

@@ -26,6 +26,10 @@ module qph_regfile
     input  logic     [15:0] coef_rdata_i,
     input  logic     [15:0] adapt_rdata_i,
 
+    // Timing loop registers
+    input logic        timing_sel_i,
+    input logic [15:0] timing_rdata_i,
+
     // Status and counters
     input tx_status_t tx_status_i,
     input rx_status_t rx_status_i,
@@ -68,6 +72,7 @@ module qph_regfile
   logic coef_sel_q;
   logic adapt_sel_q;
   logic counter_hit;
+  logic timing_hit;
   counter_e counter_idx;
   logic counter_high;
   logic counter_sel_q;
@@ -319,6 +324,9 @@ module qph_regfile
     endcase
   end
 
+  // Timing registers share the page of the link registers below them
+  assign timing_hit = ext_q.addr >= EXT_TIM_GEAR0 && ext_q.addr < EXT_LINK_CTRL;
+
   // Take the whole 32-bit value in one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,7 +342,7 @@ module qph_regfile
     end else begin
       c22_sel2_q <= c22_sel_q;
       local_sel_q   <= ext_q.rd && !counter_hit && ext_q.addr[15:8] != CoefPage
-          && ext_q.addr[15:8] != AdaptPage;
+          && ext_q.addr[15:8] != AdaptPage && !timing_hit;
       coef_sel_q <= ext_q.rd && ext_q.addr[15:8] == CoefPage;
       adapt_sel_q <= ext_q.rd && ext_q.addr[15:8] == AdaptPage;
       counter_sel_q <= ext_q.rd && counter_hit;
@@ -368,6 +376,7 @@ module qph_regfile
         c22_sel2_q: rsp_q <= c22_rdata_q;
         coef_sel_q: rsp_q <= coef_rdata_i;
         adapt_sel_q: rsp_q <= adapt_rdata_i;
+        timing_sel_i: rsp_q <= timing_rdata_i;
         counter_sel_q: rsp_q <= counter_rdata;
         local_sel_q: rsp_q <= local_rdata_q;
         default: rsp_q <= '0;
@@ -383,7 +392,7 @@ module qph_regfile
 
   `QPH_ASSERT_NEVER(AccessOverlap, clk_i, rst_ni, (req_i.rd || req_i.wr) && (rd_pipe_q != '0))
   `QPH_ASSERT_NEVER(OneSource, clk_i, rst_ni, $countones
-                    ({c22_sel2_q, coef_sel_q, adapt_sel_q, counter_sel_q, local_sel_q}) > 1)
+                    ({c22_sel2_q, coef_sel_q, adapt_sel_q, counter_sel_q, local_sel_q, timing_sel_i}) > 1)
   `QPH_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, {req_i.rd, req_i.wr})
 
 endmodule

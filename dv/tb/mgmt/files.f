@@ -25,6 +25,7 @@ rtl/mgmt/qph_mgmt_eq_adapt.sv
 rtl/mgmt/qph_stats_client.sv
 rtl/mgmt/qph_stats_rx.sv
 rtl/mgmt/qph_mgmt_stats.sv
+rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 rtl/tx/qph_pilot_gen.sv
 rtl/tx/qph_hdr_builder.sv
