@@ -33,6 +33,11 @@ Features not built yet
        ``qph_timing`` closes the loop on the channel model (see
        :doc:`acquisition`), but the two-instance runs use ideal sampling with
        the loop held.
+   * - Client statistics at the top level
+     - The ``stats`` case of ``tb_mgmt`` compares every statistic with the
+       bench's own counts. No top-level case yet compares the client statistics
+       with the frame scoreboards, and the link-quality figure is checked at the
+       top level only on a clean channel (255).
    * - Link-quality figure in use
      - The figure is computed and reported in the statistics, but the header
        field ``link_quality`` is still sent as 0 and no fallback acts on it,

@@ -75,17 +75,29 @@
     int expect_errors = 0;
     int clean_blocks = 4;
 
-    // The client ports carry decoded noise from here on
+    // The client ports and the line frames carry decoded noise from here on
     u_gmii_rx_a.enable = 1'b0;
     u_gmii_rx_b.enable = 1'b0;
+    line[0].prbs_check = 1'b1;
+    line[1].prbs_check = 1'b1;
+    fork
+      ext_write(0, EXT_PRBS_CONTROL, 16'h0001);
+      ext_write(1, EXT_PRBS_CONTROL, 16'h0001);
+    join
+    $display("[tb] %0t: PRBS sent in both directions from the next block", $realtime);
+
+    // Check from the second block on, so that the checkers see no PCS bits
+    #(2 * block_time);
+    for (int i = 0; i < 2; i++) begin
+      line[i].prbs_fill = 0;
+      line[i].prbs_bits = 0;
+      line[i].prbs_mismatches = 0;
+    end
     fork
       ext_write(0, EXT_PRBS_CONTROL, 16'h0003);
       ext_write(1, EXT_PRBS_CONTROL, 16'h0003);
     join
-    $display("[tb] %0t: PRBS on in both directions", $realtime);
-    #(2 * block_time);
-    line[0].prbs_check = 1'b1;
-    line[1].prbs_check = 1'b1;
+    $display("[tb] %0t: PRBS checked in both directions", $realtime);
     #(block_time);
     for (int i = 0; i < 2; i++) begin
       ext_read(i, EXT_PRBS_CONTROL, control);
@@ -179,8 +191,11 @@
     int start;
     int matched;
     int compared;
-    int before;
+    int blocks_before;
 
+    // B receives no frames while A sends patterns
+    u_gmii_rx_a.enable = 1'b0;
+    u_gmii_rx_b.enable = 1'b0;
     line[0].allow_restart(1'b1);
 
     // Zeros: every word is 0
@@ -235,14 +250,14 @@
     // PAM16 in Data is the normal DAC stream, which the line checker compares with the model
     set_pattern(2);
     line[0].allow_restart(1'b0);
-    before = line[0].blocks_compared;
+    blocks_before = line[0].blocks_compared;
     #(3 * block_time);
-    if (line[0].blocks_compared < before + 2)
-      test_fail($sformatf("pattern 2: %0d blocks compared with the model", line[0].blocks_compared - before));
+    if (line[0].blocks_compared < blocks_before + 2)
+      test_fail($sformatf("pattern 2: %0d blocks compared with the model", line[0].blocks_compared - blocks_before));
     set_pattern(0);
-    before = line[0].blocks_compared;
+    blocks_before = line[0].blocks_compared;
     #(2 * block_time);
-    if (line[0].blocks_compared < before + 1) test_fail("pattern 0: no block compared with the model");
+    if (line[0].blocks_compared < blocks_before + 1) test_fail("pattern 0: no block compared with the model");
     finish_test_case("framer patterns");
   endtask
 
