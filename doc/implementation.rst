@@ -64,37 +64,97 @@ section of the summary is missing, and when a path of ``syn/paths.txt`` has
 negative slack. Negative slack elsewhere is printed as ``VIOLATED`` but does
 not fail the run.
 
-Memories above the flow limit of 4,096 bits are cut to one row in this step,
-so the logic around them is timed while the RAM wrapper has no macro. The
-run lists them, and the cell counts of those units leave the array out.
+An array over the flow limit of 4,096 bits stops the run, because the flow
+refuses it. The RAM wrappers build such arrays from macros (see Memories).
 
 Running layout
 --------------
 
-``make pnr`` runs the stock flow from synthesis to the final layout for the top
+``make pnr`` runs the stock flow from synthesis to the final layout for the block
 named by ``PNR_TOP`` (``qph_thp`` by default), with two cores. It then loads the
 final database with its extracted parasitics and checks it at both corners.
+``SYN_BUILD`` moves the run folder, for example to a disk outside the clone.
 
 .. code-block:: sh
 
-   make pnr PNR_TOP=qph_thp
-   make pnr PNR_TOP=qph_bch_chien
+   make pnr PNR_TOP=qph_msd1
+   make pnr PNR_TOP=qph_bch_syndrome SYN_BUILD=/tmp/layout
+   make pnr PNR_TOP=qph_ram_1p PNR_PARAMS="DEPTH 741 WIDTH 8"
 
-``make pnr`` fails when the router leaves a DRC violation, when a setup, hold,
-recovery or removal check has negative slack at either corner, and when a path
-of ``syn/paths.txt`` has negative slack. The path reports are in
-``build_syn/<top>/pnr/timing.rpt``. ``make pnr`` is not part of the checks run
-on every change because a layout takes far longer than they allow.
+``PNR_PARAMS`` sets top-level parameters as name and value pairs, and such a
+run is kept in its own folder (``build_syn/<top>/pnr_DEPTH_741_WIDTH_8``).
 
-The layout of ``qph_thp`` took just under an hour on two cores, with a peak of
-5 GB in the detailed router. A block past 40,000 cells is therefore laid out
-unit by unit from the same configuration and constraints. This holds for both full tops, for ``qph_eq`` and for
-``qph_bch_dec``, whose submodules are in ``rtl/qph_units.f`` and can be named in
-``PNR_TOP`` directly. A smaller ``CW_PER_SB`` does not help, because it changes
-only a few counters and compares. Top-level parameters can still be set for a
-layout with ``PNR_PARAMS`` as name and value pairs, for example
-``PNR_PARAMS="CW_PER_SB 1"``, and such a run is kept in its own folder
-(``build_syn/<top>/pnr_CW_PER_SB_1``).
+The check writes one summary per run, ``build_syn/<top>/pnr/summary.txt``, and
+``syn/summary.py`` reads it. ``make pnr`` fails when a section of the summary is
+missing or cannot be parsed, when the router leaves a DRC violation, when a
+signal net has no routed wire, when a setup, hold, recovery or removal check
+has negative slack at either corner, and when a path of ``syn/paths.txt`` has
+negative slack. The path reports are in ``build_syn/<top>/pnr/timing.rpt``.
+``make pnr`` is not part of the checks run on every change because a layout
+takes far longer than they allow.
+
+About 30,000 cells route in an hour on two cores, and memory grows with the
+cell count (5 GB for the 17,000 cells of ``qph_thp``). A block past 40,000
+cells is therefore laid out unit by unit from the same configuration and
+constraints, and the tops are never laid out whole:
+
+.. list-table:: Layout units
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Laid out as
+   * - ``qph_gmii_top``, ``qph_axis_top``
+     - about 170,000
+     - its units, each with ``make pnr PNR_TOP=<unit>``
+   * - ``qph_eq``
+     - 44,952
+     - ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``
+   * - ``qph_bch_dec``
+     - 40,133
+     - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the
+       hard-bit buffer as ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``
+   * - every other unit
+     - under 25,000
+     - itself
+
+A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
+changes only a few counters and compares. The wiring between units, and the
+glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
+submodules, is therefore timed only after synthesis (``make synth``).
+
+Gate-level checks
+-----------------
+
+``make gates`` synthesizes ``qph_gmii_top`` with ``CW_PER_SB = 1`` and the PHY
+identifier of instance A of the top-level testbench, then runs two checks on
+the netlist. It is not part of the checks run on every change.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+
+   * - Check
+     - Simulator
+     - Passes when
+   * - reset from unknown state (``dv/gate/tb_gate_reset.sv``)
+     - Icarus Verilog with the ASAP7 RVT cell models of the platform and the
+       macro models
+     - ``mdio_oe_o``, ``gmii_rx_dv_o`` and ``gmii_rx_er_o`` are known at every
+       rx cycle from 16 client cycles after the resets are released, for 4,000
+       rx cycles
+   * - one top-level case (``top/b2b_short`` unless ``QPH_GATE_CASE`` names
+       another)
+     - Verilator, with the cells turned into logic from their Liberty functions
+     - the case passes with instance A of the short pair taken from the
+       netlist (``+define+QPH_GATE_A``) and instance B from the RTL
+
+Every flop and every macro word starts unknown in Icarus, and the clocks start
+unknown for the first picosecond. All four resets are asserted from time zero
+for 40 client cycles and released together. The data outputs (``dac_o``,
+``pga_gain_o``, ``pll_freq_o``, ``mdio_o``, ``gmii_rxd_o``) are counted and
+reported but do not decide the result. The Verilator run starts from random
+flop values, as every testbench does. The case runs without its time limit
+from ``dv/tb/top/cases.txt``.
 
 Constraints
 -----------
@@ -188,10 +248,44 @@ placement. The routed check of ``make pnr`` includes them.
 Memories
 --------
 
-Arrays over 4,096 bits must be built from the fakeram macros of the platform
-through the RAM wrappers ``qph_ram_1p`` and ``qph_ram_1r1w``. The macros then
-go into ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. No array has a macro yet.
-The arrays below are over the limit.
+An array of up to 4,096 bits is kept in flops inside the RAM wrapper. A larger
+one is built from the fakeram macros of the platform, which the wrapper
+instantiates directly, so the flow never sees an array over its limit. The
+macros are listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` of
+``syn/config.mk``.
+
+.. list-table:: Macros used by the wrappers
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros
+     - Words x bits
+     - Footprint with the 2 um halo (um2)
+   * - ``qph_ram_1p``
+     - ``fakeram7_128x64`` or ``fakeram7_256x32``, one port, no write mask
+     - 128 x 64 or 256 x 32
+     - 530 or 569
+   * - ``qph_ram_1r1w``
+     - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, one read and one
+       write port
+     - 64 x 64 or 128 x 64
+     - 396 or 465
+
+The wrapper splits the address into a macro and a word, places as many macros
+side by side as the width needs, and picks the macro type that gives the
+smaller footprint in total. Read data is taken from the macro that was read,
+selected by a register of the macro index. The register-file ports share the
+wrapper's clock and the write mask is tied high. A read of the word being
+written at the same edge must return the old word, which the wrapper contract
+requires and the macro model follows. Confirm this against the real register
+file before tape-out, because the Liberty view does not say.
+
+The simulation models of the macros are in ``rtl/macro/``. They are our own
+behavioural models with the port names of the macro views, and the file lists
+carry them so that lint, elaboration and every testbench use them. The flow
+configuration leaves them out of synthesis, where the macros are black boxes
+from their Liberty views. Outside a read, the model holds its read data, as the
+flop version of the wrapper does.
 
 .. list-table:: Arrays over 4,096 bits
    :header-rows: 1
@@ -199,44 +293,50 @@ The arrays below are over the limit.
    * - Unit
      - Array
      - Words x bits
-     - Bits
-     - Note
+     - Built from
+     - Bits used
    * - ``qph_msd1``
-     - ``qph_msd1_l2buf`` through ``qph_ram_1p``
+     - level-2 point buffer (``qph_msd1_l2buf``)
      - 741 x 40
-     - 29,640
-     - one-port, one bit wider than the deepest macro (2,048 x 39)
+     - 6 x ``fakeram7_128x64``, 768 x 64
+     - 29,640 of 49,152 (60 %)
    * - ``qph_bch_dec``
-     - hard-bit buffer through ``qph_ram_1p``
+     - hard-bit buffer
      - 741 x 8
-     - 5,928
-     - one-port
+     - 3 x ``fakeram7_256x32``, 768 x 32
+     - 5,928 of 24,576 (24 %)
+   * - ``qph_axis_top``
+     - beat buffer of ``qph_axis_rx_adapter``
+     - 64 x 74
+     - 2 x ``fakeregfile_64x64``, 64 x 128
+     - 4,736 of 8,192 (58 %)
    * - ``qph_msd2``
      - elastic buffer in ``qph_async_fifo``
      - 64 x 87
-     - 5,568
-     - two clocks and a read without a register, which no platform macro has
-   * - ``qph_axis_top``
-     - ``qph_axis_rx_adapter`` through ``qph_ram_1r1w``
-     - 64 x 74
-     - 4,736
-     - one read and one write port, wider than the 64-bit register files
-   * - ``qph_ram_1p``, ``qph_ram_1r1w`` alone
-     - default parameters
-     - 256 x 32
-     - 8,192
-     - only when synthesized alone
+     - flops
+     - all
 
-Until the macros are in place, ``make pnr`` stops in synthesis for these units
-and for every top that contains them, because the flow refuses an array over
-the limit.
+The unused bits cost about 830 um2 of macro area in ``qph_msd1`` (40 % of
+2,064 um2), 780 um2 in ``qph_bch_dec`` (76 % of 1,032 um2) and 190 um2 in
+``qph_axis_rx_adapter`` (42 % of 459 um2). No ``fakeram7`` macro is 40 bits wide
+and deep enough for the point buffer (``fakeram7_2048x39`` is one bit short),
+and none is narrower than 21 bits, so the narrow hard-bit buffer wastes the
+most.
+
+The elastic buffer of ``qph_msd2`` has a write and a read clock and an
+unregistered read, which no platform macro offers, so it stays in flops as the
+architecture places it. ``syn/config.mk`` raises ``SYNTH_MEMORY_MAX_BITS`` to
+5,568 for ``qph_msd2`` and the two tops, and for no other block.
 
 Results
 -------
 
 The synthesis figures were measured at the slow corner on the synthesized
-netlist, with the arrays listed above cut to one row. Cell counts include the
-flops.
+netlist. Cell counts include the flops, and areas include the macros. The row
+of ``qph_msd1`` was measured with its macros in place. The other rows were
+measured before the wrappers used macros, when the flow cut every array over
+its limit to one row, so the rows of ``qph_bch_dec``, ``qph_msd2``, both tops
+and the two wrappers alone leave those arrays out.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -282,9 +382,9 @@ flops.
      - 5,968.0
      - clk 1,453.6
    * - ``qph_msd1``
-     - 1,406
-     - 225.1
-     - clk 2,141.0
+     - 1,700
+     - 2,297.2
+     - clk 1,862.7
    * - ``qph_bch_dec``
      - 40,133
      - 5,990.5
@@ -342,34 +442,49 @@ flops.
      - 36.6
      - clk 2,203.1
 
-The layout of ``qph_thp`` routed with no DRC violation and positive slack in
-every check at both corners. The cell count after layout includes the buffers of placement, clock tree and hold
-repair, and leaves out tap and filler cells.
+Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
+shared machine. The cell count after layout includes the buffers of placement,
+clock tree and hold repair, and leaves out tap and filler cells. A run passes
+when it has no routing DRC violation, no unrouted net and no negative setup,
+hold, recovery or removal slack at either corner, so its total negative slack
+is zero. Run time and peak memory are those of the whole flow, and they grew
+with the load on the machine.
 
-.. list-table:: Layout of ``qph_thp``, ``make pnr PNR_TOP=qph_thp``
+.. list-table:: Layout, ``make pnr PNR_TOP=<unit>``
    :header-rows: 1
 
-   * - Figure
-     - WC
-     - BC
-   * - cells
+   * - Unit
+     - Cells
+     - DRC
+     - Unrouted nets
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Run time
+     - Peak memory
+     - Result
+   * - ``qph_thp``
      - 17,334
-     - 17,334
-   * - worst setup slack (ps)
-     - 1,355.8
-     - 2,010.8
-   * - worst hold slack (ps)
-     - 40.1
-     - 25.0
-   * - worst recovery slack (ps)
-     - 2,037.7
-     - 2,264.2
-   * - worst removal slack (ps)
-     - 43.6
-     - 84.2
-   * - routing DRC violations
      - 0
-     - same layout
+     - not counted
+     - 1,355.8 / 2,010.8
+     - 40.1 / 25.0
+     - just under 1 h
+     - 5 GB
+     - pass
+   * - ``qph_timing``
+     - 6,351
+     - 0
+     - 0
+     - 1,164.7 / 1,874.7
+     - 18.7 / 36.8
+     - 1 h 26 min
+     - 2.4 GB
+     - pass
+
+The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
+removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
+In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
+29.8 ps at WC and 2,339.6 and 88.4 ps at BC.
 
 THP loop
 ~~~~~~~~

@@ -24,12 +24,20 @@ ls "$cells"/asap7sc7p5t_*_RVT_*.v > /dev/null || { echo "gates: no ASAP7 cell mo
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top"
   WORK_HOME="$work" FLOW_VARIANT=gates NUM_CORES=2 "VERILOG_TOP_PARAMS=CW_PER_SB 1 PHY_ID 1364238337")
 netlist=$work/results/asap7/$top/gates/1_2_yosys.v
-echo "gates: $top, synthesis with CW_PER_SB = 1, log in $out/flow.log"
-"${flow[@]}" clean_synth > "$out/flow.log" 2>&1
-if ! "${flow[@]}" synth >> "$out/flow.log" 2>&1; then
-  tail -30 "$out/flow.log"
-  echo "gates: $top FAILED in synthesis"
-  exit 1
+# Synthesis of the top takes most of an hour on a busy machine, so a netlist
+# newer than every source and flow file is used again
+newer=$(find "$root/rtl" "$root/syn/config.mk" "$root/syn/constraints.sdc" -newer "$netlist" \
+  2> /dev/null | head -1 || true)
+if [ -s "$netlist" ] && [ -z "$newer" ]; then
+  echo "gates: $top, netlist is up to date, $netlist"
+else
+  echo "gates: $top, synthesis with CW_PER_SB = 1, log in $out/flow.log"
+  "${flow[@]}" clean_synth > "$out/flow.log" 2>&1
+  if ! "${flow[@]}" synth >> "$out/flow.log" 2>&1; then
+    tail -30 "$out/flow.log"
+    echo "gates: $top FAILED in synthesis"
+    exit 1
+  fi
 fi
 [ -s "$netlist" ] || { echo "gates: no netlist at $netlist"; exit 1; }
 

@@ -17,12 +17,9 @@ for tool in yosys sta openroad python3; do
 done
 [ -f "${FLOW_HOME:-}/Makefile" ] || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
 
-# Large memories are cut to one row here, so the logic around them is timed
-# while the RAM wrapper has no macro yet. The flow lists them in its report.
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top"
-  WORK_HOME="$work" FLOW_VARIANT=synth NUM_CORES=2 SYNTH_MOCK_LARGE_MEMORIES=1)
+  WORK_HOME="$work" FLOW_VARIANT=synth NUM_CORES=2)
 results=$work/results/asap7/$top/synth
-reports=$work/reports/asap7/$top/synth
 
 # Synthesize from scratch
 echo "synth: $top, yosys through the flow, log in $out/flow.log"
@@ -50,12 +47,6 @@ if grep -q '^Error' "$out/sta.log"; then
   grep '^Error' "$out/sta.log"
   echo "synth: $top FAILED in OpenSTA"
   exit 1
-fi
-
-# List the memories that need a macro
-if [ -s "$reports/synth_mocked_memories.txt" ]; then
-  echo "synth: memories over the flow limit, cut to one row:"
-  sed 's/^/synth:   /' "$reports/synth_mocked_memories.txt"
 fi
 
 echo "synth: path reports in $out/timing.rpt"

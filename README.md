@@ -60,6 +60,19 @@ line `N passed, N failed`. Known failures are listed in
 `dv/known_failures.txt` and in `doc/known_issues.rst`. `bash .ci/run` installs
 the Python packages it needs (galois) and runs the three targets.
 
+## Synthesis and layout
+
+`make synth` synthesizes one top or unit with the OpenROAD flow on ASAP7 and
+times it at the slow corner. `make pnr PNR_TOP=<unit>` lays out one unit and
+checks it at the slow (WC) and fast (BC) corners. Both tops are about 170,000
+cells, far past the 40,000 cells that one layout can take here, so the design
+is laid out unit by unit from one configuration (`syn/config.mk`) and one
+constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
+laid out by their submodules for the same reason. `make gates` synthesizes
+`qph_gmii_top` at the shortened size, runs its netlist from unknown state
+through reset in Icarus and runs one top-level case on it in Verilator. None of
+the three runs in CI. See `doc/implementation.rst`.
+
 ## Measured results
 
 | Figure | Target | Measured | Where measured |
