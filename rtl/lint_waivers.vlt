@@ -66,10 +66,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"
 // Assertions in the startup machine disable on the asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link_fsm.sv" -match "*rst_ni*"
-// The equalizer mode, training restart and decision-directed enable wait for their ports on qph_eq and qph_timing
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*eq_mode*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*eq_train_restart*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*timing_dd_enable*"
 // The coefficient unit takes only the load fields of the startup machine's word; the framer takes the rest
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/qph_mgmt_coef.sv" -match "*link_tx_i*"
 // Equalizer adaptation: the last update stage needs only the update fields of the control word
@@ -83,6 +79,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/mgmt/qph_stats_pkg.sv"
 // Assertions in the payload test and statistics units disable on the asynchronous resets
 lint_off -rule SYNCASYNCNET -file "*rtl/tx/qph_prbs_gen.sv" -match "*rst_ni*"
 lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_prbs_check.sv" -match "*rst_ni*"
-lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_link_quality.sv" -match "*rst_ni*"
 lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_stats_*.sv" -match "*rst_*"
 lint_off -rule SYNCASYNCNET -file "*rtl/mgmt/qph_mgmt_stats.sv" -match "*rst_*"

@@ -56,7 +56,6 @@ rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
 rtl/rx/qph_link_fsm.sv
 rtl/rx/qph_link.sv
-rtl/rx/qph_link_quality.sv
 rtl/rx/qph_prbs_check.sv
 rtl/mgmt/qph_mgmt_counter.sv
 rtl/mgmt/qph_rx_stats.sv

@@ -87,10 +87,8 @@ rtl/mgmt/qph_mgmt_timing.sv
 rtl/mgmt/qph_mgmt.sv
 // unit: qph_prbs_gen
 // unit: qph_prbs_check
-// unit: qph_link_quality
 rtl/tx/qph_prbs_gen.sv
 rtl/rx/qph_prbs_check.sv
-rtl/rx/qph_link_quality.sv
 // unit: qph_rx_stats
 // unit: qph_client_stats
 // unit: qph_mgmt_stats

@@ -107,7 +107,6 @@ module qph_mgmt
     input  prbs_step_t   prbs_bits_i,
     input  prbs_step_t   prbs_errors_i,
     input  logic         prbs_locked_i,
-    input  quality_t     link_quality_i,
     input  logic         client_tx_en_i,
     input  logic         client_tx_er_i,
     input  logic         client_rx_dv_i,

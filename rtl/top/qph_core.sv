@@ -171,8 +171,6 @@ module qph_core
   logic phase_locked;
   eq_mode_e eq_mode;
   logic eq_train_restart;
-  eq_report_t eq_report;
-  logic timing_lock_lost;
   logic timing_dd_enable;
   link_tx_t link_tx;
   logic link_fallback;
@@ -203,7 +201,6 @@ module qph_core
   qph_stats_pkg::prbs_step_t prbs_bits;
   qph_stats_pkg::prbs_step_t prbs_errors;
   logic prbs_locked;
-  qph_stats_pkg::quality_t link_quality;
   logic tx_up_client;
 
   // Crossings
@@ -405,7 +402,7 @@ module qph_core
   );
 
   // Timing recovery, decision-directed in Data
-  assign dd_enable = link_state == LS_DATA;
+  assign dd_enable = timing_dd_enable;
 
   qph_timing u_timing (
       .clk_i              (clk_rx_i),
@@ -462,8 +459,8 @@ module qph_core
       .eq_tag_o           (eq_tag),
       .active_commit_seq_o(eq_active_seq),
       .armed_o            (eq_armed),
-      .mode_i             (EQ_MODE_FIXED),
-      .train_restart_i    (1'b0),
+      .mode_i             (eq_mode),
+      .train_restart_i    (eq_train_restart),
       .lag_i              (main_lag),
       .adapt_cfg_i        (eq_adapt_cfg),
       .report_o           (eq_report),
@@ -566,29 +563,12 @@ module qph_core
       .locked_o     (prbs_locked)
   );
 
-  // Link quality from the decoder results
-  qph_link_quality #(
-      .CW_PER_SB(CW_PER_SB)
-  ) u_link_quality (
-      .clk_i          (clk_rx_i),
-      .rst_ni         (rst_rx_n),
-      .dec_valid_i    (dec_valid),
-      .dec_first_i    (dec_first),
-      .dec_fail_i     (dec_fail),
-      .dec_ignore_i   (!link_up),
-      .dec_count_i    (dec_count),
-      .dec_blk_first_i(dec_tag.blk_first),
-      .quality_o      (link_quality)
-  );
-
   // Link controller
   assign cw_released = dec_valid && dec_first;
 
   // Equalizer report and loss-of-lock pulse for the startup machine. qph_eq and
   // qph_timing do not have these ports yet, so the machine sees an equalizer
   // that never converges and takes loss of lock from the lock level alone.
-  assign eq_report = '0;
-  assign timing_lock_lost = 1'b0;
 
   qph_link #(
       .CW_PER_SB(CW_PER_SB)
@@ -775,7 +755,6 @@ module qph_core
       .prbs_bits_i             (prbs_bits),
       .prbs_errors_i           (prbs_errors),
       .prbs_locked_i           (prbs_locked),
-      .link_quality_i          (link_quality),
       .client_tx_en_i          (gmii_tx_en_i),
       .client_tx_er_i          (gmii_tx_er_i),
       .client_rx_dv_i          (gmii_rx_dv_o),
