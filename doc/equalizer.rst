@@ -199,13 +199,12 @@ block start arrives for a block length plus 16 cycles (225,808 cycles for
        ``partner_set``
      - applied at this block start
    * - 0
-     - block start with ``psw_next_i`` low, or with ``psw_set_i`` naming
-       another set
-     - stays armed
-   * - 0
-     - block start with ``psw_pending_i`` low and ``partner_set_i`` equal to
-       ``partner_set``
+     - block start with ``partner_valid_i`` high, ``psw_pending_i`` low and
+       ``partner_set_i`` equal to ``partner_set``
      - applied at this block start
+   * - 0
+     - any other block start
+     - stays armed
    * - 0
      - the partner neither announces nor runs ``partner_set``
      - stays armed until a new word replaces it
@@ -215,8 +214,9 @@ block start arrives for a block length plus 16 cycles (225,808 cycles for
 
 ``psw_next_i`` high means that the partner's header countdown names the next
 block start as the one where THP set ``psw_set_i`` goes live. ``partner_set_i``
-is the THP set that the partner's last good header reports in use, and
-``psw_pending_i`` is high while that header announces a switch. A set armed for
+is the THP set that the partner's last good header reports in use,
+``partner_valid_i`` is high once a good header has reported a state other than
+S1-only, and ``psw_pending_i`` is high while the partner's countdown runs. A set armed for
 the set that the partner already runs therefore goes live at the next block
 start, which lets a link recover when the FFE commit arrives after the
 partner's switch. A set armed ahead of the partner's commit waits for the
@@ -748,6 +748,18 @@ All ports are in the receive clock domain.
      - in
      - ``logic [3:0]``
      - number of the partner's set that goes live
+   * - ``partner_valid_i``
+     - in
+     - ``logic``
+     - the partner has reported its state in a good header
+   * - ``partner_set_i``
+     - in
+     - ``logic [3:0]``
+     - THP set that the partner reports in use
+   * - ``psw_pending_i``
+     - in
+     - ``logic``
+     - the partner's switch countdown runs
    * - ``pilot_amp_i``
      - in
      - ``qph_pkg::amp_t``

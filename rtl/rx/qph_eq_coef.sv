@@ -12,6 +12,9 @@ module qph_eq_coef
     input  eq_cfg_t     cfg_i,
     input  logic        psw_next_i,
     input  set_num_t    psw_set_i,
+    input  logic        partner_valid_i,
+    input  set_num_t    partner_set_i,
+    input  logic        psw_pending_i,
     input  logic        sym_valid_i,
     input  logic        blk_start_i,
     output ffe_set_t    ffe_taps_o,
@@ -29,6 +32,7 @@ module qph_eq_coef
 
   logic at_start;
   logic named;
+  logic running;
   logic apply;
   logic timing_q;
   logic [SINCE_W-1:0] since_q;
@@ -60,11 +64,14 @@ module qph_eq_coef
   // Decide whether the armed set goes live for the symbol now entering the taps
   assign named = psw_next_i && psw_set_i == armed_cfg_q.partner_set;
 
+  // A set for the partner's running set needs no announcement
+  assign running = partner_valid_i && !psw_pending_i && partner_set_i == armed_cfg_q.partner_set;
+
   always_comb begin
     apply = 1'b0;
     if (armed_q) begin
       if (at_start) begin
-        apply = armed_cfg_q.apply_now || named;
+        apply = armed_cfg_q.apply_now || named || running;
       end else begin
         apply = armed_cfg_q.apply_now && !timing_q;
       end
@@ -111,9 +118,11 @@ module qph_eq_coef
 
   `QPH_ASSERT_KNOWN(cfg_valid_known_a, clk_i, rst_ni, cfg_valid_i)
   `QPH_ASSERT(cfg_known_a, clk_i, rst_ni, !cfg_valid_i || !$isunknown(cfg_i))
-  `QPH_ASSERT_KNOWN(psw_known_a, clk_i, rst_ni, {psw_next_i, psw_set_i})
+  `QPH_ASSERT_KNOWN(psw_known_a, clk_i, rst_ni, {psw_next_i, psw_set_i, psw_pending_i})
+  `QPH_ASSERT_KNOWN(partner_known_a, clk_i, rst_ni, {partner_valid_i, partner_set_i})
   `QPH_ASSERT_KNOWN(blk_start_known_a, clk_i, rst_ni, at_start)
   `QPH_COVER(apply_named_c, clk_i, rst_ni, apply && at_start && !armed_cfg_q.apply_now)
+  `QPH_COVER(apply_running_c, clk_i, rst_ni, apply && at_start && running && !named)
   `QPH_COVER(apply_untimed_c, clk_i, rst_ni, apply && !at_start)
 
 endmodule

@@ -165,6 +165,7 @@ module qph_core
   logic phase_valid;
   logic [6:0] phase65;
   link_state_e partner_state;
+  logic partner_valid;
   logic [3:0] partner_tx_set;
   link_state_e link_state;
   logic link_up;
@@ -373,6 +374,9 @@ module qph_core
   // Take the main-cursor lag from the register or the channel estimate
   assign main_lag = eq_adapt_cfg.est_select && est_valid ? est_main_lag : rx_cfg.main_lag;
 
+  // A partner that sent a good header reports its running THP set
+  assign partner_valid = partner_state != LS_S1_ONLY;
+
   // Acquisition
   qph_acq #(
       .CW_PER_SB(CW_PER_SB)
@@ -452,6 +456,9 @@ module qph_core
       .cfg_i              (eq_cfg),
       .psw_next_i         (psw_next),
       .psw_set_i          (psw_set),
+      .partner_valid_i    (partner_valid),
+      .partner_set_i      (partner_tx_set),
+      .psw_pending_i      (psw_pending),
       .pilot_amp_i        (rx_cfg.pilot_amp),
       .hdr_amp_i          (rx_cfg.hdr_amp),
       .eq_valid_o         (eq_valid),
