@@ -270,7 +270,6 @@ module tb_mgmt;
       .prbs_bits_i             (prbs_bits),
       .prbs_errors_i           (prbs_errors),
       .prbs_locked_i           (prbs_locked),
-      .link_quality_i          (link_quality),
       .client_tx_en_i          (client_tx_en),
       .client_tx_er_i          (client_tx_er),
       .client_rx_dv_i          (client_rx_dv),

@@ -45,7 +45,6 @@
   qph_stats_pkg::prbs_step_t prbs_bits = '0;
   qph_stats_pkg::prbs_step_t prbs_errors = '0;
   logic prbs_locked = 1'b0;
-  qph_stats_pkg::quality_t link_quality = '0;
 
   function automatic void stat_event(int index, longint unsigned amount);
     if (amount == 0) return;
