@@ -342,8 +342,11 @@ A later run of the ``CW_PER_SB`` = 1 cases under ``dv/run_tests.py``, after
 the client and tx reset changes, passed ``ideal_random``, ``short_frames``,
 ``b2b_short``, ``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``,
 ``hdr_crc_50m``, ``straddle``, ``reset_tx``, ``reset_rx``, ``reset_rx_a`` and
-``reset_client`` from random initial state, and ``reset_mgmt`` failed as listed
-in :doc:`known_issues`. ``latency_full`` and the throughput cases were not run
+``reset_client`` from random initial state, and ``reset_mgmt`` failed because
+the receiver passed the zero data sub-blocks of a partner back in S1-only.
+After the link-up rule for silent codewords was added, all fourteen
+``CW_PER_SB`` = 1 cases, ``reset_mgmt`` included, passed under
+``dv/run_tests.py``. ``latency_full`` and the throughput cases were not run
 then, so the table below still holds for them.
 
 .. list-table:: Results with zero initial state
@@ -369,9 +372,8 @@ then, so the table below still holds for them.
      - pass
      - run only under ``dv/run_tests.py``, from random initial state
    * - ``reset_mgmt``
-     - fail
-     - while B is back in S1-only, A delivers decoded zero data sub-blocks to
-       its client, including three short frames without ``rx_er``
+     - pass
+     - run only under ``dv/run_tests.py``, from random initial state
 
 .. list-table:: Measured figures
    :header-rows: 1
