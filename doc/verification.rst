@@ -468,6 +468,17 @@ every model from random initial state, on the design with the reset changes of
 the transmitter, the client port and the software reset. Each ran alone or
 beside one other case on a shared machine, so the times are rough.
 
+A later run of the ``CW_PER_SB`` = 1 cases under ``dv/run_tests.py``, after
+the client and tx reset changes, passed ``ideal_random``, ``short_frames``,
+``b2b_short``, ``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``,
+``hdr_crc_50m``, ``straddle``, ``reset_tx``, ``reset_rx``, ``reset_rx_a`` and
+``reset_client`` from random initial state, and ``reset_mgmt`` failed because
+the receiver passed the zero data sub-blocks of a partner back in S1-only.
+After the link-up rule for silent codewords was added, all fourteen
+``CW_PER_SB`` = 1 cases, ``reset_mgmt`` included, passed under
+``dv/run_tests.py``. ``latency_full`` and the throughput cases were not run
+then, so the table below still holds for them.
+
 .. list-table:: Results under ``dv/run_tests.py``
    :header-rows: 1
 
