@@ -384,6 +384,26 @@ RAM wrapper or a domain crossing, before the testbench has done anything.
      - while B is back in S1-only, A delivers decoded zero data sub-blocks to
        its client, including three short frames without ``rx_er``
 
+The test-mode cases were run under ``dv/run_tests.py`` as listed, with
+``ideal_random`` and ``short_frames`` run again on the same model:
+
+.. list-table:: Results of the test-mode cases
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Figures
+   * - ``prbs_errors``
+     - pass
+     - 880,929 payload bits checked at each end, 0 errors on the clean channel,
+       54 errors at B for the 12 injected symbols (54 expected), 970,169 PRBS
+       bits decoded from each DAC stream without a mismatch, link quality 255
+   * - ``framer_patterns``
+     - pass
+     - one block of zeros, one block of S1 only (32,144 words), one block of
+       the S1 generator from its seed (found at output 54,279 after the
+       restart), and the model comparison of patterns 2 and 0
+
 .. list-table:: Measured figures
    :header-rows: 1
 

@@ -37,6 +37,10 @@ own and claims no interoperability with 1000BASE-RH.
   to 200 ppm apart.
 - Clause 22 MDIO register file with coefficient shadows, counters and a C
   register header.
+- Client statistics (frames, bytes, bad and dropped frames per direction),
+  decoder counts and a link-quality figure, read as one snapshot.
+- Test modes: framer patterns and a payload PRBS31 generator and checker for
+  bit error rate measurements without a client.
 
 ## Layout
 
