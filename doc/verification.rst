@@ -509,6 +509,26 @@ then, so the table below still holds for them.
      - fail, listed in :doc:`known_issues`
      - 229 s
 
+The test-mode cases were run under ``dv/run_tests.py`` as listed, with
+``ideal_random`` and ``short_frames`` run again on the same model:
+
+.. list-table:: Results of the test-mode cases
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Figures
+   * - ``prbs_errors``
+     - pass
+     - 880,929 payload bits checked at each end, 0 errors on the clean channel,
+       54 errors at B for the 12 injected symbols (54 expected), 970,169 PRBS
+       bits decoded from each DAC stream without a mismatch, link quality 255
+   * - ``framer_patterns``
+     - pass
+     - one block of zeros, one block of S1 only (32,144 words), one block of
+       the S1 generator from its seed (found at output 54,279 after the
+       restart), and the model comparison of patterns 2 and 0
+
 .. list-table:: Measured figures
    :header-rows: 1
 
