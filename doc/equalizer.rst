@@ -603,8 +603,8 @@ The lag search of the estimate handles one lag a cycle, 16 cycles for the peak
 and at most 16 for the first tap.
 
 ``make synth SYNTH_TOP=qph_eq`` (ASAP7, slow corner, 3,077 ps clock) gave
-106,666 cells and 13,819.3 um2 for the whole unit with the adaptation, and a
-worst setup slack of +1,161.9 ps, on the path from ``pilot_amp_i`` into the
+104,977 cells and 13,684.9 um2 for the whole unit with the adaptation, and a
+worst setup slack of +1,149.3 ps, on the path from ``pilot_amp_i`` into the
 product with the pilot amplitude. No path of the update pipeline is worse.
 
 Adaptation registers

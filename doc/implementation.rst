@@ -237,7 +237,7 @@ Results
 The synthesis figures were measured at the slow corner on the synthesized
 netlist, with the arrays listed above cut to one row. Cell counts include the
 flops. The figures of the two full tops were measured before the equalizer
-adaptation was added, which grew ``qph_eq`` by about 62,000 cells, and have not
+adaptation was added, which grew ``qph_eq`` by about 60,000 cells, and have not
 been measured again.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
@@ -280,9 +280,9 @@ been measured again.
      - 806.0
      - clk 1,283.5
    * - ``qph_eq``
-     - 106,666
-     - 13,819.3
-     - clk 1,161.9
+     - 104,977
+     - 13,684.9
+     - clk 1,149.3
    * - ``qph_msd1``
      - 1,406
      - 225.1
