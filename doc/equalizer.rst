@@ -451,8 +451,11 @@ mode::
 ``E`` is formed from the positions between two block starts. At a block start,
 ``E`` of the block that ends is shown in ``EQ_ERR_POWER``, unless the block
 began before the last restart or before the first block start after reset, in
-which case it is dropped. At a nominal SNR of 25.01 dB the MMSE of the 50 m
-channel gives an ``E`` of about 226.
+which case it is dropped. A restart that acts on a block-start position is
+taken before the block start. The block that begins at that position did not
+begin before the restart, and its ``E`` is shown at the next block start. At a
+nominal SNR of 25.01 dB the MMSE of the 50 m channel gives an ``E`` of about
+226.
 
 In ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` (before the switch), each block
 start with a shown ``E`` updates a run counter: it counts up when ``E`` is
