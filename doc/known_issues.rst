@@ -102,15 +102,11 @@ Failing tests
    * - ``top/reset_client``
      - A client reset cuts the frame being delivered on the GMII receive port
        without ``rx_er``.
-   * - ``eq/training_50m``, ``eq/tracking_50m``, ``eq/fallback_15m``,
-       ``eq/restart_15m``, ``eq/freeze_50m``, ``eq/gears_15m``,
-       ``eq/gaps_15m``, ``eq/converge_15m``, ``eq/converge_50m``
-     - When a restart acts on a block-start position, the RTL drops the error
-       power of the block that starts there, which the specification shows.
-       In ``eq/gears_15m`` this delays convergence by a block, so the offer and
-       the feedback outputs after it differ from the model. Every ``eq_o``
-       word, ``report_o`` and the estimate outputs agree with the model
-       everywhere else.
+   * - ``eq/freeze_50m``
+     - While ``EQ_ADAPT.FREEZE`` is set in ``EQ_MODE_TRAIN``, the RTL shows
+       ``TRAINING`` as 0 in ``EQ_ADAPT_STATUS``. The model keeps it at 1,
+       because it reads the flag as independent of ``FREEZE``. Every other
+       output agrees with the model.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes

@@ -123,10 +123,12 @@ module qph_eq_train
       if (at_start && measured_q && !restart_i) begin
         err_power_q <= power_shown;
       end
-      if (restart_i) begin
-        measured_q <= 1'b0;
-      end else if (at_start) begin
+
+      // Count a block that begins at a restart
+      if (at_start) begin
         measured_q <= 1'b1;
+      end else if (restart_i) begin
+        measured_q <= 1'b0;
       end
     end
   end
