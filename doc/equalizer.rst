@@ -461,8 +461,11 @@ mode::
 ``E`` is formed from the positions between two block starts. At a block start,
 ``E`` of the block that ends is shown in ``EQ_ERR_POWER``, unless the block
 began before the last restart or before the first block start after reset, in
-which case it is dropped. At a nominal SNR of 25.01 dB the MMSE of the 50 m
-channel gives an ``E`` of about 226.
+which case it is dropped. A restart that acts on a block-start position is
+taken before the block start. The block that begins at that position did not
+begin before the restart, and its ``E`` is shown at the next block start. At a
+nominal SNR of 25.01 dB the MMSE of the 50 m channel gives an ``E`` of about
+226.
 
 In ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` (before the switch), each block
 start with a shown ``E`` updates a run counter: it counts up when ``E`` is
@@ -613,8 +616,8 @@ The lag search of the estimate handles one lag a cycle, 16 cycles for the peak
 and at most 16 for the first tap.
 
 ``make synth SYNTH_TOP=qph_eq`` (ASAP7, slow corner, 3,077 ps clock) gave
-106,666 cells and 13,819.3 um2 for the whole unit with the adaptation, and a
-worst setup slack of +1,161.9 ps, on the path from ``pilot_amp_i`` into the
+104,977 cells and 13,684.9 um2 for the whole unit with the adaptation, and a
+worst setup slack of +1,149.3 ps, on the path from ``pilot_amp_i`` into the
 product with the pilot amplitude. No path of the update pipeline is worse.
 
 Adaptation registers

@@ -381,9 +381,9 @@ been measured again.
      - 806.0
      - clk 1,283.5
    * - ``qph_eq``
-     - 106,666
-     - 13,819.3
-     - clk 1,161.9
+     - 104,977
+     - 13,684.9
+     - clk 1,149.3
    * - ``qph_msd1``
      - 1,700
      - 2,297.2

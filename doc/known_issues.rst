@@ -191,6 +191,11 @@ Failing tests
        traffic does not recover. The specification (Coefficient sets under
        management) has the set go live at the next block start, because the
        partner already runs it. The equalizer does not follow that rule yet.
+   * - ``eq/freeze_50m``
+     - While ``EQ_ADAPT.FREEZE`` is set in ``EQ_MODE_TRAIN``, the RTL shows
+       ``TRAINING`` as 0 in ``EQ_ADAPT_STATUS``. The model keeps it at 1,
+       because it reads the flag as independent of ``FREEZE``. Every other
+       output agrees with the model.
    * - ``top/reset_mgmt``
      - While the partner falls back to S1-only after its management reset, the
        receiver keeps the last good header's state for the partner and passes
