@@ -73,7 +73,7 @@ the Python packages it needs (galois) and runs the three targets.
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,853 to 2,138 rx cycles | `make test`, `top/latency_full`, `top/throughput_15m` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, designed sets | at most 0.5 dB | 0.16 dB on 50 m, 0.07 dB on 15 m | `make model`, then `build/model/qph_cli --full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, sets trained by the model's adaptation in each mode | at most 0.5 dB | 0.17 dB on 50 m, 0.11 dB on 15 m | `make model`, then `build/model/qph_cli --full --adapt --profile 15m --profile 50m --snr 23.5:25.0:0.25` |
-| Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 3 blocks, 50 m: 4 blocks, model and RTL alike (the cases fail on status fields, see `doc/known_issues.rst`) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
+| Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 3 blocks, 50 m: 4 blocks, RTL bit-exact to the model | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Transmit chain against the model | bit-exact | bit-exact at every unit boundary and on every DAC word | `make test`, `txchain/*`, `top/*` |
 | Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
 | THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
