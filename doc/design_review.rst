@@ -55,7 +55,7 @@ not exist yet.
        against A's old THP for up to a block.
      - An FFE commit only arms the set. ``qph_eq`` applies it at the block the
        partner's header names.
-     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). Top-level ``top/thp_change_a`` (B arms before A's commit) and ``top/thp_change_b`` (B arms inside the countdown) pass with no failed codeword or header. ``top/thp_change_c`` (B arms one block after the switch) fails and is listed in :doc:`known_issues`.
+     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). Top-level ``top/thp_change_a`` (B arms before A's commit) and ``top/thp_change_b`` (B arms inside the countdown) pass with no failed codeword or header. ``top/thp_change_c`` (B arms one block after the switch) fails and is listed in :doc:`known_issues`. ``top/thp_reset_tx`` drops a pending switch by a tx reset of A and passes.
    * - 5
      - medium
      - An elastic buffer set point sized as a ceiling underflows in the long gap
@@ -73,7 +73,7 @@ not exist yet.
      - Each side of ``qph_async_fifo`` sees the other side's reset. A reset on
        either side empties both sides, both ports stay not ready until both sides
        are out of reset, and a cut frame leaves with an error.
-     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. At the top level every reset of B is asserted in mid-frame with an access in the first cycle after it: ``top/reset_tx``, ``top/reset_rx`` (and ``top/reset_rx_a`` on A), ``top/reset_client``, ``top/reset_mgmt``, ``top/reset_sw`` for the software reset and ``top/partner_reset`` for all four inputs together. :doc:`verification` lists which access each case makes, and :doc:`known_issues` the cases that fail.
+     - ``common/fifo_wr_reset``, ``common/fifo_rd_reset`` and ``common/fifo_mixed_resets`` with a first-cycle access after each reset. At the top level every reset of B is asserted in mid-frame with an access in the first cycle after it: ``top/reset_tx``, ``top/reset_rx`` (and ``top/reset_rx_a`` on A), ``top/reset_client``, ``top/reset_mgmt``, ``top/reset_sw`` for the software reset and ``top/partner_reset`` for all four inputs together. :doc:`verification` lists which access each case makes. All of them pass.
    * - 7
      - medium
      - rx reset alone in forced Data: the rx copies of the taps return to

@@ -96,35 +96,12 @@ Failing tests
 
    * - Case
      - Failure
-   * - ``top/reset_sw``
-     - After the software reset of B, A reports its link up while B is still in
-       S1-only, and after the loss window A delivers B-to-A frames with
-       ``rx_er`` and false carrier, fails codewords and loses frames in both
-       directions.
-   * - ``top/partner_reset``
-     - With all four resets of B asserted together, A passes short frames
-       without ``rx_er`` that match no frame sent while B restarts (as in
-       ``top/reset_mgmt``).
-   * - ``top/reset_tx``
-     - While B's transmitter restarts after its tx reset, A passes a 27-byte
-       frame without ``rx_er`` that matches no frame sent (as in
-       ``top/reset_mgmt``). B comes back with the set that was live.
-   * - ``top/thp_reset_tx``
-     - After a tx reset of A inside its countdown the switch is dropped, A comes
-       back with set 1 and B cancels its armed set, but B keeps its link up
-       while A restarts, and after the loss window B delivers A-to-B frames with
-       ``rx_er`` and false carrier.
    * - ``top/thp_change_c``
      - An FFE commit armed for set 2 after the partner's switch to set 2 stays
        armed, so B keeps the old FFE, codewords fail until the end and A-to-B
        traffic does not recover. The specification (Coefficient sets under
        management) has the set go live at the next block start, because the
        partner already runs it. The equalizer does not follow that rule yet.
-   * - ``top/reset_mgmt``
-     - While the partner falls back to S1-only after its management reset, the
-       receiver keeps the last good header's state for the partner and passes
-       decoded zero data sub-blocks to its client as false carrier and bad frames,
-       with three short frames that carry no mark.
 
 Missed targets
 --------------

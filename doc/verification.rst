@@ -448,8 +448,9 @@ Results
 
 The cases of this page were last run under ``dv/run_tests.py``, which starts
 every model from random initial state, on the design with the reset changes of
-the transmitter, the client port and the software reset. Each ran alone or
-beside one other case on a shared machine, so the times are rough.
+the transmitter, the client port and the software reset and with the startup
+machine and the link-up rule of the link controller. Each ran alone or beside
+one other case on a shared machine, so the times are rough.
 
 .. list-table:: Results under ``dv/run_tests.py``
    :header-rows: 1
@@ -457,29 +458,28 @@ beside one other case on a shared machine, so the times are rough.
    * - Case
      - Result
      - Wall-clock time
-   * - ``ideal_random``, ``short_frames``, ``b2b_short``, ``ch15_snr``,
-       ``straddle``
+   * - ``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
+       ``reset_mgmt``, ``reset_sw``, ``partner_reset``
      - pass
-     - 49 to 95 s
-   * - ``reset_rx``, ``reset_rx_a``, ``reset_client``
-     - pass
-     - 96 to 121 s
-   * - ``thp_change_a``, ``thp_change_b``
-     - pass, no failed codeword or header across the switch
-     - 86 and 101 s
-   * - ``ppm_step_full``, ``ppm_step_full_a``
-     - pass
-     - 206 and 133 s
-   * - ``latency_full``
-     - pass
-     - 95 s
-   * - ``reset_tx``, ``reset_mgmt``, ``reset_sw``, ``partner_reset``,
-       ``thp_reset_tx``
-     - fail, listed in :doc:`known_issues`
-     - 75 to 157 s
+     - 92 to 155 s
+   * - ``thp_change_a``, ``thp_change_b``, ``thp_reset_tx``
+     - pass, no failed codeword or header across the switch in a and b, the
+       switch dropped after the tx reset
+     - RESULT_THP
    * - ``thp_change_c``
      - fail, listed in :doc:`known_issues`
-     - 229 s
+     - RESULT_C
+   * - ``ideal_random``, ``straddle``
+     - pass
+     - RESULT_OTHER
+   * - ``ppm_step_full``, ``ppm_step_full_a``, ``latency_full``
+     - pass
+     - RESULT_FULL
+
+The other cases of the table above (``short_frames``, ``b2b_short``,
+``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``,
+``throughput_15m`` and ``throughput_50m``) passed on the design before the
+link controller changes (49 to 276 s) and were not run again after them.
 
 .. list-table:: Measured figures
    :header-rows: 1
