@@ -465,16 +465,16 @@ one other case on a shared machine, so the times are rough.
    * - ``thp_change_a``, ``thp_change_b``, ``thp_reset_tx``
      - pass, no failed codeword or header across the switch in a and b, the
        switch dropped after the tx reset
-     - RESULT_THP
+     - 128 to 216 s
    * - ``thp_change_c``
      - fail, listed in :doc:`known_issues`
-     - RESULT_C
+     - 182 s
    * - ``ideal_random``, ``straddle``
      - pass
-     - RESULT_OTHER
+     - 68 and 111 s
    * - ``ppm_step_full``, ``ppm_step_full_a``, ``latency_full``
      - pass
-     - RESULT_FULL
+     - 220, 152 and 119 s
 
 The other cases of the table above (``short_frames``, ``b2b_short``,
 ``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``,
@@ -513,8 +513,8 @@ link controller changes (49 to 276 s) and were not run again after them.
      - client FIFO 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64, no
        frame lost or marked (331 and 308, 344 and 336 frames)
      - ``ppm_step_full``, ``ppm_step_full_a``
-   * - Codewords failed at B while it runs the old FFE against A's new set
-     - 402 within 12 blocks, and the set armed after the switch is not applied
+   * - Set armed by B one block after A's switch
+     - not applied within 12 blocks (EQ_STATUS keeps commit 1)
      - ``thp_change_c``
    * - Wall-clock time of one run on one core
      - 33 to 59 s for ``CW_PER_SB`` = 1 cases, 92 s for ``latency_full``,

@@ -73,7 +73,7 @@ the Python packages it needs (galois) and runs the three targets.
 | Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
 | THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells) | `make synth` |
-| Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 | `make test`, `top/ppm_step_full`, `top/ppm_step_full_a` |
+| Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 over three runs of each | `make test`, `top/ppm_step_full`, `top/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 1.7% on the unit testbench | `make test`, `acq/loop_full` |
 
 The acquisition target (both ends in Data within 16 blocks from reset) is not
