@@ -465,8 +465,9 @@ Results
 
 The cases of this page were last run under ``dv/run_tests.py``, which starts
 every model from random initial state, on the design with the reset changes of
-the transmitter, the client port and the software reset. Each ran alone or
-beside one other case on a shared machine, so the times are rough.
+the transmitter, the client port and the software reset and with the startup
+machine and the link-up rule of the link controller. Each ran alone or beside
+one other case on a shared machine, so the times are rough.
 
 A later run of the ``CW_PER_SB`` = 1 cases under ``dv/run_tests.py``, after
 the client and tx reset changes, passed ``ideal_random``, ``short_frames``,
@@ -485,29 +486,28 @@ then, so the table below still holds for them.
    * - Case
      - Result
      - Wall-clock time
-   * - ``ideal_random``, ``short_frames``, ``b2b_short``, ``ch15_snr``,
-       ``straddle``
+   * - ``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
+       ``reset_mgmt``, ``reset_sw``, ``partner_reset``
      - pass
-     - 49 to 95 s
-   * - ``reset_rx``, ``reset_rx_a``, ``reset_client``
-     - pass
-     - 96 to 121 s
-   * - ``thp_change_a``, ``thp_change_b``
-     - pass, no failed codeword or header across the switch
-     - 86 and 101 s
-   * - ``ppm_step_full``, ``ppm_step_full_a``
-     - pass
-     - 206 and 133 s
-   * - ``latency_full``
-     - pass
-     - 95 s
-   * - ``reset_tx``, ``reset_mgmt``, ``reset_sw``, ``partner_reset``,
-       ``thp_reset_tx``
-     - fail, listed in :doc:`known_issues`
-     - 75 to 157 s
+     - 92 to 155 s
+   * - ``thp_change_a``, ``thp_change_b``, ``thp_reset_tx``
+     - pass, no failed codeword or header across the switch in a and b, the
+       switch dropped after the tx reset
+     - 128 to 216 s
    * - ``thp_change_c``
      - fail, listed in :doc:`known_issues`
-     - 229 s
+     - 182 s
+   * - ``ideal_random``, ``straddle``
+     - pass
+     - 68 and 111 s
+   * - ``ppm_step_full``, ``ppm_step_full_a``, ``latency_full``
+     - pass
+     - 220, 152 and 119 s
+
+The other cases of the table above (``short_frames``, ``b2b_short``,
+``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``,
+``throughput_15m`` and ``throughput_50m``) passed on the design before the
+link controller changes (49 to 276 s) and were not run again after them.
 
 The test-mode cases were run under ``dv/run_tests.py`` as listed, with
 ``ideal_random`` and ``short_frames`` run again on the same model:
@@ -561,8 +561,8 @@ The test-mode cases were run under ``dv/run_tests.py`` as listed, with
      - client FIFO 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64, no
        frame lost or marked (331 and 308, 344 and 336 frames)
      - ``ppm_step_full``, ``ppm_step_full_a``
-   * - Codewords failed at B while it runs the old FFE against A's new set
-     - 402 within 12 blocks, and the set armed after the switch is not applied
+   * - Set armed by B one block after A's switch
+     - not applied within 12 blocks (EQ_STATUS keeps commit 1)
      - ``thp_change_c``
    * - Wall-clock time of one run on one core
      - 33 to 59 s for ``CW_PER_SB`` = 1 cases, 92 s for ``latency_full``,
