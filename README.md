@@ -73,7 +73,7 @@ the Python packages it needs (galois) and runs the three targets.
 | Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
 | THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells) | `make synth` |
-| RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 1.7% on the unit testbench | `make test`, `acq/loop_full` |
+| RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
 
 The acquisition target (both ends in Data within 16 blocks from reset) is not
 measured yet, because the startup machine is not built. See
