@@ -246,7 +246,7 @@ When a unit's tests first pass, you take its share into CI as follows:
 Results
 -------
 
-All twelve units are in CI. Of the 30 mutants, 24 are killed, four are proved
+All twelve units are in CI. Of the 30 mutants, 25 are killed, three are proved
 equivalent by eqy and two are waived with an sby proof.
 
 .. list-table:: Mutants
@@ -322,11 +322,6 @@ equivalent by eqy and two are waived with an sby proof.
      - ``arith_swap``
      - ``acq/acquire_full``
      - killed by ``cw_range_a``
-   * - M14
-     - ``qph_timing.sv:192`` (now 200)
-     - ``invert_condition``
-     - ``acq/loop_15m_p100``
-     - killed by the timing lock check
    * - M16
      - ``qph_eq_fbf.sv:127`` (now 126)
      - ``reset_value``
@@ -383,7 +378,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``mgmt/ffe_commit``
      - killed by the commit word check
    * - M29
-     - ``qph_regfile.sv:292`` (now 294)
+     - ``qph_regfile.sv:292`` (now 299)
      - ``reset_value``
      - ``mgmt/mgmt_reset``
      - survived, equivalent (eqy)
@@ -392,11 +387,6 @@ equivalent by eqy and two are waived with an sby proof.
      - ``drop_negation``
      - ``mgmt/thp_commit``
      - killed by the refused flag check
-   * - M31
-     - ``qph_timing.sv:189``
-     - ``constant_step``
-     - ``acq/loop_15m_p100``
-     - survived, equivalent (eqy)
    * - M32
      - ``qph_msd1_l2buf.sv:75``
      - ``equality_swap``
@@ -407,14 +397,28 @@ equivalent by eqy and two are waived with an sby proof.
      - ``constant_step``
      - ``msd2/random``
      - killed by the aligned block check
+   * - M34
+     - ``qph_timing_dd.sv:168``
+     - ``reset_value``
+     - ``acq/reset``
+     - killed by the detector output check after reset
+   * - M35
+     - ``qph_timing_dd.sv:148``
+     - ``drop_term``
+     - ``acq/dd_15m``
+     - killed by the decision-directed error check
 
 The lines of M15, M18 and M25 were gone when their units joined, so the rows
 left the table and M31 to M33 were drawn for ``qph_timing``, ``qph_msd1`` and
 ``qph_msd2``. The text of M15 and M25 now stands on two lines each, and the
 assignment of M18 was reformatted. ``qph_timing`` has no testbench of its own,
-so its rows use cases of ``acq``.
+so its rows use cases of ``acq``. When the decision-directed detector, the
+gears and the lock counts were added, the lines of M14 and M31 were gone
+(M31 now stands on two lines), the rows left with the proof of M31, and M34
+and M35 were drawn for ``qph_timing``. M35 runs ``acq/dd_15m``, because the
+default case of the unit does not turn the decision-directed detector on.
 
-The six survivors cannot be caught by any stimulus:
+The five survivors cannot be caught by any stimulus:
 
 * M01 sets the reset value of ``index_q`` to 7. After a reset the hold
   register is empty, so no byte is read through ``index_q`` before
@@ -439,12 +443,6 @@ The six survivors cannot be caught by any stimulus:
   only while ``local_sel_q`` is set, and only a read sets ``local_sel_q``. The
   same read loads ``local_rdata_q``, so the reset value is never read. ``proofs/M29.eqy`` proves the register
   with ``local_sel_q`` and ``rsp_q`` in one partition.
-* M31 sets ``check_q`` while the loop is open, so the lock filter runs one
-  extra check in the first cycle after the loop closes. That check sees the
-  all-ones average, which can only clear ``count_q`` and ``lock_q``, and both
-  are already clear. ``proofs/M31.eqy`` proves ``check_q`` with ``avg_q``,
-  ``count_q`` and ``lock_q`` in one partition.
-
 Each proof was checked against a fault of the same module that is not
 equivalent, and each of those checks failed as it should.
 
@@ -498,8 +496,8 @@ seed, and the unchanged design passes ``msd1/random`` that way.
    * - ``qph_timing``
      - 1
      - 1
-     - 1 killed, 1 equivalent
-     - 242
+     - 2 killed
+     - 737
    * - ``qph_eq``
      - 1
      - 1
@@ -538,5 +536,12 @@ above is that share per unit. The ``acq`` and ``mgmt`` testbenches take about
 two and a half minutes per build, so ``qph_acq``, ``qph_timing`` and
 ``qph_mgmt`` take two thirds of the mutant time. Run alone on two jobs,
 including their own unchanged build, the units that joined last take 6 min 40
-s (``qph_acq``), 4 min 28 s (``qph_timing``), 2 min 11 s (``qph_eq``), 30 s
+s (``qph_acq``), 4 min 28 s (``qph_timing`` before its decision-directed
+detector), 2 min 11 s (``qph_eq``), 30 s
 (``qph_msd1``), 1 min 43 s (``qph_msd2``) and 7 min 56 s (``qph_mgmt``).
+
+The share of ``qph_timing`` was run again alone on two jobs after its
+decision-directed detector was added. It took 19 min 12 s: 6 min 55 s to build
+and run the unchanged ``acq`` testbench, and 12 min 17 s for M34 and M35, each
+built and run on one job while the machine was shared with other builds. The
+mutant time of ``qph_timing`` in the table is that last figure.

@@ -1765,6 +1765,7 @@ module tb_acq_bench
     end
     rst_n = 1'b1;
     reset_at = driven;
+    check(ted == 0 && dd_value == 0, "detector outputs not 0 after reset");
     tick();
     $display("  sample %0d driven in the first cycle after reset", reset_at);
     run_to(reset_at + ACQ_LAT + 2);
