@@ -630,7 +630,7 @@ Ports
      - pulse, the cycle after ``lock_o`` falls
    * - ``gear_o``
      - out
-     - ``gear_t`` (2)
+     - logic [1:0]
      - current gear
    * - ``ted_valid_o``, ``ted_o``
      - out
