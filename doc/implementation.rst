@@ -481,10 +481,58 @@ with the load on the machine.
      - 2.4 GB
      - pass
 
+The runs below were started and had not finished when these results were
+written down, because the machine was shared and every step ran two to three
+times slower than on an idle machine. None of them has a result yet.
+
+.. list-table:: Layouts not finished
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - State
+   * - ``qph_pcs_tx``
+     - 18,161
+     - global routing took 40 min, stopped in detailed routing after 1 h 15 min
+       to free the slot for the units with macros
+   * - ``qph_msd1``
+     - 1,700 and 6 macros
+     - detailed routing, 399 violations left in the second iteration
+   * - ``qph_axis_rx_adapter``
+     - 2 macros
+     - detailed routing, 32 violations left in the third iteration
+
+No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
+``qph_acq``, ``qph_eq`` (``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``),
+``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
+``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
+``qph_mgmt``, the common units and ``qph_ram_1r1w``.
+
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
 In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 29.8 ps at WC and 2,339.6 and 88.4 ps at BC.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gates`` synthesized ``qph_gmii_top`` with ``CW_PER_SB = 1`` to 201,698
+cells and 31,664.2 um2, with 6 ``fakeram7_128x64`` and 3 ``fakeram7_256x32``
+macros. The synthesis took 1 h 24 min on the shared machine.
+
+.. list-table:: Gate-level checks, ``make gates``
+   :header-rows: 1
+
+   * - Check
+     - Target
+     - Result
+   * - reset from unknown state in Icarus
+     - every control output known after reset
+     - not finished, the simulation had run 20 min of wall time (6 min of CPU)
+       when these results were written down
+   * - ``top/b2b_short`` with instance A from the netlist
+     - the case passes
+     - not run, because it follows the reset check
 
 THP loop
 ~~~~~~~~

@@ -86,6 +86,42 @@ Limits of the design as built
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
 
+Layout and gate-level coverage
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Units laid out
+     - ``make pnr`` has passed for ``qph_thp`` and ``qph_timing`` (see
+       :doc:`implementation`). The layouts of ``qph_pcs_tx``, ``qph_msd1`` and
+       ``qph_axis_rx_adapter`` were started and did not finish, and the other
+       units, among them every submodule of ``qph_eq`` and ``qph_bch_dec``,
+       have not been laid out. No layout with macros has finished yet.
+   * - Gate-level checks
+     - ``make gates`` has synthesized the GMII top, but neither the reset from
+       unknown state nor the top-level case on the netlist has a result yet.
+   * - Wiring between units
+     - The tops are laid out unit by unit, so the wiring between units and the
+       glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
+       submodules are timed only after synthesis.
+   * - Register-file collisions
+     - ``qph_ram_1r1w`` expects a read of the word being written at the same
+       edge to return the old word. The macro model does so, but the Liberty
+       view of the register file does not state it.
+   * - Elastic buffer in flops
+     - The 64 x 87 elastic buffer of ``qph_msd2`` is over the flow limit of
+       4,096 bits and stays in flops, because no platform macro has two clocks
+       and an unregistered read. ``syn/config.mk`` raises the limit for the
+       blocks that contain it.
+   * - Stale synthesis rows
+     - The synthesis figures of ``qph_bch_dec``, ``qph_msd2``, both tops and
+       the two wrappers alone were measured with their large arrays cut to
+       one row, before the wrappers used macros.
+
 Failing tests
 -------------
 
