@@ -332,11 +332,11 @@ Results
 -------
 
 The synthesis figures were measured at the slow corner on the synthesized
-netlist. Cell counts include the flops, and areas include the macros. The row
-of ``qph_msd1`` was measured with its macros in place. The other rows were
-measured before the wrappers used macros, when the flow cut every array over
-its limit to one row, so the rows of ``qph_bch_dec``, ``qph_msd2``, both tops
-and the two wrappers alone leave those arrays out.
+netlist. Cell counts include the flops, and areas include the macros. The rows
+of ``qph_msd1`` and the two wrappers alone (256 x 32 by default) were measured
+with their macros in place. The other rows were measured before the wrappers
+used macros, when the flow cut every array over its limit to one row, so the
+rows of ``qph_bch_dec``, ``qph_msd2`` and both tops leave those arrays out.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -434,13 +434,13 @@ and the two wrappers alone leave those arrays out.
      - 1.0
      - clk 2,372.5
    * - ``qph_ram_1p``
-     - 284
-     - 41.4
-     - clk 2,233.1
+     - 1 (one ``fakeram7_256x32``)
+     - 344.0
+     - clk 2,243.6
    * - ``qph_ram_1r1w``
-     - 211
-     - 36.6
-     - clk 2,203.1
+     - 83 (two ``fakeregfile_128x64``)
+     - 558.0
+     - clk 2,182.0
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,

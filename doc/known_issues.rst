@@ -118,9 +118,9 @@ Layout and gate-level coverage
        and an unregistered read. ``syn/config.mk`` raises the limit for the
        blocks that contain it.
    * - Stale synthesis rows
-     - The synthesis figures of ``qph_bch_dec``, ``qph_msd2``, both tops and
-       the two wrappers alone were measured with their large arrays cut to
-       one row, before the wrappers used macros.
+     - The synthesis figures of ``qph_bch_dec``, ``qph_msd2`` and both tops
+       were measured with their large arrays cut to one row, before the
+       wrappers used macros.
 
 Failing tests
 -------------
