@@ -480,6 +480,15 @@ with the load on the machine.
      - 1 h 26 min
      - 2.4 GB
      - pass
+   * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
+     - 1,520
+     - 0
+     - 0
+     - 2,130.7 / 2,303.5
+     - 24.7 / 2.9
+     - 50 min
+     - 2.7 GB
+     - pass
 
 The runs below were started and had not finished when these results were
 written down, because the machine was shared and every step ran two to three
@@ -498,9 +507,6 @@ times slower than on an idle machine. None of them has a result yet.
    * - ``qph_msd1``
      - 1,700 and 6 macros
      - detailed routing, 399 violations left in the second iteration
-   * - ``qph_axis_rx_adapter``
-     - 2 macros
-     - detailed routing, 32 violations left in the third iteration
 
 No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
 ``qph_acq``, ``qph_eq`` (``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``),
@@ -511,7 +517,9 @@ No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
 In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
-29.8 ps at WC and 2,339.6 and 88.4 ps at BC.
+29.8 ps at WC and 2,339.6 and 88.4 ps at BC, and in ``qph_axis_rx_adapter``
+2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
+``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -528,11 +536,14 @@ macros. The synthesis took 1 h 24 min on the shared machine.
      - Result
    * - reset from unknown state in Icarus
      - every control output known after reset
-     - not finished, the simulation had run 20 min of wall time (6 min of CPU)
-       when these results were written down
+     - fail: in 1 of 3,999 samples a control output was reported unknown
+       (at 445,875 ps, the first rx cycles checked), although the values
+       printed in the same step were 0. The data outputs were reported unknown
+       in every sample, yet all were known when the run ended. The cause is
+       not found yet, so the check counts as failed.
    * - ``top/b2b_short`` with instance A from the netlist
      - the case passes
-     - not run, because it follows the reset check
+     - not run, because the script stops at the failed reset check
 
 THP loop
 ~~~~~~~~

@@ -96,14 +96,19 @@ Layout and gate-level coverage
    * - Item
      - State
    * - Units laid out
-     - ``make pnr`` has passed for ``qph_thp`` and ``qph_timing`` (see
-       :doc:`implementation`). The layouts of ``qph_pcs_tx``, ``qph_msd1`` and
-       ``qph_axis_rx_adapter`` were started and did not finish, and the other
-       units, among them every submodule of ``qph_eq`` and ``qph_bch_dec``,
-       have not been laid out. No layout with macros has finished yet.
-   * - Gate-level checks
-     - ``make gates`` has synthesized the GMII top, but neither the reset from
-       unknown state nor the top-level case on the netlist has a result yet.
+     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing`` and
+       ``qph_axis_rx_adapter`` (the only one with macros so far, see
+       :doc:`implementation`). The layouts of ``qph_pcs_tx`` and ``qph_msd1``
+       were started and did not finish, and the other units, among them every
+       submodule of ``qph_eq`` and ``qph_bch_dec``, have not been laid out.
+   * - Gate-level reset from unknown state
+     - ``make gates`` fails. In 1 of 3,999 samples a control output of the
+       synthesized GMII top was reported unknown, although the values printed
+       in the same step were known, and the data outputs were reported unknown
+       in every sample although all were known at the end. The cause is not
+       found, so it counts as a failure.
+   * - Top-level case on the netlist
+     - Not run, because ``make gates`` stops at the failed reset check.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
