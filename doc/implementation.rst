@@ -332,11 +332,11 @@ Results
 -------
 
 The synthesis figures were measured at the slow corner on the synthesized
-netlist. Cell counts include the flops, and areas include the macros. The row
-of ``qph_msd1`` was measured with its macros in place. The other rows were
-measured before the wrappers used macros, when the flow cut every array over
-its limit to one row, so the rows of ``qph_bch_dec``, ``qph_msd2``, both tops
-and the two wrappers alone leave those arrays out.
+netlist. Cell counts include the flops, and areas include the macros. The rows
+of ``qph_msd1`` and the two wrappers alone (256 x 32 by default) were measured
+with their macros in place. The other rows were measured before the wrappers
+used macros, when the flow cut every array over its limit to one row, so the
+rows of ``qph_bch_dec``, ``qph_msd2`` and both tops leave those arrays out.
 The figures of the two full tops were also measured before the equalizer
 adaptation was added, which grew ``qph_eq`` by about 62,000 cells, and have not
 been measured again.
@@ -437,13 +437,13 @@ been measured again.
      - 1.0
      - clk 2,372.5
    * - ``qph_ram_1p``
-     - 284
-     - 41.4
-     - clk 2,233.1
+     - 1 (one ``fakeram7_256x32``)
+     - 344.0
+     - clk 2,243.6
    * - ``qph_ram_1r1w``
-     - 211
-     - 36.6
-     - clk 2,203.1
+     - 83 (two ``fakeregfile_128x64``)
+     - 558.0
+     - clk 2,182.0
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,
@@ -483,11 +483,70 @@ with the load on the machine.
      - 1 h 26 min
      - 2.4 GB
      - pass
+   * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
+     - 1,520
+     - 0
+     - 0
+     - 2,130.7 / 2,303.5
+     - 24.7 / 2.9
+     - 50 min
+     - 2.7 GB
+     - pass
+
+The runs below were started and had not finished when these results were
+written down, because the machine was shared and every step ran two to three
+times slower than on an idle machine. None of them has a result yet.
+
+.. list-table:: Layouts not finished
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - State
+   * - ``qph_pcs_tx``
+     - 18,161
+     - global routing took 40 min, stopped in detailed routing after 1 h 15 min
+       to free the slot for the units with macros
+   * - ``qph_msd1``
+     - 1,700 and 6 macros
+     - detailed routing, 399 violations left in the second iteration
+
+No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
+``qph_acq``, ``qph_eq`` (``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``),
+``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
+``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
+``qph_mgmt``, the common units and ``qph_ram_1r1w``.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
 In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
-29.8 ps at WC and 2,339.6 and 88.4 ps at BC.
+29.8 ps at WC and 2,339.6 and 88.4 ps at BC, and in ``qph_axis_rx_adapter``
+2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
+``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gates`` synthesized ``qph_gmii_top`` with ``CW_PER_SB = 1`` to 201,698
+cells and 31,664.2 um2, with 6 ``fakeram7_128x64`` and 3 ``fakeram7_256x32``
+macros. The synthesis took 1 h 24 min on the shared machine.
+
+.. list-table:: Gate-level checks, ``make gates``
+   :header-rows: 1
+
+   * - Check
+     - Target
+     - Result
+   * - reset from unknown state in Icarus
+     - every control output known after reset
+     - fail: in 1 of 3,999 samples a control output was reported unknown
+       (at 445,875 ps, the first rx cycles checked), although the values
+       printed in the same step were 0. The data outputs were reported unknown
+       in every sample, yet all were known when the run ended. The cause is
+       not found yet, so the check counts as failed.
+   * - ``top/b2b_short`` with instance A from the netlist
+     - the case passes
+     - not run, because the script stops at the failed reset check
 
 THP loop
 ~~~~~~~~

@@ -140,6 +140,47 @@ Limits of the design as built
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
 
+Layout and gate-level coverage
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Units laid out
+     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing`` and
+       ``qph_axis_rx_adapter`` (the only one with macros so far, see
+       :doc:`implementation`). The layouts of ``qph_pcs_tx`` and ``qph_msd1``
+       were started and did not finish, and the other units, among them every
+       submodule of ``qph_eq`` and ``qph_bch_dec``, have not been laid out.
+   * - Gate-level reset from unknown state
+     - ``make gates`` fails. In 1 of 3,999 samples a control output of the
+       synthesized GMII top was reported unknown, although the values printed
+       in the same step were known, and the data outputs were reported unknown
+       in every sample although all were known at the end. The cause is not
+       found, so it counts as a failure.
+   * - Top-level case on the netlist
+     - Not run, because ``make gates`` stops at the failed reset check.
+   * - Wiring between units
+     - The tops are laid out unit by unit, so the wiring between units and the
+       glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
+       submodules are timed only after synthesis.
+   * - Register-file collisions
+     - ``qph_ram_1r1w`` expects a read of the word being written at the same
+       edge to return the old word. The macro model does so, but the Liberty
+       view of the register file does not state it.
+   * - Elastic buffer in flops
+     - The 64 x 87 elastic buffer of ``qph_msd2`` is over the flow limit of
+       4,096 bits and stays in flops, because no platform macro has two clocks
+       and an unregistered read. ``syn/config.mk`` raises the limit for the
+       blocks that contain it.
+   * - Stale synthesis rows
+     - The synthesis figures of ``qph_bch_dec``, ``qph_msd2`` and both tops
+       were measured with their large arrays cut to one row, before the
+       wrappers used macros.
+
 Failing tests
 -------------
 

@@ -94,6 +94,10 @@ the three runs in CI. See `doc/implementation.rst`.
 | Transmit chain against the model | bit-exact | bit-exact at every unit boundary and on every DAC word | `make test`, `txchain/*`, `top/*` |
 | Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
 | THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
+| Layout of `qph_timing`, routed and timed at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 6,351 cells, 0 DRC, 0 unrouted nets, setup +1,164.7 / +1,874.7 ps, hold +18.7 / +36.8 ps | `make pnr PNR_TOP=qph_timing` |
+| Layout of `qph_axis_rx_adapter` with two register-file macros, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,520 cells, 0 DRC, 0 unrouted nets, setup +2,130.7 / +2,303.5 ps, hold +24.7 / +2.9 ps | `make pnr PNR_TOP=qph_axis_rx_adapter` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | fails, one sample of 3,999 reported unknown (see `doc/known_issues.rst`) | `make gates` |
+| One top-level case on the synthesized netlist | passes | not run | `make gates` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells) | `make synth` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 over three runs of each | `make test`, `top/ppm_step_full`, `top/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
