@@ -545,3 +545,5 @@ decision-directed detector was added. It took 19 min 12 s: 6 min 55 s to build
 and run the unchanged ``acq`` testbench, and 12 min 17 s for M34 and M35, each
 built and run on one job while the machine was shared with other builds. The
 mutant time of ``qph_timing`` in the table is that last figure.
+``proofs/M29.eqy`` was run again after the timing loop registers were added
+to ``qph_regfile`` and still proves M29.
