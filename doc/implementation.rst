@@ -78,7 +78,7 @@ final database with its extracted parasitics and checks it at both corners.
 .. code-block:: sh
 
    make pnr PNR_TOP=qph_msd1
-   make pnr PNR_TOP=qph_bch_syndrome SYN_BUILD=/tmp/layout
+   make pnr PNR_TOP=qph_bch_syndrome SYN_BUILD=../layout
    make pnr PNR_TOP=qph_ram_1p PNR_PARAMS="DEPTH 741 WIDTH 8"
 
 ``PNR_PARAMS`` sets top-level parameters as name and value pairs, and such a
@@ -480,6 +480,15 @@ with the load on the machine.
      - 1 h 26 min
      - 2.4 GB
      - pass
+   * - ``qph_msd1``, 6 ``fakeram7_128x64``
+     - 1,997
+     - 0
+     - 0
+     - 1,964.7 / 2,225.2
+     - 37.0 / 20.8
+     - 1 h 3 min
+     - 2.2 GB
+     - pass
    * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
      - 1,520
      - 0
@@ -490,11 +499,11 @@ with the load on the machine.
      - 2.7 GB
      - pass
 
-The runs below were started and had not finished when these results were
-written down, because the machine was shared and every step ran two to three
-times slower than on an idle machine. None of them has a result yet.
+The run below was started and stopped before it finished, because the machine
+was shared and every step ran two to three times slower than on an idle
+machine. It has no result.
 
-.. list-table:: Layouts not finished
+.. list-table:: Layout not finished
    :header-rows: 1
 
    * - Unit
@@ -504,9 +513,6 @@ times slower than on an idle machine. None of them has a result yet.
      - 18,161
      - global routing took 40 min, stopped in detailed routing after 1 h 15 min
        to free the slot for the units with macros
-   * - ``qph_msd1``
-     - 1,700 and 6 macros
-     - detailed routing, 399 violations left in the second iteration
 
 No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
 ``qph_acq``, ``qph_eq`` (``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``),
@@ -517,7 +523,8 @@ No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
 In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
-29.8 ps at WC and 2,339.6 and 88.4 ps at BC, and in ``qph_axis_rx_adapter``
+29.8 ps at WC and 2,339.6 and 88.4 ps at BC, in ``qph_msd1`` 2,450.5 and
+52.1 ps at WC and 2,477.5 and 85.8 ps at BC, and in ``qph_axis_rx_adapter``
 2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
 ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
 

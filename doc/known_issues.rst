@@ -96,11 +96,12 @@ Layout and gate-level coverage
    * - Item
      - State
    * - Units laid out
-     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing`` and
-       ``qph_axis_rx_adapter`` (the only one with macros so far, see
-       :doc:`implementation`). The layouts of ``qph_pcs_tx`` and ``qph_msd1``
-       were started and did not finish, and the other units, among them every
-       submodule of ``qph_eq`` and ``qph_bch_dec``, have not been laid out.
+     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``
+       and ``qph_axis_rx_adapter``, the last two with their macros (see
+       :doc:`implementation`). The layout of ``qph_pcs_tx`` was stopped before
+       it finished, and the other units, among them every submodule of
+       ``qph_eq`` and ``qph_bch_dec`` and the hard-bit buffer of
+       ``qph_bch_dec``, have not been laid out.
    * - Gate-level reset from unknown state
      - ``make gates`` fails. In 1 of 3,999 samples a control output of the
        synthesized GMII top was reported unknown, although the values printed
