@@ -1476,7 +1476,7 @@ because both kinds of commit use the framer's single pending switch.
      - ``TRAINING``
      - ro
      - 0
-     - The training bank adapts
+     - Training runs (Train, or Fallback before the switch), also while ``FREEZE`` holds the updates
    * -
      -
      - 7

@@ -379,8 +379,7 @@ module qph_eq
   assign est_main_lag_o = qph_acq_pkg::lag_t'(est_main_lag);
 
   // Report the state for the registers
-  assign training_shown = training && !adapt_cfg_i.freeze
-      && (mode_i == EQ_MODE_TRAIN || mode_i == EQ_MODE_FALLBACK);
+  assign training_shown = training && (mode_i == EQ_MODE_TRAIN || mode_i == EQ_MODE_FALLBACK);
 
   assign status_o = '{
           offer_taps: report_o.offer_taps,
