@@ -96,19 +96,19 @@ codeword about 600 cycles after its last point (see *Level-1 BCH decoder*).
 
    * - Name
      - Checks
-   * - ``slot_overwrite_a``
+   * - ``a_slot_overwrite``
      - no point is written to a slot whose codeword is complete and not yet read
-   * - ``read_incomplete_a``
+   * - ``a_read_incomplete``
      - no read of a slot that holds no complete codeword
-   * - ``fifo_overflow_a``
+   * - ``a_fifo_overflow``
      - the write queue never overflows
-   * - ``rd_delayed_a``
+   * - ``a_rd_delayed``
      - every even-point read gets the RAM in its own cycle
-   * - ``rd_odd_follows_even_a``
+   * - ``a_rd_odd_follows_even``
      - an odd point is read in the cycle after its even partner
-   * - ``rd_data_known_a``
+   * - ``a_rd_data_known``
      - the read data is known two cycles after every read
-   * - ``point_order_a``
+   * - ``a_point_order``
      - the points of a codeword arrive in order
 
 Ports

@@ -119,7 +119,7 @@ the traffic.
 
    * - Part
      - rx cycles
-     - Entries written
+     - ENTRIES written
      - Change of fill
    * - points 0 to 416
      - 417

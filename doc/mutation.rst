@@ -301,7 +301,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``qph_tx_framer.sv:177``
      - ``drop_term``
      - ``framer/full_size``
-     - killed by ``RequestPerDataSlot``
+     - killed by ``a_request_per_data_slot``
    * - M10
      - ``qph_tx_framer.sv:73``
      - ``ternary_swap``
@@ -311,7 +311,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``qph_acq.sv:172``
      - ``constant_step``
      - ``acq/acquire_15m``
-     - killed by ``locked_without_timing_a``
+     - killed by ``a_locked_without_timing``
    * - M12
      - ``qph_acq_phase.sv:92``
      - ``constant_step``
@@ -321,7 +321,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``qph_acq_tag.sv:78``
      - ``arith_swap``
      - ``acq/acquire_full``
-     - killed by ``cw_range_a``
+     - killed by ``a_cw_range``
    * - M16
      - ``qph_eq_fbf.sv:127`` (now 126)
      - ``reset_value``
@@ -391,7 +391,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``qph_msd1_l2buf.sv:75``
      - ``equality_swap``
      - ``msd1/boundaries``
-     - killed by ``addr_range`` of ``qph_ram_1p``
+     - killed by ``a_addr_range`` of ``qph_ram_1p``
    * - M33
      - ``qph_msd2_align.sv:89``
      - ``constant_step``
@@ -453,7 +453,7 @@ RAM one free cycle later than before. Within ``qph_msd1`` pushes come at least
 four cycles apart and even-point reads never come in two cycles running, so
 the queue cannot overflow. What remains is a write of the second queue entry,
 which holds nothing from after the reset, in the first free cycles after a
-reset. It fails ``addr_range`` when the initial address of that entry lies
+reset. It fails ``a_addr_range`` when the initial address of that entry lies
 beyond the RAM, as it does with the seed of ``msd1/boundaries`` (about one seed
 in five). M32 first ran against ``msd1/random``, whose seed left the address in
 range. The kill therefore depends on the seed. A case that starts the model

@@ -164,15 +164,15 @@ module qph_async_fifo #(
   // ---------------------------------------------------------------------------
   // Checks
 
-  `QPH_ASSERT_NEVER(wr_not_ready, clk_wr_i, rst_wr_ni, wr_en && !wr_up)
-  `QPH_ASSERT_NEVER(wr_overflow, clk_wr_i, rst_wr_ni, wr_up && wr_used > ptr_t'(DEPTH))
-  `QPH_ASSERT_NEVER(wr_past_full, clk_wr_i, rst_wr_ni, wr_en && wr_used == ptr_t'(DEPTH))
-  `QPH_ASSERT(wr_gray_step, clk_wr_i, rst_wr_ni, $past(wr_clr) || $onehot0(wr_gray_q ^ $past
-                                                                           (wr_gray_q)))
-  `QPH_ASSERT_NEVER(rd_not_valid, clk_rd_i, rst_rd_ni, rd_en && !rd_up)
-  `QPH_ASSERT_NEVER(rd_underflow, clk_rd_i, rst_rd_ni, rd_up && rd_used > ptr_t'(DEPTH))
-  `QPH_ASSERT_NEVER(rd_past_empty, clk_rd_i, rst_rd_ni, rd_en && rd_used == 0)
-  `QPH_ASSERT(rd_gray_step, clk_rd_i, rst_rd_ni, $past(rd_clr) || $onehot0(rd_gray_q ^ $past
-                                                                           (rd_gray_q)))
+  `QPH_ASSERT_NEVER(a_wr_not_ready, clk_wr_i, rst_wr_ni, wr_en && !wr_up)
+  `QPH_ASSERT_NEVER(a_wr_overflow, clk_wr_i, rst_wr_ni, wr_up && wr_used > ptr_t'(DEPTH))
+  `QPH_ASSERT_NEVER(a_wr_past_full, clk_wr_i, rst_wr_ni, wr_en && wr_used == ptr_t'(DEPTH))
+  `QPH_ASSERT(a_wr_gray_step, clk_wr_i, rst_wr_ni, $past(wr_clr) || $onehot0(wr_gray_q ^ $past
+                                                                             (wr_gray_q)))
+  `QPH_ASSERT_NEVER(a_rd_not_valid, clk_rd_i, rst_rd_ni, rd_en && !rd_up)
+  `QPH_ASSERT_NEVER(a_rd_underflow, clk_rd_i, rst_rd_ni, rd_up && rd_used > ptr_t'(DEPTH))
+  `QPH_ASSERT_NEVER(a_rd_past_empty, clk_rd_i, rst_rd_ni, rd_en && rd_used == 0)
+  `QPH_ASSERT(a_rd_gray_step, clk_rd_i, rst_rd_ni, $past(rd_clr) || $onehot0(rd_gray_q ^ $past
+                                                                             (rd_gray_q)))
 
 endmodule

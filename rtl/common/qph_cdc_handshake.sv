@@ -125,7 +125,7 @@ module qph_cdc_handshake #(
 
   // The word must not move while a request is in flight, and a request
   // toggle must not be seen twice in a row
-  `QPH_ASSERT(src_data_stable, clk_src_i, rst_src_ni, $past(req_q == ack_sync) || $stable(data_q))
-  `QPH_ASSERT_NEVER(dst_load_burst, clk_dst_i, rst_dst_ni, load && updated_q)
+  `QPH_ASSERT(a_src_data_stable, clk_src_i, rst_src_ni, $past(req_q == ack_sync) || $stable(data_q))
+  `QPH_ASSERT_NEVER(a_dst_load_burst, clk_dst_i, rst_dst_ni, load && updated_q)
 
 endmodule

@@ -16,9 +16,9 @@ module qph_cdc_link #(
 );
 
   // Gray sequence, so the peer never sees a false READY in a transition
-  localparam logic [1:0] StReset = 2'b00;
-  localparam logic [1:0] StArmed = 2'b01;
-  localparam logic [1:0] StReady = 2'b11;
+  localparam logic [1:0] ST_RESET = 2'b00;
+  localparam logic [1:0] ST_ARMED = 2'b01;
+  localparam logic [1:0] ST_READY = 2'b11;
 
   logic [1:0] state_q, seen, echo;
 
@@ -46,16 +46,16 @@ module qph_cdc_link #(
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) state_q <= StReset;
-    else if (state_q == StReset && echo == StReset) state_q <= StArmed;
-    else if (state_q == StArmed && echo == StArmed) state_q <= StReady;
+    if (!rst_ni) state_q <= ST_RESET;
+    else if (state_q == ST_RESET && echo == ST_RESET) state_q <= ST_ARMED;
+    else if (state_q == ST_ARMED && echo == ST_ARMED) state_q <= ST_READY;
   end
 
   assign state_o = state_q;
   assign seen_o  = seen;
-  assign up_o    = state_q == StReady && seen == StReady && echo == StReady;
-  assign clr_o   = state_q == StArmed || (state_q == StReady && !up_o);
+  assign up_o    = state_q == ST_READY && seen == ST_READY && echo == ST_READY;
+  assign clr_o   = state_q == ST_ARMED || (state_q == ST_READY && !up_o);
 
-  `QPH_ASSERT(state_legal, clk_i, rst_ni, state_q != 2'b10)
+  `QPH_ASSERT(a_state_legal, clk_i, rst_ni, state_q != 2'b10)
 
 endmodule

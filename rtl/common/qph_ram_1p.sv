@@ -95,6 +95,6 @@ module qph_ram_1p #(
     end
   end
 
-  `QPH_ASSERT_NEVER(addr_range, clk_i, 1'b1, en_i && 32'(addr_i) >= DEPTH)
+  `QPH_ASSERT_NEVER(a_addr_range, clk_i, 1'b1, en_i && 32'(addr_i) >= DEPTH)
 
 endmodule

@@ -110,7 +110,7 @@ module qph_ram_1r1w #(
     end
   end
 
-  `QPH_ASSERT_NEVER(rd_addr_range, clk_i, 1'b1, rd_en_i && 32'(rd_addr_i) >= DEPTH)
-  `QPH_ASSERT_NEVER(wr_addr_range, clk_i, 1'b1, wr_en_i && 32'(wr_addr_i) >= DEPTH)
+  `QPH_ASSERT_NEVER(a_rd_addr_range, clk_i, 1'b1, rd_en_i && 32'(rd_addr_i) >= DEPTH)
+  `QPH_ASSERT_NEVER(a_wr_addr_range, clk_i, 1'b1, wr_en_i && 32'(wr_addr_i) >= DEPTH)
 
 endmodule

@@ -25,6 +25,6 @@ module fakeram7_128x64 #(
     end
   end
 
-  `QPH_ASSERT_KNOWN(access_known, clk, 1'b1, ce_in ? {we_in, addr_in} : '0)
+  `QPH_ASSERT_KNOWN(a_access_known, clk, 1'b1, ce_in ? {we_in, addr_in} : '0)
 
 endmodule

@@ -30,7 +30,7 @@ module fakeregfile_128x64 #(
     if (ren_in) rdata_out <= mem_q[raddr_in];
   end
 
-  `QPH_ASSERT_KNOWN(read_known, rclk, 1'b1, ren_in ? raddr_in : '0)
-  `QPH_ASSERT_KNOWN(write_known, wclk, 1'b1, wen_in ? {waddr_in, wmask_in} : '0)
+  `QPH_ASSERT_KNOWN(a_read_known, rclk, 1'b1, ren_in ? raddr_in : '0)
+  `QPH_ASSERT_KNOWN(a_write_known, wclk, 1'b1, wen_in ? {waddr_in, wmask_in} : '0)
 
 endmodule

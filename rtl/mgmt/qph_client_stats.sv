@@ -9,7 +9,7 @@ module qph_client_stats
     input logic rst_ni,       // client datapath reset, shared with the units
     input logic rst_stats_ni, // management reset in this clock domain
 
-    // Events of the PCS transmit writer
+    // EVENTS of the PCS transmit writer
     input logic frame_drop_i,
     input logic frame_cut_i,
 
@@ -21,7 +21,7 @@ module qph_client_stats
     output client_snap_t snap_o
 );
 
-  localparam int unsigned TotalW = 2;
+  localparam int unsigned TOTAL_W = 2;
 
   qph_mgmt_counter u_frame_drop (
       .clk_i     (clk_i),
@@ -40,38 +40,38 @@ module qph_client_stats
   );
 
   qph_mgmt_counter #(
-      .INC_W     (TotalW),
+      .INC_W     (TOTAL_W),
       .FROM_TOTAL(1'b1)
   ) u_idle_insert (
       .clk_i     (clk_i),
       .rst_ni    (rst_stats_ni),
       .rst_src_ni(rst_ni),
-      .value_i   (idle_insert_count_i[TotalW-1:0]),
+      .value_i   (idle_insert_count_i[TOTAL_W-1:0]),
       .count_o   (snap_o.idle_insert)
   );
 
   qph_mgmt_counter #(
-      .INC_W     (TotalW),
+      .INC_W     (TOTAL_W),
       .FROM_TOTAL(1'b1)
   ) u_idle_delete (
       .clk_i     (clk_i),
       .rst_ni    (rst_stats_ni),
       .rst_src_ni(rst_ni),
-      .value_i   (idle_delete_count_i[TotalW-1:0]),
+      .value_i   (idle_delete_count_i[TOTAL_W-1:0]),
       .count_o   (snap_o.idle_delete)
   );
 
   qph_mgmt_counter #(
-      .INC_W     (TotalW),
+      .INC_W     (TOTAL_W),
       .FROM_TOTAL(1'b1)
   ) u_ebuf_bad_frame (
       .clk_i     (clk_i),
       .rst_ni    (rst_stats_ni),
       .rst_src_ni(rst_ni),
-      .value_i   (ebuf_bad_frame_count_i[TotalW-1:0]),
+      .value_i   (ebuf_bad_frame_count_i[TOTAL_W-1:0]),
       .count_o   (snap_o.ebuf_bad_frame)
   );
 
-  `QPH_ASSERT_KNOWN(EventsKnown, clk_i, rst_stats_ni, {frame_drop_i, frame_cut_i})
+  `QPH_ASSERT_KNOWN(a_events_known, clk_i, rst_stats_ni, {frame_drop_i, frame_cut_i})
 
 endmodule

@@ -17,10 +17,10 @@ module qph_mdio_slave
     input  logic      [15:0] rsp_data_i
 );
 
-  localparam int unsigned PreambleLen = 32;
-  localparam int unsigned PreambleW = $clog2(PreambleLen + 1);
-  localparam int unsigned AddrBits = 10;
-  localparam int unsigned DataBits = 16;
+  localparam int unsigned PREAMBLE_LEN = 32;
+  localparam int unsigned PREAMBLE_W = $clog2(PREAMBLE_LEN + 1);
+  localparam int unsigned ADDR_BITS = 10;
+  localparam int unsigned DATA_BITS = 16;
 
   logic mdc_sync;
   logic mdio_sync;
@@ -28,21 +28,21 @@ module qph_mdio_slave
   logic rise;
 
   mdio_state_e state_q;
-  logic [PreambleW-1:0] preamble_q;
+  logic [PREAMBLE_W-1:0] preamble_q;
   logic [3:0] bit_q;
   logic op_first_q;
-  logic [AddrBits-2:0] addr_q;
-  logic [DataBits-2:0] data_q;
+  logic [ADDR_BITS-2:0] addr_q;
+  logic [DATA_BITS-2:0] data_q;
   logic read_q;
   logic match_q;
   logic rsp_ready_q;
-  logic [DataBits-1:0] rsp_q;
+  logic [DATA_BITS-1:0] rsp_q;
   logic oe_q;
   logic out_q;
   mdio_req_t req_q;
 
-  logic [AddrBits-1:0] addr_next;
-  logic [DataBits-1:0] data_next;
+  logic [ADDR_BITS-1:0] addr_next;
+  logic [DATA_BITS-1:0] data_next;
   logic addr_match;
 
   // Sample MDC and MDIO in the clk_i domain. MDC resets low, so that a rising
@@ -75,7 +75,7 @@ module qph_mdio_slave
 
   assign addr_next = {addr_q, mdio_sync};
   assign data_next = {data_q, mdio_sync};
-  assign addr_match = addr_next[AddrBits-1:5] == phy_addr_i;
+  assign addr_match = addr_next[ADDR_BITS-1:5] == phy_addr_i;
 
   // Follow the frame, one bit per MDC rising edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,10 +92,10 @@ module qph_mdio_slave
       case (state_q)
         MDIO_IDLE: begin
           if (mdio_sync) begin
-            if (preamble_q != PreambleW'(PreambleLen)) preamble_q <= preamble_q + 1'b1;
+            if (preamble_q != PREAMBLE_W'(PREAMBLE_LEN)) preamble_q <= preamble_q + 1'b1;
           end else begin
             preamble_q <= '0;
-            if (preamble_q == PreambleW'(PreambleLen)) state_q <= MDIO_START;
+            if (preamble_q == PREAMBLE_W'(PREAMBLE_LEN)) state_q <= MDIO_START;
           end
         end
         MDIO_START: begin
@@ -123,9 +123,9 @@ module qph_mdio_slave
           end
         end
         MDIO_ADDR: begin
-          addr_q <= addr_next[AddrBits-2:0];
+          addr_q <= addr_next[ADDR_BITS-2:0];
           bit_q  <= bit_q + 1'b1;
-          if (bit_q == 4'(AddrBits - 1)) begin
+          if (bit_q == 4'(ADDR_BITS - 1)) begin
             bit_q   <= '0;
             match_q <= addr_match;
             state_q <= MDIO_TURN;
@@ -139,9 +139,9 @@ module qph_mdio_slave
           end
         end
         MDIO_DATA: begin
-          data_q <= data_next[DataBits-2:0];
+          data_q <= data_next[DATA_BITS-2:0];
           bit_q  <= bit_q + 1'b1;
-          if (bit_q == 4'(DataBits - 1)) begin
+          if (bit_q == 4'(DATA_BITS - 1)) begin
             bit_q   <= '0;
             state_q <= MDIO_IDLE;
           end
@@ -156,10 +156,10 @@ module qph_mdio_slave
     if (!rst_ni) begin
       req_q <= '0;
     end else begin
-      req_q.rd <= rise && state_q == MDIO_ADDR && bit_q == 4'(AddrBits - 1) && read_q && addr_match;
-      req_q.wr <= rise && state_q == MDIO_DATA && bit_q == 4'(DataBits - 1) && !read_q && match_q;
-      if (rise && state_q == MDIO_ADDR && bit_q == 4'(AddrBits - 1)) req_q.addr <= addr_next[4:0];
-      if (rise && state_q == MDIO_DATA && bit_q == 4'(DataBits - 1)) req_q.wdata <= data_next;
+      req_q.rd <= rise && state_q == MDIO_ADDR && bit_q == 4'(ADDR_BITS - 1) && read_q && addr_match;
+      req_q.wr <= rise && state_q == MDIO_DATA && bit_q == 4'(DATA_BITS - 1) && !read_q && match_q;
+      if (rise && state_q == MDIO_ADDR && bit_q == 4'(ADDR_BITS - 1)) req_q.addr <= addr_next[4:0];
+      if (rise && state_q == MDIO_DATA && bit_q == 4'(DATA_BITS - 1)) req_q.wdata <= data_next;
     end
   end
 
@@ -186,9 +186,9 @@ module qph_mdio_slave
         oe_q  <= 1'b1;
         out_q <= 1'b0;
       end else if (state_q == MDIO_TURN) begin
-        out_q <= rsp_q[DataBits-1];
-      end else if (state_q == MDIO_DATA && bit_q != 4'(DataBits - 1)) begin
-        out_q <= rsp_q[4'(DataBits-2)-bit_q];
+        out_q <= rsp_q[DATA_BITS-1];
+      end else if (state_q == MDIO_DATA && bit_q != 4'(DATA_BITS - 1)) begin
+        out_q <= rsp_q[4'(DATA_BITS-2)-bit_q];
       end else begin
         oe_q  <= 1'b0;
         out_q <= 1'b1;
@@ -201,11 +201,11 @@ module qph_mdio_slave
   assign req_o = req_q;
 
   `QPH_ASSERT_NEVER(
-      ReadDataLate, clk_i, rst_ni,
+      a_read_data_late, clk_i, rst_ni,
       rise && read_q && match_q && state_q == MDIO_TURN && bit_q == 4'd1 && !rsp_ready_q)
-  `QPH_ASSERT_NEVER(ReadAndWrite, clk_i, rst_ni, req_q.rd && req_q.wr)
-  `QPH_ASSERT_NEVER(DriveOutsideRead, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_read_and_write, clk_i, rst_ni, req_q.rd && req_q.wr)
+  `QPH_ASSERT_NEVER(a_drive_outside_read, clk_i, rst_ni,
                     oe_q && !(read_q && match_q && (state_q == MDIO_TURN || state_q == MDIO_DATA)))
-  `QPH_ASSERT_KNOWN(LineKnown, clk_i, rst_ni, {mdio_oe_o, mdio_o})
+  `QPH_ASSERT_KNOWN(a_line_known, clk_i, rst_ni, {mdio_oe_o, mdio_o})
 
 endmodule

@@ -65,23 +65,23 @@ module qph_mgmt
     input  timing_status_t timing_status_i,
 
     // rx domain status
-    input logic                 eq_armed_i,
-    input commit_seq_t          eq_active_seq_i,
-    input link_state_e          link_state_i,
-    input logic                 link_up_i,
-    input logic                 locked_i,
-    input logic                 phase_locked_i,
-    input link_state_e          partner_state_i,
-    input logic          [ 3:0] partner_tx_set_i,
-    input logic          [ 3:0] partner_next_set_i,
-    input logic                 partner_switch_pending_i,
-    input ebuf_fill_t           ebuf_fill_i,
-    input logic          [15:0] relink_count_i,
-    input logic          [15:0] fallback_count_i,
-    input logic          [ 7:0] link_quality_i,
-    input relink_cause_e        relink_cause_i,
-    input logic                 fallback_i,
-    input eq_adapt_status_t     eq_adapt_status_i,
+    input logic                    eq_armed_i,
+    input commit_seq_t             eq_active_seq_i,
+    input link_state_e             link_state_i,
+    input logic                    link_up_i,
+    input logic                    locked_i,
+    input logic                    phase_locked_i,
+    input link_state_e             partner_state_i,
+    input logic             [ 3:0] partner_tx_set_i,
+    input logic             [ 3:0] partner_next_set_i,
+    input logic                    partner_switch_pending_i,
+    input ebuf_fill_t              ebuf_fill_i,
+    input logic             [15:0] relink_count_i,
+    input logic             [15:0] fallback_count_i,
+    input logic             [ 7:0] link_quality_i,
+    input relink_cause_e           relink_cause_i,
+    input logic                    fallback_i,
+    input eq_adapt_status_t        eq_adapt_status_i,
 
     // rx domain running totals
     input count_t hdr_fail_count_i,
@@ -447,10 +447,10 @@ module qph_mgmt
 
   assign rsp_data = regfile_rdata | stats_rdata;
 
-  `QPH_ASSERT(StatsAlone, clk_tx_i, rst_mgmt_ni,
+  `QPH_ASSERT(a_stats_alone, clk_tx_i, rst_mgmt_ni,
               rsp_valid && stats_rdata != '0 |-> regfile_rdata == '0)
-  `QPH_ASSERT_KNOWN(MdioKnown, clk_tx_i, rst_mgmt_ni, {mdio_oe_o, mdio_o})
-  `QPH_ASSERT_KNOWN(CommitKnown, clk_tx_i, rst_mgmt_ni, thp_commit_o)
-  `QPH_ASSERT_KNOWN(EqCommitKnown, clk_rx_i, rst_rx_ni, eq_cfg_valid_o)
+  `QPH_ASSERT_KNOWN(a_mdio_known, clk_tx_i, rst_mgmt_ni, {mdio_oe_o, mdio_o})
+  `QPH_ASSERT_KNOWN(a_commit_known, clk_tx_i, rst_mgmt_ni, thp_commit_o)
+  `QPH_ASSERT_KNOWN(a_eq_commit_known, clk_rx_i, rst_rx_ni, eq_cfg_valid_o)
 
 endmodule

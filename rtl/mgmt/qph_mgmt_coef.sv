@@ -47,9 +47,9 @@ module qph_mgmt_coef
     $error("THP_TAP must be 16 registers on a 16-register boundary");
   end
 
-  localparam logic [11:0] FfeBlock = EXT_FFE_TAP[15:4];
-  localparam logic [11:0] FbBlock = EXT_FB_TAP[15:4];
-  localparam logic [11:0] ThpBlock = EXT_THP_TAP[15:4];
+  localparam logic [11:0] FFE_BLOCK = EXT_FFE_TAP[15:4];
+  localparam logic [11:0] FB_BLOCK = EXT_FB_TAP[15:4];
+  localparam logic [11:0] THP_BLOCK = EXT_THP_TAP[15:4];
 
   logic [3:0] tap;
   logic ffe_commit;
@@ -112,9 +112,9 @@ module qph_mgmt_coef
       thp_q         <= '0;
       thp_set_q     <= '0;
     end else if (req_i.wr) begin
-      if (req_i.addr[15:4] == FfeBlock) ffe_q[tap] <= ffe_tap_t'(req_i.wdata);
-      if (req_i.addr[15:4] == FbBlock) fb_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
-      if (req_i.addr[15:4] == ThpBlock) thp_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (req_i.addr[15:4] == FFE_BLOCK) ffe_q[tap] <= ffe_tap_t'(req_i.wdata);
+      if (req_i.addr[15:4] == FB_BLOCK) fb_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (req_i.addr[15:4] == THP_BLOCK) thp_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
       if (req_i.addr == EXT_FFE_MAIN_DELAY) main_delay_q <= req_i.wdata[MAIN_DELAY_W-1:0];
       if (req_i.addr == EXT_FFE_PARTNER_SET) partner_set_q <= req_i.wdata[SET_NUM_W-1:0];
       if (req_i.addr == EXT_THP_SET) thp_set_q <= req_i.wdata[SET_NUM_W-1:0];
@@ -235,9 +235,9 @@ module qph_mgmt_coef
       rdata_q <= '0;
     end else if (req_i.rd) begin
       rdata_q <= '0;
-      if (req_i.addr[15:4] == FfeBlock) rdata_q <= ffe_q[tap];
-      if (req_i.addr[15:4] == FbBlock) rdata_q[THP_TAP_W-1:0] <= fb_q[tap];
-      if (req_i.addr[15:4] == ThpBlock) rdata_q[THP_TAP_W-1:0] <= thp_q[tap];
+      if (req_i.addr[15:4] == FFE_BLOCK) rdata_q <= ffe_q[tap];
+      if (req_i.addr[15:4] == FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= fb_q[tap];
+      if (req_i.addr[15:4] == THP_BLOCK) rdata_q[THP_TAP_W-1:0] <= thp_q[tap];
       case (req_i.addr)
         EXT_FFE_MAIN_DELAY: rdata_q[MAIN_DELAY_W-1:0] <= main_delay_q;
         EXT_FFE_PARTNER_SET: rdata_q[SET_NUM_W-1:0] <= partner_set_q;
@@ -265,10 +265,10 @@ module qph_mgmt_coef
   assign restart_set_o = live_set_q;
   assign eq_cfg_o = eq_cfg_q;
 
-  `QPH_ASSERT(SkippedCommitRefused, clk_i, rst_ni,
+  `QPH_ASSERT(a_skipped_commit_refused, clk_i, rst_ni,
               !(check_q && check_skip_q) || refused_i || lost_q)
-  `QPH_ASSERT_NEVER(CommitWhileChecking, clk_i, rst_ni, thp_commit && (commit_q || check_q))
-  `QPH_ASSERT_NEVER(SeqZeroAfterCommit, clk_i, rst_ni, $past(ffe_commit)
+  `QPH_ASSERT_NEVER(a_commit_while_checking, clk_i, rst_ni, thp_commit && (commit_q || check_q))
+  `QPH_ASSERT_NEVER(a_seq_zero_after_commit, clk_i, rst_ni, $past(ffe_commit)
                     && eq_cfg_q.commit_seq == '0)
 
 endmodule

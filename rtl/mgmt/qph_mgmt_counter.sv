@@ -58,6 +58,6 @@ module qph_mgmt_counter
 
   assign count_o = count_q;
 
-  `QPH_ASSERT_KNOWN(IncrementKnown, clk_i, rst_ni, inc_q)
+  `QPH_ASSERT_KNOWN(a_increment_known, clk_i, rst_ni, inc_q)
 
 endmodule

@@ -22,10 +22,10 @@ module qph_mgmt_eq_adapt
     input  eq_adapt_status_t status_i
 );
 
-  localparam logic [11:0] LiveFfeBlock = EXT_EQ_LIVE_FFE_TAP[15:4];
-  localparam logic [11:0] LiveFbBlock = EXT_EQ_LIVE_FB_TAP[15:4];
-  localparam logic [11:0] EstBlock = EXT_EQ_EST_TAP[15:4];
-  localparam logic [11:0] OfferBlock = EXT_EQ_OFFER_TAP[15:4];
+  localparam logic [11:0] LIVE_FFE_BLOCK = EXT_EQ_LIVE_FFE_TAP[15:4];
+  localparam logic [11:0] LIVE_FB_BLOCK = EXT_EQ_LIVE_FB_TAP[15:4];
+  localparam logic [11:0] EST_BLOCK = EXT_EQ_EST_TAP[15:4];
+  localparam logic [11:0] OFFER_BLOCK = EXT_EQ_OFFER_TAP[15:4];
 
   eq_adapt_cfg_t cfg_q;
   eq_adapt_status_t status;
@@ -104,10 +104,10 @@ module qph_mgmt_eq_adapt
         end
         EXT_EQ_ERR_POWER: rdata_q <= status.err_power;
         default: begin
-          if (req_i.addr[15:4] == LiveFfeBlock) rdata_q <= status.live_ffe[tap];
-          if (req_i.addr[15:4] == LiveFbBlock) rdata_q[THP_TAP_W-1:0] <= status.live_fb[tap];
-          if (req_i.addr[15:4] == EstBlock) rdata_q <= status.est_taps[tap];
-          if (req_i.addr[15:4] == OfferBlock) rdata_q[THP_TAP_W-1:0] <= status.offer_taps[tap];
+          if (req_i.addr[15:4] == LIVE_FFE_BLOCK) rdata_q <= status.live_ffe[tap];
+          if (req_i.addr[15:4] == LIVE_FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.live_fb[tap];
+          if (req_i.addr[15:4] == EST_BLOCK) rdata_q <= status.est_taps[tap];
+          if (req_i.addr[15:4] == OFFER_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.offer_taps[tap];
         end
       endcase
     end
@@ -146,6 +146,6 @@ module qph_mgmt_eq_adapt
       .dst_updated_o(unused_updated_status)
   );
 
-  `QPH_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, {req_i.rd, req_i.wr})
+  `QPH_ASSERT_KNOWN(a_request_known, clk_i, rst_ni, {req_i.rd, req_i.wr})
 
 endmodule

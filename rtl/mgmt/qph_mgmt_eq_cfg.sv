@@ -66,7 +66,7 @@ module qph_mgmt_eq_cfg
   assign cfg_valid_o = send;
   assign live_o = live_q;
 
-  `QPH_ASSERT_NEVER(WaitAndLive, clk_i, rst_track_ni, wait_q && live_q)
-  `QPH_ASSERT(ArmedAfterSend, clk_i, rst_ni, !$past(send) || eq_armed_i)
+  `QPH_ASSERT_NEVER(a_wait_and_live, clk_i, rst_track_ni, wait_q && live_q)
+  `QPH_ASSERT(a_armed_after_send, clk_i, rst_ni, !$past(send) || eq_armed_i)
 
 endmodule

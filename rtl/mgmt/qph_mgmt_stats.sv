@@ -40,18 +40,18 @@ module qph_mgmt_stats
     input axis_status_t axis_status_i
 );
 
-  localparam int unsigned Entries = 16;
-  localparam int unsigned IndexW = $clog2(Entries);
-  localparam logic [15:0] LastStat = EXT_STAT_TX_FRAMES_LO + 16'(2 * Entries - 1);
+  localparam int unsigned ENTRIES = 16;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam logic [15:0] LAST_STAT = EXT_STAT_TX_FRAMES_LO + 16'(2 * ENTRIES - 1);
 
-  typedef logic [IndexW-1:0] index_t;
+  typedef logic [INDEX_W-1:0] index_t;
 
   client_traffic_t client_src;
   client_traffic_t client;
   rx_quality_t rx_src;
   rx_quality_t rx;
-  count_t [Entries-1:0] live;
-  count_t [Entries-1:0] bank_q;
+  count_t [ENTRIES-1:0] live;
+  count_t [ENTRIES-1:0] bank_q;
   logic [7:0] seq_q;
   prbs_ctrl_t ctrl_q;
 
@@ -169,8 +169,8 @@ module qph_mgmt_stats
   end
 
   // Decode reads
-  assign stat_hit = req_i.addr >= EXT_STAT_TX_FRAMES_LO && req_i.addr <= LastStat;
-  assign index = req_i.addr[IndexW:1];
+  assign stat_hit = req_i.addr >= EXT_STAT_TX_FRAMES_LO && req_i.addr <= LAST_STAT;
+  assign index = req_i.addr[INDEX_W:1];
   assign entry = bank_q[index];
 
   always_comb begin

@@ -147,6 +147,6 @@ module qph_mgmt_timing
   assign sel_o   = sel_q;
   assign rdata_o = rdata_q;
 
-  `QPH_ASSERT_KNOWN(TimingSelKnown, clk_i, rst_ni, sel_o)
+  `QPH_ASSERT_KNOWN(a_timing_sel_known, clk_i, rst_ni, sel_o)
 
 endmodule

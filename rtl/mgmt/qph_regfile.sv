@@ -36,19 +36,19 @@ module qph_regfile
     input counters_t  counters_i
 );
 
-  localparam int unsigned SwResetW = $clog2(SW_RESET_CYCLES + 1);
+  localparam int unsigned SW_RESET_W = $clog2(SW_RESET_CYCLES + 1);
 
   // Pages of the extended map
-  localparam logic [7:0] SettingsPage = EXT_MODE[15:8];
-  localparam logic [7:0] CoefPage = EXT_FFE_TAP[15:8];
-  localparam logic [7:0] StatusPage = EXT_LINK_STATUS[15:8];
-  localparam logic [7:0] LinkPage = EXT_LINK_CTRL[15:8];
-  localparam logic [7:0] AdaptPage = EXT_EQ_ADAPT[15:8];
+  localparam logic [7:0] SETTINGS_PAGE = EXT_MODE[15:8];
+  localparam logic [7:0] COEF_PAGE = EXT_FFE_TAP[15:8];
+  localparam logic [7:0] STATUS_PAGE = EXT_LINK_STATUS[15:8];
+  localparam logic [7:0] LINK_PAGE = EXT_LINK_CTRL[15:8];
+  localparam logic [7:0] ADAPT_PAGE = EXT_EQ_ADAPT[15:8];
 
   settings_t settings_q;
   logic [15:0] freq_lo_q;
   logic sw_reset_q;
-  logic [SwResetW-1:0] sw_count_q;
+  logic [SW_RESET_W-1:0] sw_count_q;
   logic link_ll_q;
   logic [LINK_DROPS_W-1:0] drops_seen_q;
   logic [15:0] ind_addr_q;
@@ -106,7 +106,7 @@ module qph_regfile
       sw_count_q <= '0;
     end else if (req_i.wr && req_i.addr == C22_CONTROL && req_i.wdata[15]) begin
       sw_reset_q <= 1'b1;
-      sw_count_q <= SwResetW'(SW_RESET_CYCLES - 1);
+      sw_count_q <= SW_RESET_W'(SW_RESET_CYCLES - 1);
     end else if (sw_count_q != '0) begin
       sw_count_q <= sw_count_q - 1'b1;
     end else begin
@@ -341,15 +341,15 @@ module qph_regfile
       c22_sel2_q     <= 1'b0;
     end else begin
       c22_sel2_q <= c22_sel_q;
-      local_sel_q   <= ext_q.rd && !counter_hit && ext_q.addr[15:8] != CoefPage
-          && ext_q.addr[15:8] != AdaptPage && !timing_hit;
-      coef_sel_q <= ext_q.rd && ext_q.addr[15:8] == CoefPage;
-      adapt_sel_q <= ext_q.rd && ext_q.addr[15:8] == AdaptPage;
+      local_sel_q   <= ext_q.rd && !counter_hit && ext_q.addr[15:8] != COEF_PAGE
+          && ext_q.addr[15:8] != ADAPT_PAGE && !timing_hit;
+      coef_sel_q <= ext_q.rd && ext_q.addr[15:8] == COEF_PAGE;
+      adapt_sel_q <= ext_q.rd && ext_q.addr[15:8] == ADAPT_PAGE;
       counter_sel_q <= ext_q.rd && counter_hit;
       if (ext_q.rd) begin
-        local_rdata_q  <= ext_q.addr[15:8] == SettingsPage ? settings_rdata :
-            ext_q.addr[15:8] == StatusPage ? status_rdata :
-            ext_q.addr[15:8] == LinkPage ? link_rdata : '0;
+        local_rdata_q  <= ext_q.addr[15:8] == SETTINGS_PAGE ? settings_rdata :
+            ext_q.addr[15:8] == STATUS_PAGE ? status_rdata :
+            ext_q.addr[15:8] == LINK_PAGE ? link_rdata : '0;
         counter_idx_q <= counter_idx;
         counter_high_q <= counter_high;
         counter_q <= counters_i[counter_idx];
@@ -390,9 +390,10 @@ module qph_regfile
   assign sw_reset_o  = sw_reset_q;
   assign coef_req_o  = ext_q;
 
-  `QPH_ASSERT_NEVER(AccessOverlap, clk_i, rst_ni, (req_i.rd || req_i.wr) && (rd_pipe_q != '0))
-  `QPH_ASSERT_NEVER(OneSource, clk_i, rst_ni, $countones
-                    ({c22_sel2_q, coef_sel_q, adapt_sel_q, counter_sel_q, local_sel_q, timing_sel_i}) > 1)
-  `QPH_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, {req_i.rd, req_i.wr})
+  `QPH_ASSERT_NEVER(a_access_overlap, clk_i, rst_ni, (req_i.rd || req_i.wr) && (rd_pipe_q != '0))
+  `QPH_ASSERT_NEVER(
+      a_one_source, clk_i, rst_ni, $countones
+      ({c22_sel2_q, coef_sel_q, adapt_sel_q, counter_sel_q, local_sel_q, timing_sel_i}) > 1)
+  `QPH_ASSERT_KNOWN(a_request_known, clk_i, rst_ni, {req_i.rd, req_i.wr})
 
 endmodule

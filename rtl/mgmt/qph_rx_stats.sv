@@ -103,6 +103,6 @@ module qph_rx_stats
 
   assign snap_o = '{count: counts, status: status_q};
 
-  `QPH_ASSERT_KNOWN(StatusKnown, clk_i, rst_stats_ni, status_q)
+  `QPH_ASSERT_KNOWN(a_status_known, clk_i, rst_stats_ni, status_q)
 
 endmodule

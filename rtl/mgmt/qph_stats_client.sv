@@ -16,22 +16,22 @@ module qph_stats_client
     input logic rx_dv_i,
     input logic rx_er_i,
 
-    // Events
+    // EVENTS
     input logic         frame_drop_i,
     input axis_status_t axis_status_i,
 
     output client_traffic_t traffic_o
 );
 
-  localparam int unsigned Events = 11;
+  localparam int unsigned EVENTS = 11;
 
   logic live_q;
   logic tx_en_q;
   logic tx_bad_q;
   logic rx_dv_q;
   logic rx_bad_q;
-  logic [Events-1:0] event_inc;
-  count_t [Events-1:0] counts;
+  logic [EVENTS-1:0] event_inc;
+  count_t [EVENTS-1:0] counts;
 
   // Track frames on both byte streams, and count nothing in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -50,7 +50,7 @@ module qph_stats_client
     end
   end
 
-  // Events in map order, last counter at index 0
+  // EVENTS in map order, last counter at index 0
   assign event_inc = {
     live_q && tx_en_i && !tx_en_q,
     live_q && tx_en_i,
@@ -65,7 +65,7 @@ module qph_stats_client
     live_q && axis_status_i.rx_frame_empty
   };
 
-  for (genvar i = 0; i < Events; i++) begin : g_count
+  for (genvar i = 0; i < EVENTS; i++) begin : g_count
     qph_mgmt_counter u_count (
         .clk_i     (clk_i),
         .rst_ni    (rst_stats_ni),

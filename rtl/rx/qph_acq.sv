@@ -335,13 +335,13 @@ module qph_acq
     $error("qph_acq: confirm window does not fit the block");
   end
 
-  `QPH_ASSERT_KNOWN(valid_known_a, clk_i, rst_ni, {smp_valid_o, locked_o, coarse_freq_valid_o})
-  `QPH_ASSERT_KNOWN(events_known_a, clk_i, rst_ni, {s1_hit_o, s1_miss_o, s1_lost_o})
-  `QPH_ASSERT_NEVER(locked_without_timing_a, clk_i, rst_ni, locked_o && !smp_valid_o)
-  `QPH_ASSERT(coarse_at_lock_a, clk_i, rst_ni, !coarse_freq_valid_o || !$past(locked_o))
-  `QPH_ASSERT(lock_with_coarse_a, clk_i, rst_ni, !locked_o || $past(locked_o)
+  `QPH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, {smp_valid_o, locked_o, coarse_freq_valid_o})
+  `QPH_ASSERT_KNOWN(a_events_known, clk_i, rst_ni, {s1_hit_o, s1_miss_o, s1_lost_o})
+  `QPH_ASSERT_NEVER(a_locked_without_timing, clk_i, rst_ni, locked_o && !smp_valid_o)
+  `QPH_ASSERT(a_coarse_at_lock, clk_i, rst_ni, !coarse_freq_valid_o || !$past(locked_o))
+  `QPH_ASSERT(a_lock_with_coarse, clk_i, rst_ni, !locked_o || $past(locked_o)
               || coarse_freq_valid_o)
-  `QPH_ASSERT_NEVER(lost_while_locked_a, clk_i, rst_ni, s1_lost_o && (locked_o || smp_valid_o))
-  `QPH_ASSERT_NEVER(hit_and_miss_a, clk_i, rst_ni, s1_hit_o && s1_miss_o)
+  `QPH_ASSERT_NEVER(a_lost_while_locked, clk_i, rst_ni, s1_lost_o && (locked_o || smp_valid_o))
+  `QPH_ASSERT_NEVER(a_hit_and_miss, clk_i, rst_ni, s1_hit_o && s1_miss_o)
 
 endmodule

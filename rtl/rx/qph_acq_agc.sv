@@ -125,8 +125,8 @@ module qph_acq_agc
 
   assign gain_o = gain_q;
 
-  `QPH_ASSERT_KNOWN(gain_known_a, clk_i, rst_ni, gain_q)
-  `QPH_ASSERT(gain_follows_register_a, clk_i, rst_ni, ($past(enable_i) && $past(running_q)
+  `QPH_ASSERT_KNOWN(a_gain_known, clk_i, rst_ni, gain_q)
+  `QPH_ASSERT(a_gain_follows_register, clk_i, rst_ni, ($past(enable_i) && $past(running_q)
               ) || !$past(rst_ni) || gain_q == $past(gain_i))
 
 endmodule

@@ -213,8 +213,8 @@ module qph_acq_corr
   assign corr_late_o  = corr_late_q;
   assign energy_o     = energy_out_q;
 
-  `QPH_ASSERT_KNOWN(peak_known_a, clk_i, rst_ni, peak_q)
-  `QPH_ASSERT_NEVER(peak_not_positive_a, clk_i, rst_ni, peak_q && corr_out_q <= 0)
-  `QPH_ASSERT_NEVER(peak_twice_a, clk_i, rst_ni, peak_q && $past(peak_q))
+  `QPH_ASSERT_KNOWN(a_peak_known, clk_i, rst_ni, peak_q)
+  `QPH_ASSERT_NEVER(a_peak_not_positive, clk_i, rst_ni, peak_q && corr_out_q <= 0)
+  `QPH_ASSERT_NEVER(a_peak_twice, clk_i, rst_ni, peak_q && $past(peak_q))
 
 endmodule

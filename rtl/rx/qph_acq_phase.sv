@@ -106,7 +106,7 @@ module qph_acq_phase
   assign phase_o = late_side_q[STAGES-1] ? PHASE_W'(quotient_q[STAGES-1]) :
       -PHASE_W'(quotient_q[STAGES-1]);
 
-  `QPH_ASSERT_NEVER(phase_range_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_phase_range, clk_i, rst_ni,
                     valid_o && quotient_q[STAGES-1] > quotient_t'(1 << (PHASE_F - 1)))
 
 endmodule

@@ -103,16 +103,16 @@ module qph_acq_tag
     $error("qph_acq_tag: CW_PER_SB too large for the position fields");
   end
 
-  `QPH_ASSERT_NEVER(small_sym_range_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_small_sym_range, clk_i, rst_ni,
                     tag_q.kind != SB_DATA && tag_q.sym >= SYM_W'(SMALL_LEN))
-  `QPH_ASSERT_NEVER(data_sym_range_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_data_sym_range, clk_i, rst_ni,
                     tag_q.kind == SB_DATA && tag_q.sym >= SYM_W'(DATA_LEN))
-  `QPH_ASSERT_NEVER(cw_range_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_cw_range, clk_i, rst_ni,
                     32'(tag_q.cw) >= CW_PER_SB || tag_q.cw_sym >= CW_SYM_W'(CW_SYMS))
-  `QPH_ASSERT(blk_start_place_a, clk_i, rst_ni, tag_q.blk_start == (pos_q == '0))
-  `QPH_ASSERT(sb_step_a, clk_i, rst_ni, tag_q.sb_index == $past(tag_q.sb_index)
+  `QPH_ASSERT(a_blk_start_place, clk_i, rst_ni, tag_q.blk_start == (pos_q == '0))
+  `QPH_ASSERT(a_sb_step, clk_i, rst_ni, tag_q.sb_index == $past(tag_q.sb_index)
               || tag_q.sym == '0 || $past(load_i))
-  `QPH_ASSERT(kind_place_a, clk_i, rst_ni,
+  `QPH_ASSERT(a_kind_place, clk_i, rst_ni,
               (tag_q.kind == SB_S1) == (tag_q.sb_index == '0 && tag_q.kind != SB_DATA))
 
 endmodule

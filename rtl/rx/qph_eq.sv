@@ -397,8 +397,8 @@ module qph_eq
           mode: mode_i
       };
 
-  `QPH_ASSERT_KNOWN(smp_valid_known_a, clk_i, rst_ni, smp_valid_i)
-  `QPH_ASSERT(smp_known_a, clk_i, rst_ni, !smp_valid_i || !$isunknown({smp_i, smp_tag_i}))
-  `QPH_ASSERT(eq_known_a, clk_i, rst_ni, !eq_valid_o || !$isunknown({eq_o, eq_tag_o}))
+  `QPH_ASSERT_KNOWN(a_smp_valid_known, clk_i, rst_ni, smp_valid_i)
+  `QPH_ASSERT(a_smp_known, clk_i, rst_ni, !smp_valid_i || !$isunknown({smp_i, smp_tag_i}))
+  `QPH_ASSERT(a_eq_known, clk_i, rst_ni, !eq_valid_o || !$isunknown({eq_o, eq_tag_o}))
 
 endmodule

@@ -89,7 +89,7 @@ module qph_eq_bank
   assign ffe_o = ffe_q;
   assign fb_o  = fb_q;
 
-  `QPH_ASSERT_NEVER(clear_and_load_a, clk_i, rst_ni, clear_i && load_i)
-  `QPH_ASSERT_NEVER(offer_and_update_a, clk_i, rst_ni, offer_i && (ffe_update_i || fb_update_i))
+  `QPH_ASSERT_NEVER(a_clear_and_load, clk_i, rst_ni, clear_i && load_i)
+  `QPH_ASSERT_NEVER(a_offer_and_update, clk_i, rst_ni, offer_i && (ffe_update_i || fb_update_i))
 
 endmodule

@@ -62,7 +62,7 @@ module qph_eq_coef
   end
 
   // Decide whether the armed set goes live for the symbol now entering the taps
-  assign named = psw_next_i && psw_set_i == armed_cfg_q.partner_set;
+  assign named   = psw_next_i && psw_set_i == armed_cfg_q.partner_set;
 
   // A set for the partner's running set needs no announcement
   assign running = partner_valid_i && !psw_pending_i && partner_set_i == armed_cfg_q.partner_set;
@@ -116,13 +116,13 @@ module qph_eq_coef
   assign active_commit_seq_o = active_seq_q;
   assign armed_o = armed_q;
 
-  `QPH_ASSERT_KNOWN(cfg_valid_known_a, clk_i, rst_ni, cfg_valid_i)
-  `QPH_ASSERT(cfg_known_a, clk_i, rst_ni, !cfg_valid_i || !$isunknown(cfg_i))
-  `QPH_ASSERT_KNOWN(psw_known_a, clk_i, rst_ni, {psw_next_i, psw_set_i, psw_pending_i})
-  `QPH_ASSERT_KNOWN(partner_known_a, clk_i, rst_ni, {partner_valid_i, partner_set_i})
-  `QPH_ASSERT_KNOWN(blk_start_known_a, clk_i, rst_ni, at_start)
-  `QPH_COVER(apply_named_c, clk_i, rst_ni, apply && at_start && !armed_cfg_q.apply_now)
-  `QPH_COVER(apply_running_c, clk_i, rst_ni, apply && at_start && running && !named)
-  `QPH_COVER(apply_untimed_c, clk_i, rst_ni, apply && !at_start)
+  `QPH_ASSERT_KNOWN(a_cfg_valid_known, clk_i, rst_ni, cfg_valid_i)
+  `QPH_ASSERT(a_cfg_known, clk_i, rst_ni, !cfg_valid_i || !$isunknown(cfg_i))
+  `QPH_ASSERT_KNOWN(a_psw_known, clk_i, rst_ni, {psw_next_i, psw_set_i, psw_pending_i})
+  `QPH_ASSERT_KNOWN(a_partner_known, clk_i, rst_ni, {partner_valid_i, partner_set_i})
+  `QPH_ASSERT_KNOWN(a_blk_start_known, clk_i, rst_ni, at_start)
+  `QPH_COVER(c_apply_named, clk_i, rst_ni, apply && at_start && !armed_cfg_q.apply_now)
+  `QPH_COVER(c_apply_running, clk_i, rst_ni, apply && at_start && running && !named)
+  `QPH_COVER(c_apply_untimed, clk_i, rst_ni, apply && !at_start)
 
 endmodule

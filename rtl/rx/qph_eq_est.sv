@@ -142,7 +142,7 @@ module qph_eq_est
   assign main_lag_o = main_lag_q;
   assign taps_o = taps_q;
 
-  `QPH_ASSERT_NEVER(count_range_a, clk_i, rst_ni, count_q > COUNT_W'(NUM_S2))
-  `QPH_ASSERT_NEVER(start_while_busy_a, clk_i, rst_ni, at_start && state_q != EST_IDLE)
+  `QPH_ASSERT_NEVER(a_count_range, clk_i, rst_ni, count_q > COUNT_W'(NUM_S2))
+  `QPH_ASSERT_NEVER(a_start_while_busy, clk_i, rst_ni, at_start && state_q != EST_IDLE)
 
 endmodule

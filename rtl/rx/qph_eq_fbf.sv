@@ -194,7 +194,7 @@ module qph_eq_fbf
 
   assign out_o = out_q;
 
-  `QPH_ASSERT_KNOWN(amp_known_a, clk_i, rst_ni, amp_q)
-  `QPH_ASSERT_NEVER(small_sym_range_a, clk_i, rst_ni, in_small && sym_i >= 13'(SMALL_LEN))
+  `QPH_ASSERT_KNOWN(a_amp_known, clk_i, rst_ni, amp_q)
+  `QPH_ASSERT_NEVER(a_small_sym_range, clk_i, rst_ni, in_small && sym_i >= 13'(SMALL_LEN))
 
 endmodule

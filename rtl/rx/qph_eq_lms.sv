@@ -239,7 +239,7 @@ module qph_eq_lms
   assign measure_o = measure2_q;
   assign square_o  = square_q;
 
-  `QPH_ASSERT_NEVER(train_and_track_a, clk_i, rst_ni, valid1_q && ctl1_q.train && ctl1_q.track)
-  `QPH_ASSERT_KNOWN(update_known_a, clk_i, rst_ni, {ffe_update_o, fb_update_o})
+  `QPH_ASSERT_NEVER(a_train_and_track, clk_i, rst_ni, valid1_q && ctl1_q.train && ctl1_q.track)
+  `QPH_ASSERT_KNOWN(a_update_known, clk_i, rst_ni, {ffe_update_o, fb_update_o})
 
 endmodule

@@ -46,6 +46,6 @@ module qph_eq_pilot
   assign active_o   = active;
   assign negative_o = active && state[S2_LFSR_LEN-1];
 
-  `QPH_ASSERT_KNOWN(active_known_a, clk_i, rst_ni, active)
+  `QPH_ASSERT_KNOWN(a_active_known, clk_i, rst_ni, active)
 
 endmodule

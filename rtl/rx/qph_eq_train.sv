@@ -240,10 +240,10 @@ module qph_eq_train
   assign training_o = training_q;
   assign err_power_o = err_power_q;
 
-  `QPH_ASSERT_KNOWN(mode_known_a, clk_i, rst_ni, {mode_i, restart_i})
-  `QPH_ASSERT_NEVER(offer_and_switch_a, clk_i, rst_ni, offer && switch_banks)
-  `QPH_ASSERT_NEVER(offer_without_converged_a, clk_i, rst_ni, offer_valid_q && !converged_q)
-  `QPH_COVER(offer_c, clk_i, rst_ni, offer)
-  `QPH_COVER(switch_c, clk_i, rst_ni, switch_banks)
+  `QPH_ASSERT_KNOWN(a_mode_known, clk_i, rst_ni, {mode_i, restart_i})
+  `QPH_ASSERT_NEVER(a_offer_and_switch, clk_i, rst_ni, offer && switch_banks)
+  `QPH_ASSERT_NEVER(a_offer_without_converged, clk_i, rst_ni, offer_valid_q && !converged_q)
+  `QPH_COVER(c_offer, clk_i, rst_ni, offer)
+  `QPH_COVER(c_switch, clk_i, rst_ni, switch_banks)
 
 endmodule

@@ -19,9 +19,9 @@ module qph_hdr_bch_dec (
 
   import qph_pkg::*;
 
-  localparam int unsigned CodeBitW = $clog2(HDR_CW_BITS);
-  localparam int unsigned BchLen = HDR_CW_BITS - 1;
-  localparam logic [HDR_GF_M-1:0] PolyLow = HDR_GF_POLY[HDR_GF_M-1:0];
+  localparam int unsigned CODE_BIT_W = $clog2(HDR_CW_BITS);
+  localparam int unsigned BCH_LEN = HDR_CW_BITS - 1;
+  localparam logic [HDR_GF_M-1:0] POLY_LOW = HDR_GF_POLY[HDR_GF_M-1:0];
 
   typedef logic [HDR_GF_M-1:0] hgf_t;
 
@@ -34,7 +34,7 @@ module qph_hdr_bch_dec (
 
   // Multiply by alpha
   function automatic hgf_t mul_alpha(hgf_t value);
-    return {value[HDR_GF_M-2:0], 1'b0} ^ (value[HDR_GF_M-1] ? PolyLow : '0);
+    return {value[HDR_GF_M-2:0], 1'b0} ^ (value[HDR_GF_M-1] ? POLY_LOW : '0);
   endfunction
 
   // Multiply two field elements
@@ -48,7 +48,7 @@ module qph_hdr_bch_dec (
   endfunction
 
   dec_state_e state_q;
-  logic [CodeBitW-1:0] count_q;
+  logic [CODE_BIT_W-1:0] count_q;
   hgf_t syn1_q;
   hgf_t syn3_q;
   logic parity_q;
@@ -64,7 +64,7 @@ module qph_hdr_bch_dec (
 
   logic take_bit;
   logic last_bit;
-  logic [CodeBitW-1:0] bit_index;
+  logic [CODE_BIT_W-1:0] bit_index;
   hgf_t syn1_base;
   hgf_t syn3_base;
   logic parity_base;
@@ -78,7 +78,7 @@ module qph_hdr_bch_dec (
   // Accept a code bit, restarting on the first one
   assign take_bit = bit_valid_i && (start_i || state_q == StReceive);
   assign bit_index = start_i ? '0 : count_q;
-  assign last_bit = take_bit && bit_index == CodeBitW'(HDR_CW_BITS - 1);
+  assign last_bit = take_bit && bit_index == CODE_BIT_W'(HDR_CW_BITS - 1);
   assign syn1_base = start_i ? '0 : syn1_q;
   assign syn3_base = start_i ? '0 : syn3_q;
   assign parity_base = start_i ? 1'b0 : parity_q;
@@ -89,7 +89,7 @@ module qph_hdr_bch_dec (
 
   // Test one position per cycle, highest degree first
   assign root = syn1_q != '0 && (syn1_q ^ term1_q ^ term2_q) == '0;
-  assign last_step = count_q == CodeBitW'(BchLen - 1);
+  assign last_step = count_q == CODE_BIT_W'(BCH_LEN - 1);
   assign roots_final = (root && roots_q != 2'd3) ? roots_q + 1'b1 : roots_q;
   assign ok_final = !bad_syndrome_q && roots_final == degree_q && !(parity_q && degree_q == 2'd2);
 
@@ -115,11 +115,11 @@ module qph_hdr_bch_dec (
       if (take_bit) begin
         count_q  <= bit_index + 1'b1;
         parity_q <= parity_base ^ bit_i;
-        if (bit_index < CodeBitW'(BchLen)) begin
+        if (bit_index < CODE_BIT_W'(BCH_LEN)) begin
           syn1_q <= mul_alpha(syn1_base) ^ {{(HDR_GF_M - 1) {1'b0}}, bit_i};
           syn3_q <= mul_alpha(mul_alpha(mul_alpha(syn3_base))) ^ {{(HDR_GF_M - 1) {1'b0}}, bit_i};
         end
-        if (bit_index < CodeBitW'(HDR_INFO_BITS)) begin
+        if (bit_index < CODE_BIT_W'(HDR_INFO_BITS)) begin
           info_q <= {bit_i, info_q[HDR_INFO_BITS-1:1]};
         end
         state_q <= last_bit ? StSetup : StReceive;
@@ -138,7 +138,7 @@ module qph_hdr_bch_dec (
         term2_q <= mul_alpha(mul_alpha(term2_q));
         roots_q <= roots_final;
         count_q <= count_q + 1'b1;
-        if (count_q < CodeBitW'(HDR_INFO_BITS)) begin
+        if (count_q < CODE_BIT_W'(HDR_INFO_BITS)) begin
           info_q <= {1'b0, info_q[HDR_INFO_BITS-1:1]};
         end
         if (last_step) begin
@@ -152,16 +152,16 @@ module qph_hdr_bch_dec (
   end
 
   assign busy_o = state_q != StIdle;
-  assign info_valid_o = state_q == StSearch && count_q < CodeBitW'(HDR_INFO_BITS);
+  assign info_valid_o = state_q == StSearch && count_q < CODE_BIT_W'(HDR_INFO_BITS);
   assign info_bit_o = info_q[0] ^ root;
   assign done_o = done_q;
   assign ok_o = ok_q;
   assign corrected_o = corrected_q;
 
-  `QPH_ASSERT_NEVER(BitWhileSearching, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_bit_while_searching, clk_i, rst_ni,
                     bit_valid_i && !start_i && (state_q == StSetup || state_q == StSearch))
-  `QPH_ASSERT_NEVER(BitWhileCleared, clk_i, rst_ni, clear_i && bit_valid_i && !start_i)
-  `QPH_ASSERT_NEVER(TooManyCorrections, clk_i, rst_ni, done_q && ok_q && corrected_q == 2'd3)
-  `QPH_ASSERT_KNOWN(InfoKnown, clk_i, rst_ni, info_valid_o ? info_bit_o : 1'b0)
+  `QPH_ASSERT_NEVER(a_bit_while_cleared, clk_i, rst_ni, clear_i && bit_valid_i && !start_i)
+  `QPH_ASSERT_NEVER(a_too_many_corrections, clk_i, rst_ni, done_q && ok_q && corrected_q == 2'd3)
+  `QPH_ASSERT_KNOWN(a_info_known, clk_i, rst_ni, info_valid_o ? info_bit_o : 1'b0)
 
 endmodule

@@ -19,25 +19,25 @@ module qph_hdr_receiver (
   import qph_pkg::*;
 
   // Message bits from here up to the CRC are reserved and not kept
-  localparam int unsigned FieldBits = 276;
-  localparam int unsigned CodeBitW = $clog2(HDR_CW_BITS);
-  localparam int unsigned MsgBitW = $clog2(HDR_MSG_BITS + 1);
-  localparam int unsigned SymW = $bits(eq_tag_i.sym);
-  localparam int unsigned PhsW = $bits(eq_tag_i.small_index);
-  localparam logic [HSCR_LFSR_LEN-1:0] ScrLoad = {<<{HSCR_LFSR_SEED}};
+  localparam int unsigned FIELD_BITS = 276;
+  localparam int unsigned CODE_BIT_W = $clog2(HDR_CW_BITS);
+  localparam int unsigned MSG_BIT_W = $clog2(HDR_MSG_BITS + 1);
+  localparam int unsigned SYM_W = $bits(eq_tag_i.sym);
+  localparam int unsigned PHS_W = $bits(eq_tag_i.small_index);
+  localparam logic [HSCR_LFSR_LEN-1:0] SCR_LOAD = {<<{HSCR_LFSR_SEED}};
 
   // Header symbol position
   logic hdr_sym;
-  logic [CodeBitW-1:0] bit_index;
+  logic [CODE_BIT_W-1:0] bit_index;
   logic is_first;
   logic expected;
 
   // Attempt state
   logic active_q;
   logic received_q;
-  logic [PhsW-1:0] exp_phs_q;
-  logic [CodeBitW-1:0] exp_bit_q;
-  logic [PhsW-1:0] decoded_q;
+  logic [PHS_W-1:0] exp_phs_q;
+  logic [CODE_BIT_W-1:0] exp_bit_q;
+  logic [PHS_W-1:0] decoded_q;
   logic bad_q;
   logic abort;
   logic take;
@@ -57,9 +57,9 @@ module qph_hdr_receiver (
   logic [1:0] dec_corrected;
 
   // Message assembly
-  logic [MsgBitW-1:0] msg_bit_q;
+  logic [MSG_BIT_W-1:0] msg_bit_q;
   logic [15:0] crc_q;
-  logic [FieldBits-1:0] fields_q;
+  logic [FIELD_BITS-1:0] fields_q;
   logic [15:0] crc_field_q;
   logic hdr_valid_q;
   logic hdr_fail_q;
@@ -68,9 +68,9 @@ module qph_hdr_receiver (
   logic accept;
 
   // Locate header symbols by their tag
-  assign hdr_sym = eq_valid_i && eq_tag_i.kind == SB_PHS && eq_tag_i.sym >= SymW'(GUARD_LEN) &&
-      eq_tag_i.sym < SymW'(GUARD_LEN + PILOT_LEN);
-  assign bit_index = eq_tag_i.sym[CodeBitW-1:0] - CodeBitW'(GUARD_LEN);
+  assign hdr_sym = eq_valid_i && eq_tag_i.kind == SB_PHS && eq_tag_i.sym >= SYM_W'(GUARD_LEN) &&
+      eq_tag_i.sym < SYM_W'(GUARD_LEN + PILOT_LEN);
+  assign bit_index = eq_tag_i.sym[CODE_BIT_W-1:0] - CODE_BIT_W'(GUARD_LEN);
   assign is_first = hdr_sym && locked_i && eq_tag_i.small_index == '0 && bit_index == '0;
   assign expected = hdr_sym && !received_q && eq_tag_i.small_index == exp_phs_q &&
       bit_index == exp_bit_q && !(exp_bit_q == '0 && dec_busy);
@@ -90,7 +90,7 @@ module qph_hdr_receiver (
   end
 
   assign take = is_first || (active_q && !abort && expected);
-  assign conclude = active_q && !abort && dec_done && decoded_q == PhsW'(NUM_PHS - 1);
+  assign conclude = active_q && !abort && dec_done && decoded_q == PHS_W'(NUM_PHS - 1);
 
   // Track the position of the next header bit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,7 +106,7 @@ module qph_hdr_receiver (
         active_q   <= 1'b1;
         received_q <= 1'b0;
         exp_phs_q  <= '0;
-        exp_bit_q  <= CodeBitW'(1);
+        exp_bit_q  <= CODE_BIT_W'(1);
         decoded_q  <= '0;
         bad_q      <= 1'b0;
       end else if (abort || conclude) begin
@@ -114,9 +114,9 @@ module qph_hdr_receiver (
       end else begin
         if (take) begin
           exp_bit_q <= exp_bit_q + 1'b1;
-          if (exp_bit_q == CodeBitW'(HDR_CW_BITS - 1)) begin
+          if (exp_bit_q == CODE_BIT_W'(HDR_CW_BITS - 1)) begin
             exp_phs_q  <= exp_phs_q + 1'b1;
-            received_q <= exp_phs_q == PhsW'(NUM_PHS - 1);
+            received_q <= exp_phs_q == PHS_W'(NUM_PHS - 1);
           end
         end
         if (active_q && dec_done) begin
@@ -133,9 +133,9 @@ module qph_hdr_receiver (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scr_q <= ScrLoad;
+      scr_q <= SCR_LOAD;
     end else if (is_first) begin
-      scr_q <= {ScrLoad[HSCR_LFSR_LEN-2:0], ScrLoad[HSCR_LFSR_TAP-1] ^ ScrLoad[HSCR_LFSR_LEN-1]};
+      scr_q <= {SCR_LOAD[HSCR_LFSR_LEN-2:0], SCR_LOAD[HSCR_LFSR_TAP-1] ^ SCR_LOAD[HSCR_LFSR_LEN-1]};
     end else if (take) begin
       scr_q <= {scr_q[HSCR_LFSR_LEN-2:0], scr_q[HSCR_LFSR_TAP-1] ^ scr_q[HSCR_LFSR_LEN-1]};
     end
@@ -170,10 +170,10 @@ module qph_hdr_receiver (
     end else if (dec_info_valid && active_q) begin
       msg_bit_q <= msg_bit_q + 1'b1;
       crc_q <= {crc_q[14:0], 1'b0} ^ ((dec_info_bit ^ crc_q[15]) ? CRC16_POLY : 16'h0000);
-      if (msg_bit_q < MsgBitW'(FieldBits)) begin
-        fields_q <= {dec_info_bit, fields_q[FieldBits-1:1]};
+      if (msg_bit_q < MSG_BIT_W'(FIELD_BITS)) begin
+        fields_q <= {dec_info_bit, fields_q[FIELD_BITS-1:1]};
       end
-      if (msg_bit_q >= MsgBitW'(HDR_CRC_LSB)) begin
+      if (msg_bit_q >= MSG_BIT_W'(HDR_CRC_LSB)) begin
         crc_field_q <= {dec_info_bit, crc_field_q[15:1]};
       end
     end
@@ -183,9 +183,9 @@ module qph_hdr_receiver (
   assign accept = conclude && !bad_q && dec_ok && crc_q == '0;
 
   always_comb begin
-    hdr_msg_d                = '0;
-    hdr_msg_d[FieldBits-1:0] = fields_q;
-    hdr_msg_d.crc            = crc_field_q;
+    hdr_msg_d                 = '0;
+    hdr_msg_d[FIELD_BITS-1:0] = fields_q;
+    hdr_msg_d.crc             = crc_field_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,10 +208,10 @@ module qph_hdr_receiver (
   assign phs_done_o = dec_done && dec_ok && active_q;
   assign phs_corrected_o = dec_corrected;
 
-  `QPH_ASSERT_NEVER(ValidAndFail, clk_i, rst_ni, hdr_valid_q && hdr_fail_q)
-  `QPH_ASSERT_NEVER(MessageOverrun, clk_i, rst_ni,
-                    dec_info_valid && active_q && msg_bit_q >= MsgBitW'(HDR_MSG_BITS))
-  `QPH_ASSERT(MessageComplete, clk_i, rst_ni, !conclude || msg_bit_q == MsgBitW'(HDR_MSG_BITS))
-  `QPH_ASSERT_KNOWN(SliceKnown, clk_i, rst_ni, take ? code_bit : 1'b0)
+  `QPH_ASSERT_NEVER(a_valid_and_fail, clk_i, rst_ni, hdr_valid_q && hdr_fail_q)
+  `QPH_ASSERT_NEVER(a_message_overrun, clk_i, rst_ni,
+                    dec_info_valid && active_q && msg_bit_q >= MSG_BIT_W'(HDR_MSG_BITS))
+  `QPH_ASSERT(a_message_complete, clk_i, rst_ni, !conclude || msg_bit_q == MSG_BIT_W'(HDR_MSG_BITS))
+  `QPH_ASSERT_KNOWN(a_slice_known, clk_i, rst_ni, take ? code_bit : 1'b0)
 
 endmodule

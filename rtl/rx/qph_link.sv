@@ -71,15 +71,15 @@ module qph_link #(
 
   import qph_pkg::*;
 
-  localparam logic [6:0] PhaseLimit = 7'd65;
-  localparam int unsigned SlotW = 2;
-  localparam int unsigned Slots = 1 << SlotW;
-  localparam int unsigned LoudW = 9;
-  localparam ffe_out_t LoudLevel = ffe_out_t'(2 << FFE_OUT_F);
-  localparam logic [LoudW-1:0] LoudMin = LoudW'(256);
-  localparam int unsigned ErrorW = 13;
-  localparam logic [ErrorW-1:0] FailWeight = ErrorW'(32);
-  localparam logic [ErrorW-1:0] ErrorMax = ErrorW'(255 << 4);
+  localparam logic [6:0] PHASE_LIMIT = 7'd65;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned LOUD_W = 9;
+  localparam ffe_out_t LOUD_LEVEL = ffe_out_t'(2 << FFE_OUT_F);
+  localparam logic [LOUD_W-1:0] LOUD_MIN = LOUD_W'(256);
+  localparam int unsigned ERROR_W = 13;
+  localparam logic [ERROR_W-1:0] FAIL_WEIGHT = ERROR_W'(32);
+  localparam logic [ERROR_W-1:0] ERROR_MAX = ERROR_W'(255 << 4);
 
   if (CW_PER_SB < 1 || CW_PER_SB > 8) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
@@ -114,15 +114,15 @@ module qph_link #(
   // Silent codewords
   logic data_sym;
   logic loud;
-  logic [SlotW-1:0] slot;
+  logic [SLOT_W-1:0] slot;
   logic sym_valid_q;
   logic sym_first_q;
   logic sym_last_q;
   logic sym_loud_q;
-  logic [SlotW-1:0] sym_slot_q;
-  logic [LoudW-1:0] loud_count_q;
-  logic [LoudW-1:0] loud_count_d;
-  logic [Slots-1:0] silent_q;
+  logic [SLOT_W-1:0] sym_slot_q;
+  logic [LOUD_W-1:0] loud_count_q;
+  logic [LOUD_W-1:0] loud_count_d;
+  logic [SLOTS-1:0] silent_q;
   logic cw_silent;
   logic cw_bad;
 
@@ -134,9 +134,9 @@ module qph_link #(
   logic [7:0] cw_run_q;
 
   // Link quality
-  logic [ErrorW-1:0] error_sum_q;
-  logic [ErrorW-1:0] error_step;
-  logic [ErrorW-1:0] error_sum;
+  logic [ERROR_W-1:0] error_sum_q;
+  logic [ERROR_W-1:0] error_step;
+  logic [ERROR_W-1:0] error_sum;
   logic [7:0] quality_d;
   logic [7:0] quality_q;
   logic quality_low_q;
@@ -189,8 +189,8 @@ module qph_link #(
 
   // Find silent codewords by their count of symbols at 2 or more in magnitude
   assign data_sym = eq_valid_i && eq_tag_i.kind == SB_DATA;
-  assign loud = eq_i >= LoudLevel || eq_i <= -LoudLevel;
-  assign slot = SlotW'(eq_tag_i.sb_index * CW_PER_SB) + SlotW'(eq_tag_i.cw);
+  assign loud = eq_i >= LOUD_LEVEL || eq_i <= -LOUD_LEVEL;
+  assign slot = SLOT_W'(eq_tag_i.sb_index * CW_PER_SB) + SLOT_W'(eq_tag_i.cw);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,9 +211,9 @@ module qph_link #(
   always_comb begin
     loud_count_d = loud_count_q;
     if (sym_first_q) begin
-      loud_count_d = LoudW'(sym_loud_q);
-    end else if (loud_count_q < LoudMin) begin
-      loud_count_d = loud_count_q + LoudW'(sym_loud_q);
+      loud_count_d = LOUD_W'(sym_loud_q);
+    end else if (loud_count_q < LOUD_MIN) begin
+      loud_count_d = loud_count_q + LOUD_W'(sym_loud_q);
     end
   end
 
@@ -234,7 +234,7 @@ module qph_link #(
           silent_q[cw_num_lsb_i] <= 1'b0;
         end
         if (sym_valid_q && sym_last_q) begin
-          silent_q[sym_slot_q] <= loud_count_d < LoudMin;
+          silent_q[sym_slot_q] <= loud_count_d < LOUD_MIN;
         end
       end
     end
@@ -324,8 +324,8 @@ module qph_link #(
   end
 
   // Sum corrections and failures of the codewords released in each block
-  assign error_step = cw_bad ? FailWeight : ErrorW'(cw_corrected_i);
-  assign error_sum  = (error_sum_q >= ErrorMax) ? ErrorMax : error_sum_q;
+  assign error_step = cw_bad ? FAIL_WEIGHT : ERROR_W'(cw_corrected_i);
+  assign error_sum  = (error_sum_q >= ERROR_MAX) ? ERROR_MAX : error_sum_q;
   assign quality_d  = 8'hFF - 8'(error_sum >> 4);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,7 +341,7 @@ module qph_link #(
         error_sum_q   <= cw_valid_i ? error_step : '0;
         quality_q     <= quality_d;
         quality_low_q <= quality_d < quality_threshold_i;
-      end else if (cw_valid_i && error_sum_q < ErrorMax) begin
+      end else if (cw_valid_i && error_sum_q < ERROR_MAX) begin
         error_sum_q <= error_sum_q + error_step;
       end
     end
@@ -420,7 +420,7 @@ module qph_link #(
   assign psw_pending_o = psw_count_q != '0;
   assign psw_next_o = psw_count_q == 4'd1;
   assign psw_set_o = psw_set_q;
-  assign phase_valid_o = hdr_valid && hdr_msg.phase65 < PhaseLimit;
+  assign phase_valid_o = hdr_valid && hdr_msg.phase65 < PHASE_LIMIT;
   assign phase65_o = hdr_msg.phase65;
   assign partner_state_o = partner_state_q;
   assign partner_tx_set_o = partner_tx_set_q;
@@ -431,7 +431,7 @@ module qph_link #(
   assign hdr_good_count_o = good_count_q;
   assign hdr_corrected_count_o = corrected_count_q;
 
-  `QPH_ASSERT_KNOWN(TagKnown, clk_i, rst_ni, eq_valid_i ? eq_tag_i : '0)
-  `QPH_ASSERT_KNOWN(CountdownKnown, clk_i, rst_ni, psw_count_q)
+  `QPH_ASSERT_KNOWN(a_tag_known, clk_i, rst_ni, eq_valid_i ? eq_tag_i : '0)
+  `QPH_ASSERT_KNOWN(a_countdown_known, clk_i, rst_ni, psw_count_q)
 
 endmodule

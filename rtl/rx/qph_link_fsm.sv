@@ -306,12 +306,13 @@ module qph_link_fsm (
   assign fallback_count_o = fallback_count_q;
   assign relink_cause_o = cause_q;
 
-  `QPH_ASSERT_NEVER(FallbackOutsideData, clk_i, rst_ni, fallback_q != FB_IDLE && state_q != LS_DATA)
-  `QPH_ASSERT_NEVER(LoadOutsideOffer, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_fallback_outside_data, clk_i, rst_ni,
+                    fallback_q != FB_IDLE && state_q != LS_DATA)
+  `QPH_ASSERT_NEVER(a_load_outside_offer, clk_i, rst_ni,
                     load && !(state_q == LS_OFFER || state_q == LS_DATA))
   `QPH_ASSERT(
-      NoSkipFromS1Only, clk_i, rst_ni,
+      a_no_skip_from_s1_only, clk_i, rst_ni,
       !(auto_start_i && state_q == LS_S1_ONLY) || state_d == LS_S1_ONLY || state_d == LS_TRAIN)
-  `QPH_ASSERT_KNOWN(StateKnown, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
+  `QPH_ASSERT_KNOWN(a_state_known, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
 
 endmodule

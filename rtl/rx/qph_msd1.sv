@@ -191,14 +191,14 @@ module qph_msd1
       .rd_data_o      (l2_rd_data_o)
   );
 
-  `QPH_ASSERT_KNOWN(eq_valid_known_a, clk_i, rst_ni, eq_valid_i)
-  `QPH_ASSERT(eq_known_a, clk_i, rst_ni, !eq_valid_i || !$isunknown({eq_i, eq_tag_i}))
-  `QPH_ASSERT(cw_sym_range_a, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < 10'(CW_SYMS))
-  `QPH_ASSERT(cw_range_a, clk_i, rst_ni, !is_data || 32'(eq_tag_i.cw) < CW_PER_SB)
-  `QPH_ASSERT(point_order_a, clk_i, rst_ni, !emit || point == '0 || point == last_point_q + 1'b1)
-  `QPH_ASSERT(pair_in_codeword_a, clk_i, rst_ni, !(sym_valid_q && second && open_q) || pair_ok)
-  `QPH_ASSERT(hb_known_a, clk_i, rst_ni, !hb_valid_o || !$isunknown
+  `QPH_ASSERT_KNOWN(a_eq_valid_known, clk_i, rst_ni, eq_valid_i)
+  `QPH_ASSERT(a_eq_known, clk_i, rst_ni, !eq_valid_i || !$isunknown({eq_i, eq_tag_i}))
+  `QPH_ASSERT(a_cw_sym_range, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < 10'(CW_SYMS))
+  `QPH_ASSERT(a_cw_range, clk_i, rst_ni, !is_data || 32'(eq_tag_i.cw) < CW_PER_SB)
+  `QPH_ASSERT(a_point_order, clk_i, rst_ni, !emit || point == '0 || point == last_point_q + 1'b1)
+  `QPH_ASSERT(a_pair_in_codeword, clk_i, rst_ni, !(sym_valid_q && second && open_q) || pair_ok)
+  `QPH_ASSERT(a_hb_known, clk_i, rst_ni, !hb_valid_o || !$isunknown
               ({hb_bits_o, hb_first_o, hb_last_o, hb_tag_o, hb_slot_o}))
-  `QPH_COVER(codeword_done_c, clk_i, rst_ni, hb_valid_o && hb_last_o)
+  `QPH_COVER(c_codeword_done, clk_i, rst_ni, hb_valid_o && hb_last_o)
 
 endmodule

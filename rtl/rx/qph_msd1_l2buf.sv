@@ -157,17 +157,17 @@ module qph_msd1_l2buf
     end
   end
 
-  `QPH_ASSERT_NEVER(fifo_overflow_a, clk_i, rst_ni, push && !pop && fifo_count_q == 2'(FIFO_DEPTH))
-  `QPH_ASSERT(wr_pair_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_fifo_overflow, clk_i, rst_ni, push && !pop && fifo_count_q == 2'(FIFO_DEPTH))
+  `QPH_ASSERT(a_wr_pair, clk_i, rst_ni,
               !push || (even_slot_q == wr_slot_i && even_point_q == wr_point_i - 1'b1))
-  `QPH_ASSERT(wr_range_a, clk_i, rst_ni,
+  `QPH_ASSERT(a_wr_range, clk_i, rst_ni,
               !wr_valid_i || (wr_slot_i < 2'(NUM_SLOTS) && wr_point_i <= LAST_POINT))
-  `QPH_ASSERT_NEVER(slot_overwrite_a, clk_i, rst_ni, wr_valid_i && unread_q[wr_slot_i])
-  `QPH_ASSERT_NEVER(read_incomplete_a, clk_i, rst_ni, rd_en_i && !unread_q[rd_slot_i])
-  `QPH_ASSERT(rd_range_a, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_slot_overwrite, clk_i, rst_ni, wr_valid_i && unread_q[wr_slot_i])
+  `QPH_ASSERT_NEVER(a_read_incomplete, clk_i, rst_ni, rd_en_i && !unread_q[rd_slot_i])
+  `QPH_ASSERT(a_rd_range, clk_i, rst_ni,
               !rd_en_i || (rd_slot_i < 2'(NUM_SLOTS) && rd_point_i <= LAST_POINT))
-  `QPH_ASSERT(rd_odd_follows_even_a, clk_i, rst_ni, !(rd_en_i && rd_point_i[0]) || rd_pair_ok)
-  `QPH_ASSERT_NEVER(rd_delayed_a, clk_i, rst_ni, rd_word && !(ram_en && !ram_we))
-  `QPH_ASSERT(rd_data_known_a, clk_i, rst_ni, !out_valid_q || !$isunknown(rd_data_o))
+  `QPH_ASSERT(a_rd_odd_follows_even, clk_i, rst_ni, !(rd_en_i && rd_point_i[0]) || rd_pair_ok)
+  `QPH_ASSERT_NEVER(a_rd_delayed, clk_i, rst_ni, rd_word && !(ram_en && !ram_we))
+  `QPH_ASSERT(a_rd_data_known, clk_i, rst_ni, !out_valid_q || !$isunknown(rd_data_o))
 
 endmodule

@@ -401,12 +401,12 @@ module qph_timing
   assign dd_valid_o  = dd_valid;
   assign dd_o        = dd;
 
-  `QPH_ASSERT_KNOWN(freq_known_a, clk_i, rst_ni, {freq_q, lock_q, lost_q, gear_q})
-  `QPH_ASSERT(hold_word_a, clk_i, rst_ni, !($past(loop_hold_i) && $past(rst_ni)) || freq_q == $past
+  `QPH_ASSERT_KNOWN(a_freq_known, clk_i, rst_ni, {freq_q, lock_q, lost_q, gear_q})
+  `QPH_ASSERT(a_hold_word, clk_i, rst_ni, !($past(loop_hold_i) && $past(rst_ni)) || freq_q == $past
               (freq_hold_i))
-  `QPH_ASSERT(lock_closed_a, clk_i, rst_ni, !lock_q || $past(closed))
-  `QPH_ASSERT_NEVER(wait_overrun_a, clk_i, rst_ni, dd_wait_q && dd_valid)
-  `QPH_ASSERT_NEVER(gear_range_a, clk_i, rst_ni, gear_q > LAST_GEAR)
-  `QPH_ASSERT_NEVER(lost_with_lock_a, clk_i, rst_ni, lost_q && lock_q)
+  `QPH_ASSERT(a_lock_closed, clk_i, rst_ni, !lock_q || $past(closed))
+  `QPH_ASSERT_NEVER(a_wait_overrun, clk_i, rst_ni, dd_wait_q && dd_valid)
+  `QPH_ASSERT_NEVER(a_gear_range, clk_i, rst_ni, gear_q > LAST_GEAR)
+  `QPH_ASSERT_NEVER(a_lost_with_lock, clk_i, rst_ni, lost_q && lock_q)
 
 endmodule

@@ -179,8 +179,8 @@ module qph_timing_dd
   assign dd_valid_o = out_valid_q;
   assign dd_o       = out_q;
 
-  `QPH_ASSERT_KNOWN(dd_valid_known_a, clk_i, rst_ni, dd_valid_o)
-  `QPH_ASSERT_NEVER(dd_range_a, clk_i, rst_ni, dd_valid_o && dd_o == ted_t'(1 << (TED_W - 1)))
-  `QPH_ASSERT_NEVER(dd_spacing_a, clk_i, rst_ni, dd_valid_o && $past(dd_valid_o))
+  `QPH_ASSERT_KNOWN(a_dd_valid_known, clk_i, rst_ni, dd_valid_o)
+  `QPH_ASSERT_NEVER(a_dd_range, clk_i, rst_ni, dd_valid_o && dd_o == ted_t'(1 << (TED_W - 1)))
+  `QPH_ASSERT_NEVER(a_dd_spacing, clk_i, rst_ni, dd_valid_o && $past(dd_valid_o))
 
 endmodule

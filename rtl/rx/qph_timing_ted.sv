@@ -234,7 +234,7 @@ module qph_timing_ted
   assign ted_valid_o = out_valid_q;
   assign ted_o       = ted_q;
 
-  `QPH_ASSERT_NEVER(pilot_while_busy_a, clk_i, rst_ni, judged_q && busy_q)
-  `QPH_ASSERT_NEVER(ted_range_a, clk_i, rst_ni, ted_valid_o && ted_o == ted_t'(1 << (TED_W - 1)))
+  `QPH_ASSERT_NEVER(a_pilot_while_busy, clk_i, rst_ni, judged_q && busy_q)
+  `QPH_ASSERT_NEVER(a_ted_range, clk_i, rst_ni, ted_valid_o && ted_o == ted_t'(1 << (TED_W - 1)))
 
 endmodule

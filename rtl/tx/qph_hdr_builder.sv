@@ -4,51 +4,51 @@
 
 module qph_hdr_builder #(
     // Message bits from here up to the CRC are always zero
-    localparam int unsigned FieldBits = 276
+    localparam int unsigned FIELD_BITS = 276
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 blk_start_i,
-    input  logic [FieldBits-1:0] fields_i,
-    input  logic                 phs_active_i,
-    output logic                 hdr_bit_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  blk_start_i,
+    input  logic [FIELD_BITS-1:0] fields_i,
+    input  logic                  phs_active_i,
+    output logic                  hdr_bit_o
 );
 
   import qph_pkg::*;
 
-  localparam int unsigned CrcBits = 9;
-  localparam int unsigned CrcSteps = HDR_CRC_LSB / CrcBits;
-  localparam int unsigned FieldChunks = (FieldBits + CrcBits - 1) / CrcBits;
-  localparam int unsigned CrcStepW = $clog2(CrcSteps);
-  localparam int unsigned MsgBitW = $clog2(HDR_MSG_BITS + 1);
-  localparam int unsigned CodeBitW = $clog2(HDR_CW_BITS);
-  localparam int unsigned ParityBits = HDR_CW_BITS - 1 - HDR_INFO_BITS;
-  localparam logic [ParityBits-1:0] GenLow = HDR_BCH_GEN[ParityBits-1:0];
-  localparam logic [HSCR_LFSR_LEN-1:0] ScrLoad = {<<{HSCR_LFSR_SEED}};
+  localparam int unsigned CRC_BITS = 9;
+  localparam int unsigned CRC_STEPS = HDR_CRC_LSB / CRC_BITS;
+  localparam int unsigned FIELD_CHUNKS = (FIELD_BITS + CRC_BITS - 1) / CRC_BITS;
+  localparam int unsigned CRC_STEP_W = $clog2(CRC_STEPS);
+  localparam int unsigned MSG_BIT_W = $clog2(HDR_MSG_BITS + 1);
+  localparam int unsigned CODE_BIT_W = $clog2(HDR_CW_BITS);
+  localparam int unsigned PARITY_BITS = HDR_CW_BITS - 1 - HDR_INFO_BITS;
+  localparam logic [PARITY_BITS-1:0] GEN_LOW = HDR_BCH_GEN[PARITY_BITS-1:0];
+  localparam logic [HSCR_LFSR_LEN-1:0] SCR_LOAD = {<<{HSCR_LFSR_SEED}};
 
-  if (HDR_CRC_LSB % CrcBits != 0) begin : g_crc_chunk_check
+  if (HDR_CRC_LSB % CRC_BITS != 0) begin : g_crc_chunk_check
     $error("CRC chunk width must divide the CRC span");
   end
 
   // Advance the CRC register by one chunk, bit 0 first
-  function automatic logic [15:0] crc_update(logic [15:0] crc, logic [CrcBits-1:0] bits);
+  function automatic logic [15:0] crc_update(logic [15:0] crc, logic [CRC_BITS-1:0] bits);
     logic [15:0] value;
     value = crc;
-    for (int i = 0; i < CrcBits; i++) begin
+    for (int i = 0; i < CRC_BITS; i++) begin
       value = {value[14:0], 1'b0} ^ ((bits[i] ^ value[15]) ? CRC16_POLY : 16'h0000);
     end
     return value;
   endfunction
 
-  logic [FieldBits-1:0] fields_q;
+  logic [FIELD_BITS-1:0] fields_q;
   logic [15:0] crc_q;
   logic crc_busy_q;
-  logic [CrcStepW-1:0] crc_step_q;
-  logic [FieldChunks*CrcBits-1:0] crc_feed;
-  logic [CrcBits-1:0] crc_chunk;
-  logic [MsgBitW-1:0] msg_bit_q;
-  logic [CodeBitW-1:0] code_bit_q;
-  logic [ParityBits-1:0] parity_q;
+  logic [CRC_STEP_W-1:0] crc_step_q;
+  logic [FIELD_CHUNKS*CRC_BITS-1:0] crc_feed;
+  logic [CRC_BITS-1:0] crc_chunk;
+  logic [MSG_BIT_W-1:0] msg_bit_q;
+  logic [CODE_BIT_W-1:0] code_bit_q;
+  logic [PARITY_BITS-1:0] parity_q;
   logic even_q;
   logic [HSCR_LFSR_LEN-1:0] scr_q;
   logic info_bit;
@@ -58,27 +58,27 @@ module qph_hdr_builder #(
   logic parity_fb;
 
   // Select the chunk that the CRC takes this cycle
-  assign crc_feed = {{(FieldChunks * CrcBits - FieldBits) {1'b0}}, fields_q};
+  assign crc_feed = {{(FIELD_CHUNKS * CRC_BITS - FIELD_BITS) {1'b0}}, fields_q};
   always_comb begin
     crc_chunk = '0;
-    if (crc_step_q < CrcStepW'(FieldChunks)) begin
-      crc_chunk = crc_feed[crc_step_q*CrcBits+:CrcBits];
+    if (crc_step_q < CRC_STEP_W'(FIELD_CHUNKS)) begin
+      crc_chunk = crc_feed[crc_step_q*CRC_BITS+:CRC_BITS];
     end
   end
 
   // Pick the code bit of the current header symbol
-  assign info_bit = code_bit_q < CodeBitW'(HDR_INFO_BITS);
-  assign in_crc = msg_bit_q >= MsgBitW'(HDR_CRC_LSB);
+  assign info_bit = code_bit_q < CODE_BIT_W'(HDR_INFO_BITS);
+  assign in_crc = msg_bit_q >= MSG_BIT_W'(HDR_CRC_LSB);
   assign msg_bit = in_crc ? crc_q[15] : fields_q[0];
-  assign parity_fb = msg_bit ^ parity_q[ParityBits-1];
+  assign parity_fb = msg_bit ^ parity_q[PARITY_BITS-1];
 
   always_comb begin
     if (info_bit) begin
       code_bit = msg_bit;
-    end else if (code_bit_q == CodeBitW'(HDR_CW_BITS - 1)) begin
+    end else if (code_bit_q == CODE_BIT_W'(HDR_CW_BITS - 1)) begin
       code_bit = even_q;
     end else begin
-      code_bit = parity_q[ParityBits-1];
+      code_bit = parity_q[PARITY_BITS-1];
     end
   end
 
@@ -99,12 +99,12 @@ module qph_hdr_builder #(
     end else if (crc_busy_q) begin
       crc_q      <= crc_update(crc_q, crc_chunk);
       crc_step_q <= crc_step_q + 1'b1;
-      crc_busy_q <= crc_step_q != CrcStepW'(CrcSteps - 1);
+      crc_busy_q <= crc_step_q != CRC_STEP_W'(CRC_STEPS - 1);
     end else if (phs_active_i && info_bit) begin
       if (in_crc) begin
         crc_q <= {crc_q[14:0], 1'b0};
       end else begin
-        fields_q <= {1'b0, fields_q[FieldBits-1:1]};
+        fields_q <= {1'b0, fields_q[FIELD_BITS-1:1]};
       end
     end
   end
@@ -116,23 +116,23 @@ module qph_hdr_builder #(
       code_bit_q <= '0;
       parity_q   <= '0;
       even_q     <= 1'b0;
-      scr_q      <= ScrLoad;
+      scr_q      <= SCR_LOAD;
     end else if (blk_start_i) begin
       msg_bit_q  <= '0;
       code_bit_q <= '0;
       parity_q   <= '0;
       even_q     <= 1'b0;
-      scr_q      <= ScrLoad;
+      scr_q      <= SCR_LOAD;
     end else if (phs_active_i) begin
       code_bit_q <= code_bit_q + 1'b1;
       scr_q      <= {scr_q[HSCR_LFSR_LEN-2:0], scr_q[HSCR_LFSR_TAP-1] ^ scr_q[HSCR_LFSR_LEN-1]};
       if (info_bit) begin
         msg_bit_q <= msg_bit_q + 1'b1;
-        parity_q  <= {parity_q[ParityBits-2:0], 1'b0} ^ (parity_fb ? GenLow : '0);
+        parity_q  <= {parity_q[PARITY_BITS-2:0], 1'b0} ^ (parity_fb ? GEN_LOW : '0);
       end else begin
-        parity_q <= {parity_q[ParityBits-2:0], 1'b0};
+        parity_q <= {parity_q[PARITY_BITS-2:0], 1'b0};
       end
-      if (code_bit_q == CodeBitW'(HDR_CW_BITS - 1)) begin
+      if (code_bit_q == CODE_BIT_W'(HDR_CW_BITS - 1)) begin
         even_q <= 1'b0;
       end else begin
         even_q <= even_q ^ code_bit;
@@ -140,10 +140,10 @@ module qph_hdr_builder #(
     end
   end
 
-  `QPH_ASSERT_NEVER(CrcReadyBeforeHeader, clk_i, rst_ni, crc_busy_q && phs_active_i)
-  `QPH_ASSERT_NEVER(MessageOverrun, clk_i, rst_ni,
-                    phs_active_i && info_bit && msg_bit_q >= MsgBitW'(HDR_MSG_BITS))
-  `QPH_ASSERT_NEVER(StartMidCodeword, clk_i, rst_ni, blk_start_i && code_bit_q != '0)
-  `QPH_ASSERT_KNOWN(HeaderBitKnown, clk_i, rst_ni, phs_active_i ? hdr_bit_o : 1'b0)
+  `QPH_ASSERT_NEVER(a_crc_ready_before_header, clk_i, rst_ni, crc_busy_q && phs_active_i)
+  `QPH_ASSERT_NEVER(a_message_overrun, clk_i, rst_ni,
+                    phs_active_i && info_bit && msg_bit_q >= MSG_BIT_W'(HDR_MSG_BITS))
+  `QPH_ASSERT_NEVER(a_start_mid_codeword, clk_i, rst_ni, blk_start_i && code_bit_q != '0)
+  `QPH_ASSERT_KNOWN(a_header_bit_known, clk_i, rst_ni, phs_active_i ? hdr_bit_o : 1'b0)
 
 endmodule

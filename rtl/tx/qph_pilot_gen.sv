@@ -16,8 +16,8 @@ module qph_pilot_gen (
   import qph_pkg::*;
 
   // The register holds r[0] in bit 0, so the seed goes in bit-reversed
-  localparam logic [S1_LFSR_LEN-1:0] S1Load = {<<{S1_LFSR_SEED}};
-  localparam logic [S2_LFSR_LEN-1:0] S2Load = {<<{S2_LFSR_SEED}};
+  localparam logic [S1_LFSR_LEN-1:0] S1_LOAD = {<<{S1_LFSR_SEED}};
+  localparam logic [S2_LFSR_LEN-1:0] S2_LOAD = {<<{S2_LFSR_SEED}};
 
   logic [S1_LFSR_LEN-1:0] s1_q;
   logic [S2_LFSR_LEN-1:0] s2_q;
@@ -25,9 +25,9 @@ module qph_pilot_gen (
   // Step or restart the S1 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q <= S1Load;
+      s1_q <= S1_LOAD;
     end else if (s1_restart_i) begin
-      s1_q <= S1Load;
+      s1_q <= S1_LOAD;
     end else if (s1_step_i) begin
       s1_q <= {s1_q[S1_LFSR_LEN-2:0], s1_q[S1_LFSR_TAP-1] ^ s1_q[S1_LFSR_LEN-1]};
     end
@@ -36,9 +36,9 @@ module qph_pilot_gen (
   // Step or restart the S2 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_q <= S2Load;
+      s2_q <= S2_LOAD;
     end else if (s2_restart_i) begin
-      s2_q <= S2Load;
+      s2_q <= S2_LOAD;
     end else if (s2_step_i) begin
       s2_q <= {s2_q[S2_LFSR_LEN-2:0], s2_q[S2_LFSR_TAP-1] ^ s2_q[S2_LFSR_LEN-1]};
     end
@@ -47,7 +47,7 @@ module qph_pilot_gen (
   assign s1_bit_o = s1_q[0];
   assign s2_bit_o = s2_q[0];
 
-  `QPH_ASSERT_NEVER(S1NotStuck, clk_i, rst_ni, s1_q == '0)
-  `QPH_ASSERT_NEVER(S2NotStuck, clk_i, rst_ni, s2_q == '0)
+  `QPH_ASSERT_NEVER(a_s1_not_stuck, clk_i, rst_ni, s1_q == '0)
+  `QPH_ASSERT_NEVER(a_s2_not_stuck, clk_i, rst_ni, s2_q == '0)
 
 endmodule

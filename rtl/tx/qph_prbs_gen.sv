@@ -20,13 +20,13 @@ module qph_prbs_gen
     input  logic                       pay_blk_first_i
 );
 
-  localparam int unsigned PointBits = L1_BITS + L2_BITS;
+  localparam int unsigned POINT_BITS = L1_BITS + L2_BITS;
 
   prbs_hist_t hist_q;
   prbs_hist_t hist_d;
   logic active_q;
   logic active;
-  logic [PointBits-1:0] prbs_bits;
+  logic [POINT_BITS-1:0] prbs_bits;
 
   // Switch modes only at the first point of a block
   assign active = pay_take_i && pay_blk_first_i ? enable_i : active_q;
@@ -39,7 +39,7 @@ module qph_prbs_gen
   // Show the next seven bits, first in bit 0. hist_q[k] is the bit sent k + 1
   // bits ago, so every bit of the group depends only on the history.
   always_comb begin
-    for (int i = 0; i < PointBits; i++) begin
+    for (int i = 0; i < POINT_BITS; i++) begin
       prbs_bits[i] = hist_q[PRBS_TAP-1-i] ^ hist_q[PRBS_LEN-1-i];
     end
   end
@@ -49,8 +49,8 @@ module qph_prbs_gen
     hist_d = hist_q;
     if (pay_take_i && active) begin
       if (pay_take7_i) begin
-        hist_d = {hist_q[PRBS_LEN-1-PointBits:0], 7'(0)};
-        for (int i = 0; i < PointBits; i++) hist_d[PointBits-1-i] = prbs_bits[i];
+        hist_d = {hist_q[PRBS_LEN-1-POINT_BITS:0], 7'(0)};
+        for (int i = 0; i < POINT_BITS; i++) hist_d[POINT_BITS-1-i] = prbs_bits[i];
       end else begin
         hist_d = {hist_q[PRBS_LEN-1-L2_BITS:0], 3'(0)};
         for (int i = 0; i < L2_BITS; i++) hist_d[L2_BITS-1-i] = prbs_bits[i];

@@ -46,15 +46,15 @@ module qph_tx_framer #(
 
   import qph_pkg::*;
 
-  localparam int unsigned SymW = $clog2(SMALL_LEN);
-  localparam int unsigned CwSymW = $clog2(CW_SYMS);
-  localparam int unsigned SbW = $clog2(NUM_SUBBLOCKS);
-  localparam int unsigned CwW = 3;
-  localparam int unsigned ReqStart = SMALL_LEN - TX_DATA_LEAD;
-  localparam int unsigned PhaseStep = phase65_step(CW_PER_SB);
-  localparam int unsigned FieldBits = 276;
+  localparam int unsigned SYM_W = $clog2(SMALL_LEN);
+  localparam int unsigned CW_SYM_W = $clog2(CW_SYMS);
+  localparam int unsigned SB_W = $clog2(NUM_SUBBLOCKS);
+  localparam int unsigned CW_W = 3;
+  localparam int unsigned REQ_START = SMALL_LEN - TX_DATA_LEAD;
+  localparam int unsigned PHASE_STEP = phase65_step(CW_PER_SB);
+  localparam int unsigned FIELD_BITS = 276;
 
-  if (CW_PER_SB < 1 || CW_PER_SB > (1 << CwW)) begin : g_cw_check
+  if (CW_PER_SB < 1 || CW_PER_SB > (1 << CW_W)) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
   end
   if (TX_DATA_LEAD < 1 || TX_DATA_LEAD >= SMALL_LEN) begin : g_lead_check
@@ -62,32 +62,32 @@ module qph_tx_framer #(
   end
 
   // Map a bit to plus or minus the amplitude, saturated to the DAC range
-  localparam amp_t AmpPosMax = amp_t'(2 ** (DAC_W - 1) - 1);
-  localparam amp_t AmpNegMax = amp_t'(2 ** (DAC_W - 1));
+  localparam amp_t AMP_POS_MAX = amp_t'(2 ** (DAC_W - 1) - 1);
+  localparam amp_t AMP_NEG_MAX = amp_t'(2 ** (DAC_W - 1));
 
   function automatic dac_word_t pam2(logic bit_value, amp_t amp);
     amp_t level;
     if (bit_value) begin
-      level = (amp > AmpNegMax) ? AmpNegMax : amp;
+      level = (amp > AMP_NEG_MAX) ? AMP_NEG_MAX : amp;
       return dac_word_t'(amp_t'(0) - level);
     end
-    level = (amp > AmpPosMax) ? AmpPosMax : amp;
+    level = (amp > AMP_POS_MAX) ? AMP_POS_MAX : amp;
     return dac_word_t'(level);
   endfunction
 
   // Advance the 65-bit phase by one block
   function automatic logic [6:0] phase_add(logic [6:0] phase);
     logic [7:0] sum;
-    sum = {1'b0, phase} + 8'(PhaseStep);
+    sum = {1'b0, phase} + 8'(PHASE_STEP);
     return (sum >= 8'd65) ? 7'(sum - 8'd65) : sum[6:0];
   endfunction
 
   // Block position
   logic in_data_q;
-  logic [SbW-1:0] sb_q;
-  logic [SymW-1:0] sym_q;
-  logic [CwW-1:0] cw_q;
-  logic [CwSymW-1:0] cw_sym_q;
+  logic [SB_W-1:0] sb_q;
+  logic [SYM_W-1:0] sym_q;
+  logic [CW_W-1:0] cw_q;
+  logic [CW_SYM_W-1:0] cw_sym_q;
   logic blk_start;
   logic small_active;
   logic is_s1;
@@ -146,13 +146,13 @@ module qph_tx_framer #(
 
   // Decode the position
   assign blk_start = !in_data_q && sb_q == '0 && sym_q == '0;
-  assign small_active = !in_data_q && sym_q >= SymW'(GUARD_LEN) &&
-      sym_q < SymW'(GUARD_LEN + PILOT_LEN);
+  assign small_active = !in_data_q && sym_q >= SYM_W'(GUARD_LEN) &&
+      sym_q < SYM_W'(GUARD_LEN + PILOT_LEN);
   assign is_s1 = small_active && sb_q == '0;
   assign is_phs = small_active && sb_q[0];
   assign is_s2 = small_active && !sb_q[0] && sb_q != '0;
-  assign last_cw_sym = cw_sym_q == CwSymW'(CW_SYMS - 1);
-  assign last_data_sym = in_data_q && last_cw_sym && cw_q == CwW'(CW_PER_SB - 1);
+  assign last_cw_sym = cw_sym_q == CW_SYM_W'(CW_SYMS - 1);
+  assign last_data_sym = in_data_q && last_cw_sym && cw_q == CW_W'(CW_PER_SB - 1);
 
   // Step through small and data sub-blocks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,7 +163,7 @@ module qph_tx_framer #(
       cw_q      <= '0;
       cw_sym_q  <= '0;
     end else if (!in_data_q) begin
-      if (sym_q == SymW'(SMALL_LEN - 1)) begin
+      if (sym_q == SYM_W'(SMALL_LEN - 1)) begin
         in_data_q <= 1'b1;
         sym_q     <= '0;
         cw_q      <= '0;
@@ -173,7 +173,7 @@ module qph_tx_framer #(
       end
     end else if (last_data_sym) begin
       in_data_q <= 1'b0;
-      sb_q      <= (sb_q == SbW'(NUM_SUBBLOCKS - 1)) ? '0 : sb_q + 1'b1;
+      sb_q      <= (sb_q == SB_W'(NUM_SUBBLOCKS - 1)) ? '0 : sb_q + 1'b1;
     end else if (last_cw_sym) begin
       cw_q     <= cw_q + 1'b1;
       cw_sym_q <= '0;
@@ -299,7 +299,7 @@ module qph_tx_framer #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .blk_start_i (blk_start),
-      .fields_i    (hdr_fields[FieldBits-1:0]),
+      .fields_i    (hdr_fields[FIELD_BITS-1:0]),
       .phs_active_i(is_phs),
       .hdr_bit_o   (hdr_bit)
   );
@@ -324,7 +324,7 @@ module qph_tx_framer #(
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
-    end else if (!in_data_q && sym_q == SymW'(ReqStart - 1)) begin
+    end else if (!in_data_q && sym_q == SYM_W'(REQ_START - 1)) begin
       req_valid_q      <= 1'b1;
       req_q.blk_first  <= sb_q == '0;
       req_q.sb_first   <= 1'b1;
@@ -337,10 +337,10 @@ module qph_tx_framer #(
       req_q.blk_first  <= 1'b0;
       req_q.sb_first   <= 1'b0;
       req_q.tap_switch <= 1'b0;
-      if (req_q.cw_sym != CwSymW'(CW_SYMS - 1)) begin
+      if (req_q.cw_sym != CW_SYM_W'(CW_SYMS - 1)) begin
         req_q.cw_first <= 1'b0;
         req_q.cw_sym   <= req_q.cw_sym + 1'b1;
-      end else if (req_q.cw != CwW'(CW_PER_SB - 1)) begin
+      end else if (req_q.cw != CW_W'(CW_PER_SB - 1)) begin
         req_q.cw_first <= 1'b1;
         req_q.cw       <= req_q.cw + 1'b1;
         req_q.cw_sym   <= '0;
@@ -404,26 +404,27 @@ module qph_tx_framer #(
     end
   end
 
-  `QPH_ASSERT(ThpReturnTiming, clk_i, rst_ni, thp_valid_i == req_pipe_q[TX_DATA_LEAD-1])
-  `QPH_ASSERT(RequestPerDataSlot, clk_i, rst_ni, in_data_q == req_pipe_q[TX_DATA_LEAD-1])
+  `QPH_ASSERT(a_thp_return_timing, clk_i, rst_ni, thp_valid_i == req_pipe_q[TX_DATA_LEAD-1])
+  `QPH_ASSERT(a_request_per_data_slot, clk_i, rst_ni, in_data_q == req_pipe_q[TX_DATA_LEAD-1])
 `endif
 
-  `QPH_ASSERT_NEVER(SymInRange, clk_i, rst_ni, !in_data_q && sym_q >= SymW'(SMALL_LEN))
-  `QPH_ASSERT_NEVER(SbInRange, clk_i, rst_ni, sb_q >= SbW'(NUM_SUBBLOCKS))
-  `QPH_ASSERT_NEVER(CwSymInRange, clk_i, rst_ni, in_data_q && cw_sym_q >= CwSymW'(CW_SYMS))
+  `QPH_ASSERT_NEVER(a_sym_in_range, clk_i, rst_ni, !in_data_q && sym_q >= SYM_W'(SMALL_LEN))
+  `QPH_ASSERT_NEVER(a_sb_in_range, clk_i, rst_ni, sb_q >= SB_W'(NUM_SUBBLOCKS))
+  `QPH_ASSERT_NEVER(a_cw_sym_in_range, clk_i, rst_ni, in_data_q && cw_sym_q >= CW_SYM_W'(CW_SYMS))
   `QPH_ASSERT_NEVER(
-      RequestInRange, clk_i, rst_ni,
-      req_valid_q && (req_q.cw_sym >= CwSymW'(CW_SYMS) || req_q.sb_index >= SbW'(NUM_SUBBLOCKS)))
-  `QPH_ASSERT_NEVER(SwitchOnlyFirst, clk_i, rst_ni,
+      a_request_in_range, clk_i, rst_ni,
+      req_valid_q && (req_q.cw_sym >= CW_SYM_W'(CW_SYMS) || req_q.sb_index >= SB_W'(NUM_SUBBLOCKS)))
+  `QPH_ASSERT_NEVER(a_switch_only_first, clk_i, rst_ni,
                     req_valid_q && req_q.tap_switch && !req_q.blk_first)
-  `QPH_ASSERT_NEVER(ArmedWhileCounting, clk_i, rst_ni, armed_q && countdown_q != '0)
-  if (CW_PER_SB < (1 << CwW)) begin : g_cw_range
-    `QPH_ASSERT_NEVER(CwInRange, clk_i, rst_ni, in_data_q && cw_q >= CwW'(CW_PER_SB))
-    `QPH_ASSERT_NEVER(RequestCwInRange, clk_i, rst_ni, req_valid_q && req_q.cw >= CwW'(CW_PER_SB))
+  `QPH_ASSERT_NEVER(a_armed_while_counting, clk_i, rst_ni, armed_q && countdown_q != '0)
+  if (CW_PER_SB < (1 << CW_W)) begin : g_cw_range
+    `QPH_ASSERT_NEVER(a_cw_in_range, clk_i, rst_ni, in_data_q && cw_q >= CW_W'(CW_PER_SB))
+    `QPH_ASSERT_NEVER(a_request_cw_in_range, clk_i, rst_ni,
+                      req_valid_q && req_q.cw >= CW_W'(CW_PER_SB))
   end
 
-  `QPH_ASSERT_KNOWN(DacKnown, clk_i, rst_ni, dac_q)
-  `QPH_ASSERT_KNOWN(ReqValidKnown, clk_i, rst_ni, req_valid_q)
-  `QPH_ASSERT_KNOWN(ThpDacKnown, clk_i, rst_ni, in_data_q && send_data ? thp_dac_i : '0)
+  `QPH_ASSERT_KNOWN(a_dac_known, clk_i, rst_ni, dac_q)
+  `QPH_ASSERT_KNOWN(a_req_valid_known, clk_i, rst_ni, req_valid_q)
+  `QPH_ASSERT_KNOWN(a_thp_dac_known, clk_i, rst_ni, in_data_q && send_data ? thp_dac_i : '0)
 
 endmodule

@@ -171,7 +171,7 @@ module tb_acq_bench
   bit          tags_stale;
   bit          valid_seen;
 
-  // Events, by transmit block
+  // EVENTS, by transmit block
   longint      hit_blocks          [$                 ];
   longint      miss_blocks         [$                 ];
   longint      lost_blocks         [$                 ];
@@ -559,7 +559,7 @@ module tb_acq_bench
       end
     end
 
-    // Events in the block of the sample that leaves
+    // EVENTS in the block of the sample that leaves
     if (tx_known(index)) begin
       longint blk;
       blk = tx_blk[int'(index%RING)];

@@ -126,7 +126,7 @@ module tb_eq;
   int model_since;
   int applies;
 
-  // Slots in flight
+  // SLOTS in flight
   bit rec_valid[RING];
   rx_tag_t rec_tag[RING];
   int rec_set[RING];

@@ -14,7 +14,7 @@ module tb_link;
   localparam int NoiseMax = 300;
   localparam int WindowPos = 200;
   localparam int ModelPos = 27 * SbLen + int'(SMALL_LEN) + 600;
-  localparam int PhaseStep = int'(phase65_step(CwPerSb));
+  localparam int PHASE_STEP = int'(phase65_step(CwPerSb));
   localparam logic [127:0] GenPattern = 128'h4377;
 
   typedef enum int {
@@ -355,7 +355,7 @@ module tb_link;
     p_switch[b] = switch_now;
     msg.state = link_state_e'(p_state[b]);
     msg.blk_count = 16'(m_block);
-    msg.phase65 = 7'(((m_block + 1) * PhaseStep) % 65);
+    msg.phase65 = 7'(((m_block + 1) * PHASE_STEP) % 65);
     msg.tx_set = 4'(m_tx_set);
     msg.next_set = 4'(m_next_set);
     msg.countdown = 4'(m_countdown);

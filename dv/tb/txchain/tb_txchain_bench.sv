@@ -14,7 +14,7 @@ module tb_txchain_bench #(
   localparam int BlockLen = int'(NUM_SUBBLOCKS) * (int'(SMALL_LEN) + DataLen);
   localparam int BlockBits = int'(NUM_SUBBLOCKS * CW_PER_SB * CW_PAYLOAD_BITS);
   localparam int DataSyms = int'(NUM_SUBBLOCKS) * DataLen;
-  localparam int PhaseStep = BlockBits % 65;
+  localparam int PHASE_STEP = BlockBits % 65;
   localparam int InfoPoints = int'(INFO_POINTS);
   localparam int MaxCommits = 4;
   localparam int Ring = 4;
@@ -487,9 +487,9 @@ module tb_txchain_bench #(
                  scr_index);
       take_block++;
       scr_index = 0;
-      if (int'(stream_bits % 65) != (take_block * PhaseStep) % 65)
+      if (int'(stream_bits % 65) != (take_block * PHASE_STEP) % 65)
         mismatch("PCS to encoder", $sformatf("65-bit phase at block %0d", take_block), cycle,
-                 (take_block * PhaseStep) % 65, stream_bits % 65);
+                 (take_block * PHASE_STEP) % 65, stream_bits % 65);
     end
     if (take_block < 0) mismatch("PCS to encoder", "bits taken before the first block", cycle, 0, 1);
 
