@@ -1042,8 +1042,8 @@ statistic counts nothing while its domain is in reset.
      - payload bits checked against the PRBS
 
 ``STAT_LINK_QUALITY`` (0x023E, bits 7:0) holds the link-quality figure of the
-last complete transmit block received, defined in the specification (Link-quality
-figure). A block received even in part while the link was not up rates 0.
+last complete receive block, the same figure that ``LINK_MONITOR.QUALITY``
+shows and the header carries (specification, Fallback).
 
 The client statistics watch the byte interface of ``qph_core``, which is the
 GMII port in variant A and the bytes between the adapters and the core in

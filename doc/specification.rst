@@ -837,22 +837,6 @@ takes the code of the first one in this order:
 Every relink increments ``RELINK_COUNT``. S1 is sent in every state, so neither
 side waits for the other to relock.
 
-Link-quality figure
-~~~~~~~~~~~~~~~~~~~
-
-The receiver rates each transmit block from the decoder results of its
-codewords. A codeword weighs its corrected-bit count, or 29 when it failed. With
-``W`` the sum of the weights of the codewords of one block, the figure is
-
-``Q = max(0, 255 - floor(W / (4 * CW_PER_SB)))``
-
-so 255 is a block without corrections, and a block in which every codeword
-carried 28 corrections rates 59. A block that held a codeword received while the
-link was not up rates 0. The figure is taken when the first codeword of the next
-block leaves the decoder, and it is 0 after an rx reset until a whole block has
-been seen. The figure is reported in the statistics. The fallback threshold and
-the header field that carries it to the partner are not yet fed from it.
-
 Coefficient sets under management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -196,7 +196,7 @@
     // B receives no frames while A sends patterns
     u_gmii_rx_a.enable = 1'b0;
     u_gmii_rx_b.enable = 1'b0;
-    line[0].allow_restart(1'b1);
+    line[0].allow_restart(1'b1, 1'b0);
 
     // Zeros: every word is 0
     set_pattern(4);
@@ -249,7 +249,7 @@
 
     // PAM16 in Data is the normal DAC stream, which the line checker compares with the model
     set_pattern(2);
-    line[0].allow_restart(1'b0);
+    line[0].allow_restart(1'b0, 1'b0);
     blocks_before = line[0].blocks_compared;
     #(3 * block_time);
     if (line[0].blocks_compared < blocks_before + 2)
