@@ -17,6 +17,7 @@ static void *tx_table[MAX_INSTANCES];
 static void *rx_table[MAX_INSTANCES];
 static void *enc_table[MAX_INSTANCES];
 static void *dec_table[MAX_INSTANCES];
+static void *timing_table[MAX_INSTANCES];
 
 static int free_slot(void *const *table) {
   int i;
@@ -508,6 +509,101 @@ void qph_dpi_rx_stats(int handle, int *stats) {
   stats[6] = (int)st.blocks_decoded;
   stats[7] = (int)st.blocks_marked;
   stats[8] = (int)st.switches;
+}
+
+/* Timing loop, settings and ports as qph_model_dpi */
+static void timing_config_from_ints(const int *in, qph_timing_config_t *cfg) {
+  int g;
+  for (g = 0; g < 3; g++) {
+    cfg->gear_kp[g] = in[g];
+    cfg->gear_ki[g] = in[3 + g];
+  }
+  cfg->gear_length[0] = in[6];
+  cfg->gear_length[1] = in[7];
+  cfg->dd_kp = in[8];
+  cfg->dd_ki = in[9];
+  cfg->dd_length = in[10];
+  cfg->dd_shift = in[11];
+  cfg->pilot_in_data = in[12];
+  cfg->lock_thresh = in[13];
+  cfg->unlock_thresh = in[14];
+  cfg->lock_count = in[15];
+  cfg->unlock_count = in[16];
+  cfg->phase_load_enable = in[17];
+  cfg->phase_load_length = in[18];
+  cfg->phase_offset = in[19];
+  cfg->main_lag = in[20];
+}
+
+static void tag_from_ints(const int *in, qph_pos_t *tag) {
+  memset(tag, 0, sizeof(*tag));
+  tag->kind = in[0];
+  tag->sb_index = in[1];
+  tag->small_index = in[2];
+  tag->sym = in[3];
+}
+
+int qph_dpi_timing_create(int fixed, const int *cfg_ints) {
+  qph_timing_config_t cfg;
+  int slot = free_slot(timing_table);
+  if (!slot) return 0;
+  qph_timing_default_config(&cfg);
+  timing_config_from_ints(cfg_ints, &cfg);
+  timing_table[slot] = qph_timing_create(&cfg, fixed);
+  return timing_table[slot] ? slot : 0;
+}
+
+void qph_dpi_timing_free(int handle) {
+  qph_timing_t *t = (qph_timing_t *)lookup(timing_table, handle);
+  if (!t) return;
+  qph_timing_free(t);
+  timing_table[handle] = NULL;
+}
+
+void qph_dpi_timing_config(int handle, const int *cfg_ints) {
+  qph_timing_t *t = (qph_timing_t *)lookup(timing_table, handle);
+  qph_timing_config_t cfg;
+  if (!t) return;
+  qph_timing_default_config(&cfg);
+  timing_config_from_ints(cfg_ints, &cfg);
+  qph_timing_set_config(t, &cfg);
+}
+
+void qph_dpi_timing_reset(int handle) {
+  qph_timing_t *t = (qph_timing_t *)lookup(timing_table, handle);
+  if (t) qph_timing_reset(t);
+}
+
+int qph_dpi_timing_cycle(int handle, const int *in_ints, int *out_ints, double *freq_float) {
+  qph_timing_t *t = (qph_timing_t *)lookup(timing_table, handle);
+  qph_timing_in_t in;
+  qph_timing_out_t out;
+  if (!t) return 0;
+  in.smp_valid = in_ints[0];
+  in.smp = in_ints[1];
+  tag_from_ints(&in_ints[2], &in.smp_tag);
+  in.ffe_valid = in_ints[6];
+  in.ffe = in_ints[7];
+  in.ffe_float = in_ints[7];
+  tag_from_ints(&in_ints[8], &in.ffe_tag);
+  in.dd_enable = in_ints[12];
+  in.locked = in_ints[13];
+  in.coarse_valid = in_ints[14];
+  in.coarse_freq = in_ints[15];
+  in.coarse_phase = in_ints[16];
+  in.loop_hold = in_ints[17];
+  in.freq_hold = in_ints[18];
+  qph_timing_cycle(t, &in, &out);
+  out_ints[0] = out.freq_word;
+  out_ints[1] = out.lock;
+  out_ints[2] = out.lock_lost;
+  out_ints[3] = out.gear;
+  out_ints[4] = out.ted_valid;
+  out_ints[5] = out.ted;
+  out_ints[6] = out.dd_valid;
+  out_ints[7] = out.dd;
+  *freq_float = out.freq_float;
+  return 1;
 }
 
 #ifdef __cplusplus

@@ -430,6 +430,66 @@ int qph_rx_pull_blk(qph_rx_t *rx, qph_rx_blk_t *blk);
 int qph_rx_pull_hdr(qph_rx_t *rx, qph_rx_hdr_t *hdr);
 void qph_rx_stats(const qph_rx_t *rx, qph_rx_stats_t *stats);
 
+/* Timing loop */
+typedef struct {
+  int gear_kp[3];
+  int gear_ki[3];
+  int gear_length[2];
+  int dd_kp;
+  int dd_ki;
+  int dd_length;
+  int dd_shift;
+  int pilot_in_data;
+  int lock_thresh;
+  int unlock_thresh;
+  int lock_count;
+  int unlock_count;
+  int phase_load_enable;
+  int phase_load_length;
+  int phase_offset;
+  int main_lag;
+} qph_timing_config_t;
+
+typedef struct {
+  int smp_valid;
+  int smp;
+  qph_pos_t smp_tag;
+  int ffe_valid;
+  int ffe;
+  double ffe_float;
+  qph_pos_t ffe_tag;
+  int dd_enable;
+  int locked;
+  int coarse_valid;
+  int coarse_freq;
+  int coarse_phase;
+  int loop_hold;
+  int freq_hold;
+} qph_timing_in_t;
+
+typedef struct {
+  int freq_word;
+  double freq_float;
+  int lock;
+  int lock_lost;
+  int gear;
+  int ted_valid;
+  int ted;
+  double ted_float;
+  int dd_valid;
+  int dd;
+  double dd_float;
+} qph_timing_out_t;
+
+typedef struct qph_timing qph_timing_t;
+
+void qph_timing_default_config(qph_timing_config_t *cfg);
+qph_timing_t *qph_timing_create(const qph_timing_config_t *cfg, int fixed);
+void qph_timing_free(qph_timing_t *t);
+void qph_timing_set_config(qph_timing_t *t, const qph_timing_config_t *cfg);
+void qph_timing_reset(qph_timing_t *t);
+void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out_t *out);
+
 /* Equalizer and precoder design */
 typedef struct {
   int delay;

@@ -5,6 +5,7 @@ module tb_acq_bench
   import qph_acq_pkg::*;
   import qph_channel_dpi::*;
   import tb_acq_pkg::*;
+  import qph_model_dpi::*;
 #(
     parameter int unsigned CW_PER_SB = 1
 ) (
@@ -276,6 +277,16 @@ module tb_acq_bench
   longint      agc_due;
   int          agc_expected;
   longint      agc_checks;
+
+  // C model of the loop, fed the unit's own inputs
+  bit          cmodel_on;
+  int          cmodel;
+  int          cmodel_cfg          [TIMING_CFG        ];
+  longint      cmodel_checks;
+  longint      cmodel_mismatches;
+  longint      cmodel_ted_checks;
+  longint      cmodel_dd_checks;
+  real         cmodel_float_diff;
 
   longint      cycle;
   longint      max_cycles;
@@ -1041,6 +1052,83 @@ module tb_acq_bench
     model_lost = 1'b0;
   endfunction
 
+  // Loop registers in the order of the model's settings
+  function automatic void cmodel_settings(ref int settings[TIMING_CFG]);
+    for (int g = 0; g < 3; g++) begin
+      settings[g]   = int'(cfg.gear[g].kp);
+      settings[3+g] = int'(cfg.gear[g].ki);
+    end
+    settings[6]  = int'(cfg.gear_length[0]);
+    settings[7]  = int'(cfg.gear_length[1]);
+    settings[8]  = int'(cfg.dd_gain.kp);
+    settings[9]  = int'(cfg.dd_gain.ki);
+    settings[10] = int'(cfg.dd_length);
+    settings[11] = int'(cfg.dd_shift);
+    settings[12] = int'(cfg.pilot_in_data);
+    settings[13] = int'(cfg.lock_thresh);
+    settings[14] = int'(cfg.unlock_thresh);
+    settings[15] = int'(cfg.lock_count);
+    settings[16] = int'(cfg.unlock_count);
+    settings[17] = int'(cfg.phase_load_enable);
+    settings[18] = int'(cfg.phase_load_length);
+    settings[19] = int'($signed(cfg.phase_offset));
+    settings[20] = int'(main_lag);
+  endfunction
+
+  function automatic void cmodel_mismatch(string msg);
+    cmodel_mismatches++;
+    if (cmodel_mismatches <= 10) fail($sformatf("C model: %s", msg));
+  endfunction
+
+  // Step the C model on this cycle's inputs and compare its outputs
+  function automatic void cmodel_compare();
+    int inputs[TIMING_IN];
+    int outputs[TIMING_OUT];
+    int settings[TIMING_CFG];
+    real freq_float;
+    cmodel_settings(settings);
+    if (settings != cmodel_cfg) begin
+      cmodel_cfg = settings;
+      qph_dpi_timing_config(cmodel, cmodel_cfg);
+    end
+    inputs[0]  = int'(tim_valid);
+    inputs[1]  = int'(tim_smp);
+    inputs[2]  = int'(tim_tag.kind);
+    inputs[3]  = int'(tim_tag.sb_index);
+    inputs[4]  = int'(tim_tag.small_index);
+    inputs[5]  = int'(tim_tag.sym);
+    inputs[6]  = int'(ffe_valid);
+    inputs[7]  = int'(ffe_z);
+    inputs[8]  = int'(ffe_tag.kind);
+    inputs[9]  = int'(ffe_tag.sb_index);
+    inputs[10] = int'(ffe_tag.small_index);
+    inputs[11] = int'(ffe_tag.sym);
+    inputs[12] = int'(dd_enable);
+    inputs[13] = int'(tim_locked);
+    inputs[14] = int'(coarse_valid);
+    inputs[15] = int'(coarse_freq);
+    inputs[16] = int'(coarse_phase);
+    inputs[17] = int'(loop_hold);
+    inputs[18] = int'(freq_hold);
+    void'(qph_dpi_timing_cycle(cmodel, inputs, outputs, freq_float));
+    cmodel_checks++;
+    if (int'(freq_word) != outputs[0])
+      cmodel_mismatch($sformatf("freq_word_o %0d, model %0d", freq_word, outputs[0]));
+    if (int'(lock) != outputs[1] || int'(lock_lost) != outputs[2])
+      cmodel_mismatch($sformatf("lock_o %0d lock_lost_o %0d, model %0d %0d", lock, lock_lost,
+                                outputs[1], outputs[2]));
+    if (int'(gear) != outputs[3])
+      cmodel_mismatch($sformatf("gear_o %0d, model %0d", gear, outputs[3]));
+    if (int'(ted_valid) != outputs[4] || (ted_valid && int'(ted) != outputs[5]))
+      cmodel_mismatch($sformatf("ted_valid_o %0d ted_o %0d, model %0d %0d", ted_valid, ted,
+                                outputs[4], outputs[5]));
+    if (int'(dd_valid) != outputs[6] || (dd_valid && int'(dd_value) != outputs[7]))
+      cmodel_mismatch($sformatf("dd_valid_o %0d dd_o %0d, model %0d %0d", dd_valid, dd_value,
+                                outputs[6], outputs[7]));
+    if (ted_valid) cmodel_ted_checks++;
+    if (dd_valid) cmodel_dd_checks++;
+  endfunction
+
   always @(posedge clk) begin
     edges++;
     if (enable) begin
@@ -1060,7 +1148,13 @@ module tb_acq_bench
         dd_sum = 0;
         dd_pairs = 0;
         loop_reset();
+        if (cmodel_on) begin
+          cmodel_settings(cmodel_cfg);
+          qph_dpi_timing_config(cmodel, cmodel_cfg);
+          qph_dpi_timing_reset(cmodel);
+        end
       end else begin
+        if (cmodel_on) cmodel_compare();
         // Compare the outputs of the last edge
         if (int'(freq_word) != loop_output()) begin
           fail($sformatf("freq_word_o %0d, reference %0d", freq_word, loop_output()));
@@ -1890,6 +1984,18 @@ module tb_acq_bench
       dd_checks = 0;
       cycle = 0;
       init_pilots();
+      cmodel_on = 1'b0;
+      if ($value$plusargs("cmodel=%d", value)) cmodel_on = value != 0;
+      cmodel_checks = 0;
+      cmodel_mismatches = 0;
+      cmodel_ted_checks = 0;
+      cmodel_dd_checks = 0;
+      if (cmodel_on) begin
+        cmodel_settings(cmodel_cfg);
+        cmodel = qph_dpi_timing_create(1, cmodel_cfg);
+        check(cmodel != 0, "C model of the loop not created");
+        $display("tb_acq: loop outputs compared with the C model every cycle");
+      end
       $display(
           "tb_acq: test %s, %s channel, SNR %0.1f dB, %0d codeword(s) per sub-block, main lag %0d",
           test_name, profile_name, snr, CW_PER_SB, main_lag);
@@ -1922,6 +2028,13 @@ module tb_acq_bench
           test_name != "silent" && test_name != "dd" && test_name != "dd_loop" &&
           test_name != "phase_load") begin
         check(tag_checks > 0 && phase_checks > 0, "no tag or peak checked");
+      end
+      if (cmodel_on) begin
+        $display("C model: %0d cycles, %0d pilot and %0d decision-directed errors, %0d mismatches",
+                 cmodel_checks, cmodel_ted_checks, cmodel_dd_checks, cmodel_mismatches);
+        check(cmodel_checks > 0 && cmodel_ted_checks > 0, "C model compared nothing");
+        check(cmodel_mismatches == 0, $sformatf("%0d cycles differ from the C model",
+                                                cmodel_mismatches));
       end
       if (errors == 0) begin
         $display("TEST PASSED");
