@@ -716,6 +716,20 @@ loop, gear, phase pulse and lock rules above. ``+cw=8`` runs the full block
 size. Timing errors are measured against the sampling instants of the
 channel model, every 97th sample.
 
+With ``+cmodel=1`` the bench also steps the C model of the loop (see
+:doc:`model`) on the inputs of ``qph_timing`` in every cycle and compares
+``freq_word_o``, ``lock_o``, ``lock_lost_o``, ``gear_o``, ``ted_o`` and
+``dd_o`` with it, so these outputs are checked against a model that contains
+its own detectors. The ``model_`` cases repeat the loop, gear, step, hold,
+reset, loss, phase load and decision-directed cases this way, and add a hold
+with three releases (``model_hold_twice``), a short hold after timing lock
+(``model_loop_rehold``) and 16 pairs an error (``model_dd_only``,
+``model_dd_collide``). Every ``model_`` case but ``model_loop_rehold`` agrees
+with the model in every cycle. That one fails (see :doc:`known_issues`). No
+run has had a pilot-aided and a decision-directed error in the same cycle, or
+an opening of the loop during the phase pulse, so those two rules are
+modelled but not compared.
+
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
 

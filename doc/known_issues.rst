@@ -127,6 +127,12 @@ Failing tests
        receiver keeps the last good header's state for the partner and passes
        decoded zero data sub-blocks to its client as false carrier and bad frames,
        with three short frames that carry no mark.
+   * - ``acq/model_loop_rehold``
+     - When the loop is held for a few cycles after timing lock and released,
+       ``qph_timing`` adds the coarse frequency estimate of the first closing
+       to F again, although that estimate was already used. The frequency
+       word jumps by about 100 ppm and timing lock is regained only five
+       blocks later.
 
 Missed targets
 --------------

@@ -43,6 +43,9 @@ Reference model
      - streaming transmitter
    * - ``qph_rx.c``
      - FFE, feedback filter, level-2 coordinate, streaming receiver
+   * - ``qph_timing.c``
+     - pilot-aided and decision-directed detectors, loop, gears, phase pulse,
+       lock detector
    * - ``qph_coef.c``
      - MMSE-DFE design of FFE and THP sets
    * - ``qph_dpi.c``, ``qph_model_dpi.sv``
@@ -116,6 +119,40 @@ in, and the results wait in FIFOs that you pull.
 ``qph_rx_arm`` loads a new FFE and feedback set. It goes live at symbol 0 of the
 block that the partner's header names for its next THP set, or at the next block
 start when no switch is pending.
+
+Timing loop
+~~~~~~~~~~~
+
+``qph_timing_cycle`` steps the loop of ``qph_timing`` by one ``clk_rx`` cycle.
+You give it the unit's inputs of that cycle (tagged samples, FFE outputs and
+their tags, ``dd_enable_i``, ``locked_i``, the coarse estimates of
+``qph_acq``, ``LOOP_HOLD`` and the held word) and it returns the outputs of
+the same cycle: ``freq_word_o``, ``lock_o``, ``lock_lost_o``, ``gear_o`` and
+both detector outputs with their valid flags. The settings are the timing loop
+registers and ``MAIN_LAG`` in ``qph_timing_config_t``, and
+``qph_timing_default_config`` gives their reset values. The model contains
+both detectors, the loop filter, the gears, the phase pulse and the lock
+detector of the acquisition specification, with the latencies of its table,
+so it needs nothing from the RTL but the inputs.
+
+In fixed-point mode every value is exact, and the model is compared with the
+RTL bit for bit. In floating-point mode the errors, ``I``, ``F``, the phase
+pulse and the lock average are real (``freq_float`` and the ``_float`` fields
+of the outputs), and every decision stays as in fixed point. The
+floating-point mode runs in the same step but is not compared with anything.
+
+The model does not cover ``qph_acq``, so the coarse phase, the coarse
+frequency and the AGC gain word must come from the RTL or from the bench.
+Where the specification leaves a point open, the model reads it as follows.
+
+* The lock is a register. It is cleared at the end of the first cycle in which
+  the loop is open, so ``lock_o`` is low from the next cycle on.
+* The phase pulse ends in the cycle in which the loop opens, so
+  ``freq_word_o`` is ``F`` in that cycle.
+* A pilot gives no error unless the sample tagged ``15 + m`` also follows the
+  sample before it.
+* A coarse estimate that arrives in the closing cycle is used by that closing
+  and never again.
 
 Decisions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -298,6 +335,10 @@ streams run in fixed-point mode.
      - 64B/65B encoder
    * - ``qph_dpi_dec65_create``, ``_block(h, blk[3], error, bytes[24])``, ``_free(h)``
      - 64B/65B decoder, 8 x (data, ``rx_dv``, ``rx_er``)
+   * - ``qph_dpi_timing_create(fixed, cfg[21])``, ``_config(h, cfg[21])``,
+       ``_reset(h)``, ``_cycle(h, in[19], out[8], freq_float)``, ``_free(h)``
+     - timing loop, one call per cycle, fields in the order of
+       ``qph_model_dpi``
    * - ``qph_dpi_tx_create(cw_per_sb, pilot_amp, hdr_amp, data_scale, phase65, tx_set, taps[16])``
      - streaming transmitter
    * - ``qph_dpi_tx_push_byte(h, data, en, er)``, ``_push_block(h, blk[3])``,

@@ -286,7 +286,11 @@ module tb_acq_bench
   longint      cmodel_mismatches;
   longint      cmodel_ted_checks;
   longint      cmodel_dd_checks;
-  real         cmodel_float_diff;
+  longint      cmodel_both;
+  int          cmodel_float;
+  real         float_gap_sum;
+  real         float_gap_max;
+  longint      float_gap_count;
 
   longint      cycle;
   longint      max_cycles;
@@ -1016,9 +1020,10 @@ module tb_acq_bench
     end
     if (lock_before && !model_lock) lock_falls++;
 
+    // Keep an estimate for a later closing only if this closing did not use it
     if (coarse_valid) begin
       model_coarse = int'(coarse_freq);
-      model_fresh  = 1'b1;
+      model_fresh  = !closing;
     end else if (closing) begin
       model_fresh = 1'b0;
     end
@@ -1090,6 +1095,7 @@ module tb_acq_bench
     if (settings != cmodel_cfg) begin
       cmodel_cfg = settings;
       qph_dpi_timing_config(cmodel, cmodel_cfg);
+      qph_dpi_timing_config(cmodel_float, cmodel_cfg);
     end
     inputs[0]  = int'(tim_valid);
     inputs[1]  = int'(tim_smp);
@@ -1112,6 +1118,20 @@ module tb_acq_bench
     inputs[18] = int'(freq_hold);
     void'(qph_dpi_timing_cycle(cmodel, inputs, outputs, freq_float));
     cmodel_checks++;
+
+    // Track the floating-point loop on the same inputs
+    begin
+      int float_outputs[TIMING_OUT];
+      real gap;
+      void'(qph_dpi_timing_cycle(cmodel_float, inputs, float_outputs, freq_float));
+      gap = freq_float - real'(outputs[0]);
+      if (gap < 0.0) gap = -gap;
+      if (tim_locked && !loop_hold) begin
+        float_gap_sum += gap;
+        float_gap_count++;
+        if (gap > float_gap_max) float_gap_max = gap;
+      end
+    end
     if (int'(freq_word) != outputs[0])
       cmodel_mismatch($sformatf("freq_word_o %0d, model %0d", freq_word, outputs[0]));
     if (int'(lock) != outputs[1] || int'(lock_lost) != outputs[2])
@@ -1127,6 +1147,7 @@ module tb_acq_bench
                                 outputs[6], outputs[7]));
     if (ted_valid) cmodel_ted_checks++;
     if (dd_valid) cmodel_dd_checks++;
+    if (ted_valid && dd_valid && tim_locked && !loop_hold) cmodel_both++;
   endfunction
 
   always @(posedge clk) begin
@@ -1152,6 +1173,8 @@ module tb_acq_bench
           cmodel_settings(cmodel_cfg);
           qph_dpi_timing_config(cmodel, cmodel_cfg);
           qph_dpi_timing_reset(cmodel);
+          qph_dpi_timing_config(cmodel_float, cmodel_cfg);
+          qph_dpi_timing_reset(cmodel_float);
         end
       end else begin
         if (cmodel_on) cmodel_compare();
@@ -1470,6 +1493,7 @@ module tb_acq_bench
 
   task automatic test_hold();
     int first_pos;
+    int releases;
     first_pos = first_pos_pick();
     loop_hold = 1'b1;
     $display("hold: frequency word follows freq_hold_i while the loop is held");
@@ -1483,13 +1507,21 @@ module tb_acq_bench
             "freq_word_o %0d with the loop held at %0d", freq_word, freq_hold));
     end
     check(locked, "not locked with the loop held");
-    $display("  released at %0d cycles", cycle);
-    loop_hold = 1'b0;
-    run(2 * BLOCK_LEN);
-    loop_hold = 1'b1;
-    freq_hold = 0;
-    run(10);
-    check(freq_word == 0, "freq_word_o did not return to freq_hold_i");
+    releases = 1;
+    void'($value$plusargs("releases=%d", releases));
+
+    // Release the loop, then hold it again, with a new held word between releases
+    for (int n = 0; n < releases; n++) begin
+      $display("  released at %0d cycles", cycle);
+      loop_hold = 1'b0;
+      run(2 * BLOCK_LEN);
+      loop_hold = 1'b1;
+      freq_hold = n + 1 < releases ? freq_word_t'($urandom_range(4000) - 2000) : '0;
+      run(10);
+      check(freq_word == freq_hold, $sformatf(
+            "freq_word_o %0d did not return to freq_hold_i %0d", freq_word, freq_hold));
+      run(n + 1 < releases ? 1000 : 0);
+    end
   endtask
 
   // Move the sampling instant by rebuilding the channel at a shifted phase
@@ -1517,7 +1549,10 @@ module tb_acq_bench
     int  lock_by;
     int  first_pos;
     int  gear_want;
+    int  rehold_block;
     lock_by = 6;
+    rehold_block = 0;
+    void'($value$plusargs("rehold_block=%d", rehold_block));
     void'($value$plusargs("lock_by=%d", lock_by));
     ppm = 100.0;
     tol_ppm = 1.0;
@@ -1546,6 +1581,15 @@ module tb_acq_bench
                step_block, blocks_text(timing_lock_blocks));
       phase_step(step, ppm);
     end
+    if (rehold_block > 0) begin
+      run_to(block_start(rehold_block, first_pos) + 3 * SB_LEN);
+      check(lock, "no timing lock before the loop is held");
+      $display("  loop held at its own word for 16 cycles in block %0d", rehold_block);
+      freq_hold = freq_word;
+      loop_hold = 1'b1;
+      run(16);
+      loop_hold = 1'b0;
+    end
     run_to(block_start(measure_from, first_pos));
     measure_timing = 1'b1;
     run_to(block_start(blocks, first_pos));
@@ -1568,6 +1612,8 @@ module tb_acq_bench
           timing_unlock_blocks.size() > 0 && timing_unlock_blocks[0] >= step_block &&
             timing_unlock_blocks[0] <= step_block + 1,
           "no loss of timing lock after the step");
+    end else if (rehold_block > 0) begin
+      expect_blocks("timing unlock", timing_unlock_blocks, '{rehold_block});
     end else begin
       check(timing_unlock_blocks.size() == 0, "timing lock lost");
     end
@@ -1990,10 +2036,15 @@ module tb_acq_bench
       cmodel_mismatches = 0;
       cmodel_ted_checks = 0;
       cmodel_dd_checks = 0;
+      cmodel_both = 0;
       if (cmodel_on) begin
         cmodel_settings(cmodel_cfg);
         cmodel = qph_dpi_timing_create(1, cmodel_cfg);
-        check(cmodel != 0, "C model of the loop not created");
+        cmodel_float = qph_dpi_timing_create(0, cmodel_cfg);
+        check(cmodel != 0 && cmodel_float != 0, "C model of the loop not created");
+        float_gap_sum = 0.0;
+        float_gap_max = 0.0;
+        float_gap_count = 0;
         $display("tb_acq: loop outputs compared with the C model every cycle");
       end
       $display(
@@ -2032,6 +2083,10 @@ module tb_acq_bench
       if (cmodel_on) begin
         $display("C model: %0d cycles, %0d pilot and %0d decision-directed errors, %0d mismatches",
                  cmodel_checks, cmodel_ted_checks, cmodel_dd_checks, cmodel_mismatches);
+        $display("C model: %0d cycles with both errors on the closed loop", cmodel_both);
+        if (float_gap_count > 0)
+          $display("C model: floating-point loop word %0.1f from the fixed-point one on average, %0.1f at most",
+                   float_gap_sum / real'(float_gap_count), float_gap_max);
         check(cmodel_checks > 0 && cmodel_ted_checks > 0, "C model compared nothing");
         check(cmodel_mismatches == 0, $sformatf("%0d cycles differ from the C model",
                                                 cmodel_mismatches));
