@@ -139,7 +139,10 @@ In fixed-point mode every value is exact, and the model is compared with the
 RTL bit for bit. In floating-point mode the errors, ``I``, ``F``, the phase
 pulse and the lock average are real (``freq_float`` and the ``_float`` fields
 of the outputs), and every decision stays as in fixed point. The
-floating-point mode runs in the same step but is not compared with anything.
+floating-point mode runs in the same step. The acquisition bench runs it
+beside the fixed-point model on the same inputs and reports how far its loop
+word lies from the fixed-point one (about 10 to 700 steps on average in the
+``model_`` cases), but it checks no figure of it.
 
 The model does not cover ``qph_acq``, so the coarse phase, the coarse
 frequency and the AGC gain word must come from the RTL or from the bench.
