@@ -5,6 +5,7 @@ module tb_acq_bench
   import qph_acq_pkg::*;
   import qph_channel_dpi::*;
   import tb_acq_pkg::*;
+  import qph_model_dpi::*;
 #(
     parameter int unsigned CW_PER_SB = 1
 ) (
@@ -276,6 +277,20 @@ module tb_acq_bench
   longint      agc_due;
   int          agc_expected;
   longint      agc_checks;
+
+  // C model of the loop, fed the unit's own inputs
+  bit          cmodel_on;
+  int          cmodel;
+  int          cmodel_cfg          [TIMING_CFG        ];
+  longint      cmodel_checks;
+  longint      cmodel_mismatches;
+  longint      cmodel_ted_checks;
+  longint      cmodel_dd_checks;
+  longint      cmodel_both;
+  int          cmodel_float;
+  real         float_gap_sum;
+  real         float_gap_max;
+  longint      float_gap_count;
 
   longint      cycle;
   longint      max_cycles;
@@ -1005,9 +1020,10 @@ module tb_acq_bench
     end
     if (lock_before && !model_lock) lock_falls++;
 
+    // Keep an estimate for a later closing only if this closing did not use it
     if (coarse_valid) begin
       model_coarse = int'(coarse_freq);
-      model_fresh  = 1'b1;
+      model_fresh  = !closing;
     end else if (closing) begin
       model_fresh = 1'b0;
     end
@@ -1041,6 +1057,99 @@ module tb_acq_bench
     model_lost = 1'b0;
   endfunction
 
+  // Loop registers in the order of the model's settings
+  function automatic void cmodel_settings(ref int settings[TIMING_CFG]);
+    for (int g = 0; g < 3; g++) begin
+      settings[g]   = int'(cfg.gear[g].kp);
+      settings[3+g] = int'(cfg.gear[g].ki);
+    end
+    settings[6]  = int'(cfg.gear_length[0]);
+    settings[7]  = int'(cfg.gear_length[1]);
+    settings[8]  = int'(cfg.dd_gain.kp);
+    settings[9]  = int'(cfg.dd_gain.ki);
+    settings[10] = int'(cfg.dd_length);
+    settings[11] = int'(cfg.dd_shift);
+    settings[12] = int'(cfg.pilot_in_data);
+    settings[13] = int'(cfg.lock_thresh);
+    settings[14] = int'(cfg.unlock_thresh);
+    settings[15] = int'(cfg.lock_count);
+    settings[16] = int'(cfg.unlock_count);
+    settings[17] = int'(cfg.phase_load_enable);
+    settings[18] = int'(cfg.phase_load_length);
+    settings[19] = int'($signed(cfg.phase_offset));
+    settings[20] = int'(main_lag);
+  endfunction
+
+  function automatic void cmodel_mismatch(string msg);
+    cmodel_mismatches++;
+    if (cmodel_mismatches <= 10) fail($sformatf("C model: %s", msg));
+  endfunction
+
+  // Step the C model on this cycle's inputs and compare its outputs
+  function automatic void cmodel_compare();
+    int inputs[TIMING_IN];
+    int outputs[TIMING_OUT];
+    int settings[TIMING_CFG];
+    real freq_float;
+    cmodel_settings(settings);
+    if (settings != cmodel_cfg) begin
+      cmodel_cfg = settings;
+      qph_dpi_timing_config(cmodel, cmodel_cfg);
+      qph_dpi_timing_config(cmodel_float, cmodel_cfg);
+    end
+    inputs[0]  = int'(tim_valid);
+    inputs[1]  = int'(tim_smp);
+    inputs[2]  = int'(tim_tag.kind);
+    inputs[3]  = int'(tim_tag.sb_index);
+    inputs[4]  = int'(tim_tag.small_index);
+    inputs[5]  = int'(tim_tag.sym);
+    inputs[6]  = int'(ffe_valid);
+    inputs[7]  = int'(ffe_z);
+    inputs[8]  = int'(ffe_tag.kind);
+    inputs[9]  = int'(ffe_tag.sb_index);
+    inputs[10] = int'(ffe_tag.small_index);
+    inputs[11] = int'(ffe_tag.sym);
+    inputs[12] = int'(dd_enable);
+    inputs[13] = int'(tim_locked);
+    inputs[14] = int'(coarse_valid);
+    inputs[15] = int'(coarse_freq);
+    inputs[16] = int'(coarse_phase);
+    inputs[17] = int'(loop_hold);
+    inputs[18] = int'(freq_hold);
+    void'(qph_dpi_timing_cycle(cmodel, inputs, outputs, freq_float));
+    cmodel_checks++;
+
+    // Track the floating-point loop on the same inputs
+    begin
+      int float_outputs[TIMING_OUT];
+      real gap;
+      void'(qph_dpi_timing_cycle(cmodel_float, inputs, float_outputs, freq_float));
+      gap = freq_float - real'(outputs[0]);
+      if (gap < 0.0) gap = -gap;
+      if (tim_locked && !loop_hold) begin
+        float_gap_sum += gap;
+        float_gap_count++;
+        if (gap > float_gap_max) float_gap_max = gap;
+      end
+    end
+    if (int'(freq_word) != outputs[0])
+      cmodel_mismatch($sformatf("freq_word_o %0d, model %0d", freq_word, outputs[0]));
+    if (int'(lock) != outputs[1] || int'(lock_lost) != outputs[2])
+      cmodel_mismatch($sformatf("lock_o %0d lock_lost_o %0d, model %0d %0d", lock, lock_lost,
+                                outputs[1], outputs[2]));
+    if (int'(gear) != outputs[3])
+      cmodel_mismatch($sformatf("gear_o %0d, model %0d", gear, outputs[3]));
+    if (int'(ted_valid) != outputs[4] || (ted_valid && int'(ted) != outputs[5]))
+      cmodel_mismatch($sformatf("ted_valid_o %0d ted_o %0d, model %0d %0d", ted_valid, ted,
+                                outputs[4], outputs[5]));
+    if (int'(dd_valid) != outputs[6] || (dd_valid && int'(dd_value) != outputs[7]))
+      cmodel_mismatch($sformatf("dd_valid_o %0d dd_o %0d, model %0d %0d", dd_valid, dd_value,
+                                outputs[6], outputs[7]));
+    if (ted_valid) cmodel_ted_checks++;
+    if (dd_valid) cmodel_dd_checks++;
+    if (ted_valid && dd_valid && tim_locked && !loop_hold) cmodel_both++;
+  endfunction
+
   always @(posedge clk) begin
     edges++;
     if (enable) begin
@@ -1060,7 +1169,15 @@ module tb_acq_bench
         dd_sum = 0;
         dd_pairs = 0;
         loop_reset();
+        if (cmodel_on) begin
+          cmodel_settings(cmodel_cfg);
+          qph_dpi_timing_config(cmodel, cmodel_cfg);
+          qph_dpi_timing_reset(cmodel);
+          qph_dpi_timing_config(cmodel_float, cmodel_cfg);
+          qph_dpi_timing_reset(cmodel_float);
+        end
       end else begin
+        if (cmodel_on) cmodel_compare();
         // Compare the outputs of the last edge
         if (int'(freq_word) != loop_output()) begin
           fail($sformatf("freq_word_o %0d, reference %0d", freq_word, loop_output()));
@@ -1376,6 +1493,7 @@ module tb_acq_bench
 
   task automatic test_hold();
     int first_pos;
+    int releases;
     first_pos = first_pos_pick();
     loop_hold = 1'b1;
     $display("hold: frequency word follows freq_hold_i while the loop is held");
@@ -1389,13 +1507,21 @@ module tb_acq_bench
             "freq_word_o %0d with the loop held at %0d", freq_word, freq_hold));
     end
     check(locked, "not locked with the loop held");
-    $display("  released at %0d cycles", cycle);
-    loop_hold = 1'b0;
-    run(2 * BLOCK_LEN);
-    loop_hold = 1'b1;
-    freq_hold = 0;
-    run(10);
-    check(freq_word == 0, "freq_word_o did not return to freq_hold_i");
+    releases = 1;
+    void'($value$plusargs("releases=%d", releases));
+
+    // Release the loop, then hold it again, with a new held word between releases
+    for (int n = 0; n < releases; n++) begin
+      $display("  released at %0d cycles", cycle);
+      loop_hold = 1'b0;
+      run(2 * BLOCK_LEN);
+      loop_hold = 1'b1;
+      freq_hold = n + 1 < releases ? freq_word_t'($urandom_range(4000) - 2000) : '0;
+      run(10);
+      check(freq_word == freq_hold, $sformatf(
+            "freq_word_o %0d did not return to freq_hold_i %0d", freq_word, freq_hold));
+      run(n + 1 < releases ? 1000 : 0);
+    end
   endtask
 
   // Move the sampling instant by rebuilding the channel at a shifted phase
@@ -1423,7 +1549,10 @@ module tb_acq_bench
     int  lock_by;
     int  first_pos;
     int  gear_want;
+    int  rehold_block;
     lock_by = 6;
+    rehold_block = 0;
+    void'($value$plusargs("rehold_block=%d", rehold_block));
     void'($value$plusargs("lock_by=%d", lock_by));
     ppm = 100.0;
     tol_ppm = 1.0;
@@ -1452,6 +1581,15 @@ module tb_acq_bench
                step_block, blocks_text(timing_lock_blocks));
       phase_step(step, ppm);
     end
+    if (rehold_block > 0) begin
+      run_to(block_start(rehold_block, first_pos) + 3 * SB_LEN);
+      check(lock, "no timing lock before the loop is held");
+      $display("  loop held at its own word for 16 cycles in block %0d", rehold_block);
+      freq_hold = freq_word;
+      loop_hold = 1'b1;
+      run(16);
+      loop_hold = 1'b0;
+    end
     run_to(block_start(measure_from, first_pos));
     measure_timing = 1'b1;
     run_to(block_start(blocks, first_pos));
@@ -1474,6 +1612,8 @@ module tb_acq_bench
           timing_unlock_blocks.size() > 0 && timing_unlock_blocks[0] >= step_block &&
             timing_unlock_blocks[0] <= step_block + 1,
           "no loss of timing lock after the step");
+    end else if (rehold_block > 0) begin
+      expect_blocks("timing unlock", timing_unlock_blocks, '{rehold_block});
     end else begin
       check(timing_unlock_blocks.size() == 0, "timing lock lost");
     end
@@ -1891,6 +2031,23 @@ module tb_acq_bench
       dd_checks = 0;
       cycle = 0;
       init_pilots();
+      cmodel_on = 1'b0;
+      if ($value$plusargs("cmodel=%d", value)) cmodel_on = value != 0;
+      cmodel_checks = 0;
+      cmodel_mismatches = 0;
+      cmodel_ted_checks = 0;
+      cmodel_dd_checks = 0;
+      cmodel_both = 0;
+      if (cmodel_on) begin
+        cmodel_settings(cmodel_cfg);
+        cmodel = qph_dpi_timing_create(1, cmodel_cfg);
+        cmodel_float = qph_dpi_timing_create(0, cmodel_cfg);
+        check(cmodel != 0 && cmodel_float != 0, "C model of the loop not created");
+        float_gap_sum = 0.0;
+        float_gap_max = 0.0;
+        float_gap_count = 0;
+        $display("tb_acq: loop outputs compared with the C model every cycle");
+      end
       $display(
           "tb_acq: test %s, %s channel, SNR %0.1f dB, %0d codeword(s) per sub-block, main lag %0d",
           test_name, profile_name, snr, CW_PER_SB, main_lag);
@@ -1923,6 +2080,17 @@ module tb_acq_bench
           test_name != "silent" && test_name != "dd" && test_name != "dd_loop" &&
           test_name != "phase_load") begin
         check(tag_checks > 0 && phase_checks > 0, "no tag or peak checked");
+      end
+      if (cmodel_on) begin
+        $display("C model: %0d cycles, %0d pilot and %0d decision-directed errors, %0d mismatches",
+                 cmodel_checks, cmodel_ted_checks, cmodel_dd_checks, cmodel_mismatches);
+        $display("C model: %0d cycles with both errors on the closed loop", cmodel_both);
+        if (float_gap_count > 0)
+          $display("C model: floating-point loop word %0.1f from the fixed-point one on average, %0.1f at most",
+                   float_gap_sum / real'(float_gap_count), float_gap_max);
+        check(cmodel_checks > 0 && cmodel_ted_checks > 0, "C model compared nothing");
+        check(cmodel_mismatches == 0, $sformatf("%0d cycles differ from the C model",
+                                                cmodel_mismatches));
       end
       if (errors == 0) begin
         $display("TEST PASSED");
