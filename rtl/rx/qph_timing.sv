@@ -197,16 +197,17 @@ module qph_timing
     end
   end
 
-  // Keep the latest coarse estimate until the loop closes
+  // Keep the latest coarse estimate until a closing uses it.
+  // An estimate that arrives in the closing cycle is used by that closing, so
+  // it must not stay fresh for a later one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coarse_q       <= '0;
       coarse_fresh_q <= 1'b0;
-    end else if (coarse_freq_valid_i) begin
-      coarse_q       <= coarse_freq_i;
-      coarse_fresh_q <= 1'b1;
-    end else if (closing) begin
-      coarse_fresh_q <= 1'b0;
+    end else begin
+      if (coarse_freq_valid_i) coarse_q <= coarse_freq_i;
+      if (closing) coarse_fresh_q <= 1'b0;
+      else if (coarse_freq_valid_i) coarse_fresh_q <= 1'b1;
     end
   end
 
