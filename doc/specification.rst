@@ -733,12 +733,15 @@ The link is up while every one of these conditions holds:
 * the partner's last good header reports Data;
 * the header failure run (see below) is below ``RELINK.HDR_FAIL``;
 * no silent codeword is waiting in the decoder;
-* at least ``LINK_UP_RUN`` codewords in a row have been released by the decoder
-  without failure while the first three conditions held.
+* the link is already up, or at least ``LINK_UP_RUN`` codewords in a row have
+  been released by the decoder without failure while the first three conditions
+  held.
 
-A codeword breaks the run when the decoder fails it or when it was silent. The
-link goes down in the cycle after any condition stops holding, and it comes back
-only with a new run. While the link is down every released codeword is decoded
+A codeword breaks the run when the decoder fails it or when it was silent. A
+failed codeword does not take a link that is up down, so its 65-bit blocks
+become error blocks and the frames around it leave marked bad. The link goes
+down in the cycle after any of the first four conditions stops holding, and it
+comes back only with a new run. While the link is down every released codeword is decoded
 as failed, so a frame in flight leaves the client port with ``rx_er``. Before
 the link is up the transmitter discards client frames and counts them.
 

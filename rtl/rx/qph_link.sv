@@ -257,7 +257,9 @@ module qph_link #(
     end
   end
 
-  // Bring the link up after a run of good codewords from a partner in Data
+  // Bring the link up after a run of good codewords from a partner in Data.
+  // A failed codeword breaks only a run that is still counting, so a link that
+  // is up marks the frames of a failed codeword bad instead of dropping traffic.
   assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,7 +276,7 @@ module qph_link #(
     if (!rst_ni) begin
       link_up_q <= 1'b0;
     end else begin
-      link_up_q <= data_ok && cw_run_q >= link_up_run_i && silent_q == '0;
+      link_up_q <= data_ok && silent_q == '0 && (link_up_q || cw_run_q >= link_up_run_i);
     end
   end
 

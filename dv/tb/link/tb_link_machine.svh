@@ -48,6 +48,7 @@ link_state_e x_prev_state;
 link_state_e x_partner_state;
 int x_silent[4];
 int x_run;
+bit x_up;
 int x_error_sum;
 int x_quality;
 int x_quality_low;
@@ -90,8 +91,8 @@ function automatic bit data_ok();
 endfunction
 
 function automatic bit expect_link_up();
-  return data_ok() && x_run >= int'(link_up_run) && x_silent[0] + x_silent[1] + x_silent[2] +
-      x_silent[3] == 0;
+  return data_ok() && (x_up || x_run >= int'(link_up_run)) && x_silent[0] + x_silent[1] +
+      x_silent[2] + x_silent[3] == 0;
 endfunction
 
 // Equalizer stand-in: a restart clears the report, and an offer follows some blocks later
@@ -123,6 +124,7 @@ task automatic model_reset();
   x_partner_state = LS_S1_ONLY;
   for (int i = 0; i < 4; i++) x_silent[i] = 0;
   x_run = 0;
+  x_up = 0;
   x_error_sum = 0;
   x_quality = 255;
   x_quality_low = 0;
@@ -156,7 +158,10 @@ task automatic enter(link_state_e next);
     x_hdr_run = 0;
     x_prev_valid = 0;
   end
-  if (x_state != LS_DATA) x_run = 0;
+  if (x_state != LS_DATA) begin
+    x_run = 0;
+    x_up = 0;
+  end
 endtask
 
 task automatic relink(relink_cause_e cause);
@@ -196,7 +201,10 @@ task automatic model_levels();
     x_fallbacks++;
   end
   model_timeouts();
-  if (!data_ok()) x_run = 0;
+  if (!data_ok()) begin
+    x_run = 0;
+    x_up = 0;
+  end
   if (!locked) begin
     x_error_sum = 0;
     for (int i = 0; i < 4; i++) x_silent[i] = 0;
@@ -290,6 +298,7 @@ endtask
 task automatic model_cw_end(int num, int loud);
   if (!locked) return;
   x_silent[num%4] = loud < LoudLimit;
+  x_up = expect_link_up();
 endtask
 
 task automatic model_release(int num, int fail, int corrected);
@@ -298,6 +307,7 @@ task automatic model_release(int num, int fail, int corrected);
   if (locked) x_silent[num%4] = 0;
   if (!data_ok() || bad) x_run = 0;
   else if (x_run < 255) x_run++;
+  x_up = expect_link_up();
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
 endtask
 
