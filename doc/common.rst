@@ -29,6 +29,17 @@ asserted asynchronously and released synchronously (through
    * - ``qph_ram_1r1w``
      - one-read one-write RAM model
 
+Assertions and names
+--------------------
+
+``qph_assert.svh`` gives every module its concurrent assertions:
+``QPH_ASSERT`` (a property), ``QPH_ASSERT_NEVER`` (an expression that must
+never hold), ``QPH_ASSERT_KNOWN`` (no X or Z) and ``QPH_COVER``. Each takes a
+label, the clock, the active-low reset that disables it and the expression.
+Assertion labels are ``a_<name>`` and cover labels ``c_<name>`` in lower case
+with underscores, and localparams are in upper case with underscores
+(``TX_DATA_LEAD``). Synthesis defines ``SYNTHESIS``, which empties the macros.
+
 qph_reset_sync
 --------------
 

@@ -57,7 +57,7 @@ not exist yet.
        against A's old THP for up to a block.
      - An FFE commit only arms the set. ``qph_eq`` applies it at the block the
        partner's header names.
-     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). Top-level ``top/thp_change_a`` (B arms before A's commit) and ``top/thp_change_b`` (B arms inside the countdown) pass with no failed codeword or header. ``top/thp_change_c`` (B arms one block after the switch) fails and is listed in :doc:`known_issues`. ``top/thp_reset_tx`` drops a pending switch by a tx reset of A and passes.
+     - ``eq/arming`` and ``mgmt/ffe_commit`` (an armed set applies only at the block the partner names). Top-level ``top/thp_change_a`` (B arms before A's commit) and ``top/thp_change_b`` (B arms inside the countdown) pass with no failed codeword or header. ``top/thp_change_c`` (B arms one block after the switch) shows the specified outcome: codewords fail until the armed set goes live at B's next block start, the frames they carry leave marked bad or are lost whole, none is corrupted, and the link stays up and recovers. ``top/thp_reset_tx`` drops a pending switch by a tx reset of A and passes.
    * - 5
      - medium
      - An elastic buffer set point sized as a ceiling underflows in the long gap
@@ -92,7 +92,7 @@ not exist yet.
        two instances, far beyond a ten-minute CI run on two cores.
      - ``qph_core`` takes the number of codewords per data sub-block as a
        parameter, 8 in every shipped top. Tests that measure no target may use 1.
-     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The CI time was measured on an 8-core machine only (see README). No 2-core figure exists yet.
+     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The full-size two-instance cases run under ``make test-long``. ``bash .ci/run`` without mutants took 34 minutes on an 8-core machine. No 2-core run exists, and the CPU time of the cases (67 minutes) says that ``make test`` with two jobs would take about an hour, so this row is not met (see :doc:`known_issues`).
    * - 9
      - medium
      - A programmable power scale inside the THP loop needs two multiplies and a

@@ -114,7 +114,11 @@ Limits of the design as built
        runs of six units, and both waivers are used (M01 and M02, proved equal
        by an sby miter, which the rule does not name). M14, M15 and M31 left the
        table because their lines are gone, and M34 and M35 were drawn for
-       ``qph_timing`` in their place.
+       ``qph_timing`` in their place. The eqy proofs of M16 and M29 were last
+       run on the equalizer and timing sources before the units were joined
+       and the names were made uniform. A run of M16 on the joined design was
+       stopped after 20 minutes without a result, so neither proof has a result
+       on the design as it stands.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case
@@ -130,6 +134,14 @@ Missed targets
 
    * - Target
      - Best figure and reason
+   * - CI time on a 2-core machine
+     - CI should finish within 30 minutes on a 2-core machine. ``bash .ci/run``
+       without ``make mutants`` took 34 minutes on an 8-core machine shared with
+       other builds, the Verilator builds of the two-instance and equalizer
+       testbenches take several minutes each, and the 254 cases of ``make test``
+       took 67 minutes of CPU time, so about an hour is expected on two cores.
+       No 2-core run has been made. The full-size cases already run under
+       ``make test-long`` instead of ``make test``.
    * - Trained sets against the MMSE design
      - The fixed-point loss against floating point with trained sets meets its
        target (0.11 dB on 15 m and 0.17 dB on 50 m, see :doc:`model`), but the

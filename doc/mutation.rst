@@ -293,17 +293,17 @@ equivalent by eqy and two are waived with an sby proof.
      - ``thp/switch_midrun``
      - killed by ``a_chain_exact``
    * - M08
-     - ``qph_tx_framer.sv:147``
+     - ``qph_tx_framer.sv:147`` (now 148)
      - ``drop_negation``
      - ``framer/modes``
      - killed by the block start check
    * - M09
-     - ``qph_tx_framer.sv:177``
+     - ``qph_tx_framer.sv:177`` (now 178)
      - ``drop_term``
      - ``framer/full_size``
      - killed by ``a_request_per_data_slot``
    * - M10
-     - ``qph_tx_framer.sv:73``
+     - ``qph_tx_framer.sv:73`` (now 74)
      - ``ternary_swap``
      - ``framer/modes``
      - killed by the DAC check
@@ -358,7 +358,7 @@ equivalent by eqy and two are waived with an sby proof.
      - ``msd2/random``
      - killed by ``a_ebuf_overflow``
    * - M24
-     - ``qph_msd2_client.sv:192`` (now 198)
+     - ``qph_msd2_client.sv:192`` (now 204)
      - ``drop_term``
      - ``msd2/ppm_slow``
      - killed by the idle deletion and buffer fill checks
@@ -373,17 +373,17 @@ equivalent by eqy and two are waived with an sby proof.
      - ``link/roundtrip``
      - killed by the header count check
    * - M28
-     - ``qph_mgmt_coef.sv:92`` (now 99)
+     - ``qph_mgmt_coef.sv:92`` (now 119)
      - ``equality_swap``
      - ``mgmt/ffe_commit``
      - killed by the commit word check
    * - M29
-     - ``qph_regfile.sv:292`` (now 299)
+     - ``qph_regfile.sv:292`` (now 333)
      - ``reset_value``
      - ``mgmt/mgmt_reset``
      - survived, equivalent (eqy)
    * - M30
-     - ``qph_mgmt_coef.sv:128`` (now 135)
+     - ``qph_mgmt_coef.sv:128`` (now 155)
      - ``drop_negation``
      - ``mgmt/thp_commit``
      - killed by the refused flag check

@@ -443,71 +443,35 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        generator from its seed on every symbol, and the model comparison of
        the normal stream in patterns 2 and 0
 
-``dv/tb/top/cases_long.txt`` holds the throughput target, whose runs take
-several minutes each and are left out of ``make test``:
-
-.. list-table:: Cases in ``dv/tb/top/cases_long.txt``
-   :header-rows: 1
-
-   * - Case
-     - ``CW_PER_SB``
-     - Channel
-     - What it checks
-   * - ``throughput_15m``, ``throughput_50m``
-     - 8
-     - 15 m and 50 m, 25.01 dB
-     - back-to-back 64-byte and 1,522-byte frames with 12-byte gaps in both
-       directions for 8 blocks, transmit clocks 100 ppm apart, client clocks at
-       +100 and -100 ppm: no frame lost or marked, latency below 3,250 rx cycles
+The cases marked ``suite=long`` in ``dv/tb/top/cases.txt`` run under ``make
+test-long`` and are left out of ``make test``, because each simulates two
+instances for several full blocks: ``latency_full``, ``throughput_15m``,
+``throughput_50m``, ``ppm_step_full`` and ``ppm_step_full_a``.
 
 Results
 ~~~~~~~
 
-The cases of this page were last run under ``dv/run_tests.py``, which starts
-every model from random initial state, on the design with the reset changes of
-the transmitter, the client port and the software reset and with the startup
-machine and the link-up rule of the link controller. Each ran alone or beside
-one other case on a shared machine, so the times are rough.
+Every top-level case was run under ``dv/run_tests.py``, which starts every
+model from random initial state, on the joined design with six jobs on a shared
+8-core machine, and all passed except ``thp_change_c``. The link controller was
+then changed so that a failed codeword no longer takes a link that is up down,
+and ``thp_change_a``, ``thp_change_b``, ``thp_change_c``, ``thp_reset_tx`` and
+every reset case (``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
+``reset_mgmt``, ``reset_sw``, ``partner_reset``) were run again and passed. The
+other cases were not run again after that change, which acts only after a
+codeword fails while the link is up.
 
-A later run of the ``CW_PER_SB`` = 1 cases under ``dv/run_tests.py``, after
-the client and tx reset changes, passed ``ideal_random``, ``short_frames``,
-``b2b_short``, ``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``,
-``hdr_crc_50m``, ``straddle``, ``reset_tx``, ``reset_rx``, ``reset_rx_a`` and
-``reset_client`` from random initial state, and ``reset_mgmt`` failed because
-the receiver passed the zero data sub-blocks of a partner back in S1-only.
-After the link-up rule for silent codewords was added, all fourteen
-``CW_PER_SB`` = 1 cases, ``reset_mgmt`` included, passed under
-``dv/run_tests.py``. ``latency_full`` and the throughput cases were not run
-then, so the table below still holds for them.
-
-.. list-table:: Results under ``dv/run_tests.py``
+.. list-table:: Wall-clock times of the top-level cases
    :header-rows: 1
 
-   * - Case
-     - Result
-     - Wall-clock time
-   * - ``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
-       ``reset_mgmt``, ``reset_sw``, ``partner_reset``
-     - pass
-     - 92 to 155 s
-   * - ``thp_change_a``, ``thp_change_b``, ``thp_reset_tx``
-     - pass, no failed codeword or header across the switch in a and b, the
-       switch dropped after the tx reset
-     - 128 to 216 s
-   * - ``thp_change_c``
-     - fail, listed in :doc:`known_issues`
-     - 182 s
-   * - ``ideal_random``, ``straddle``
-     - pass
-     - 68 and 111 s
-   * - ``ppm_step_full``, ``ppm_step_full_a``, ``latency_full``
-     - pass
-     - 220, 152 and 119 s
-
-The other cases of the table above (``short_frames``, ``b2b_short``,
-``ch15_clean``, ``ch15_snr``, ``ch50_clean``, ``ch50_snr``, ``hdr_crc_50m``,
-``throughput_15m`` and ``throughput_50m``) passed on the design before the
-link controller changes (49 to 276 s) and were not run again after them.
+   * - Cases
+     - Time each
+   * - shortened-block cases of ``make test``
+     - 77 to 177 s
+   * - ``latency_full``, ``ppm_step_full``, ``ppm_step_full_a``
+     - 189, 224 and 213 s
+   * - ``throughput_15m``, ``throughput_50m``
+     - 347 and 341 s
 
 The test-mode cases were run under ``dv/run_tests.py`` as listed, with
 ``ideal_random`` and ``short_frames`` run again on the same model:
@@ -536,13 +500,13 @@ The test-mode cases were run under ``dv/run_tests.py`` as listed, with
      - Value
      - Case
    * - ADC-to-client latency, full size, A to B
-     - 1,856 to 2,126 rx cycles, mean 1,991 (134 frames)
+     - 1,859 to 2,102 rx cycles, mean 1,990 (134 frames)
      - ``latency_full``
    * - ADC-to-client latency, full size, B to A
-     - 1,895 to 2,122 rx cycles, mean 2,010 (133 frames)
+     - 1,886 to 2,135 rx cycles, mean 2,004 (133 frames)
      - ``latency_full``
    * - ADC-to-client latency, full size, back-to-back frames
-     - 1,877 to 2,137 rx cycles, mean 2,008 and 2,006 (833 and 847 frames)
+     - 1,865 to 2,133 rx cycles, mean 2,006 and 2,004 (847 and 857 frames)
      - ``throughput_15m``
    * - ADC-to-client latency, ``CW_PER_SB`` = 1
      - 1,989 to 2,248 rx cycles

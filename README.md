@@ -90,7 +90,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 847 and 857 frames, 50 m: 833 and 878 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top/throughput_15m`, `top/throughput_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles | `make test`, `bch_dec/full_rate_t28` |
-| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,853 to 2,138 rx cycles | `make test-long`, `top/latency_full`, `top/throughput_15m` |
+| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,854 to 2,135 rx cycles | `make test-long`, `top/latency_full`, `top/throughput_15m` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, designed sets | at most 0.5 dB | 0.16 dB on 50 m, 0.07 dB on 15 m | `make model`, then `build/model/qph_cli --full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, sets trained by the model's adaptation in each mode | at most 0.5 dB | 0.17 dB on 50 m, 0.11 dB on 15 m | `make model`, then `build/model/qph_cli --full --adapt --profile 15m --profile 50m --snr 23.5:25.0:0.25` |
 | Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 3 blocks, 50 m: 4 blocks, RTL bit-exact to the model | `make test`, `eq/converge_15m`, `eq/converge_50m` |
@@ -129,10 +129,21 @@ The clock-step cases run at full size although they measure no target,
 because the shortened block needs the client clocks matched to its rate and
 would hide the client FIFO's rate adaptation.
 
-On an 8-core machine `make -j4 test` took 8 minutes 16 seconds of wall time
-(35 minutes of CPU) for 194 cases. A 2-core machine has not been measured.
-`make mutants` adds the mutation runs of the units listed in
-`dv/mutants/units.txt`.
+The cases marked `suite=long` (`latency_full`, `throughput_15m`,
+`throughput_50m`, `ppm_step_full`, `ppm_step_full_a`) run only under
+`make test-long`, because each simulates two instances for several full
+blocks and together they take about 22 minutes of CPU time. On this
+project's 8-core machine they took 6 minutes of wall time with six jobs.
+
+`bash .ci/run` without `make mutants` took 34 minutes of wall time on this
+project's 8-core machine while other builds shared it (lint, elab, every
+Verilator build and 254 cases with eight jobs), and the cases alone took
+67 minutes of CPU time. A 2-core machine has not been measured. From those
+figures `make test` with two jobs would take about an hour there, well over
+the 30 minutes that CI is meant to fit in, so the per-landing run needs a
+faster build or a smaller suite (see `doc/known_issues.rst`). `make mutants`
+builds one model of the unit testbench for each of the 30 rows in
+`dv/mutants/mutants.csv` and runs the row's case on it.
 
 ## Tools
 
