@@ -59,7 +59,8 @@ elab:
 $(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
-	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f --top-module tb_$* \
+	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f \
+	  --top-module $$(sed -n 's|^// top: ||p' dv/tb/$*/files.f | grep . || echo tb_$*) \
 	  '-DQPH_TB_BUILD_DIR="$(BUILD)/$*"' \
 	  -Mdir $(BUILD)/$* -o Vtb > $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
@@ -74,8 +75,18 @@ $(BUILD)/%/vectors.done: dv/tb/%/gen_vectors.py
 	  || { tail -20 $(BUILD)/$*/vectors.log; exit 1; }
 	@touch $@
 
-models: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(TBS))) \
-  $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
+# The full-size model is built from the top-level testbench's sources
+$(BUILD)/top_full/Vtb: $(wildcard dv/tb/top/*)
+
+# Testbenches with cases in each suite, so that a suite builds only its models
+suite_tbs = $(shell for tb in $(TBS); do \
+  awk '!/^\#/ && NF && $(1)/suite=long/ {found = 1} END {exit !found}' dv/tb/$$tb/cases.txt && echo $$tb; done)
+SHORT_TBS := $(call suite_tbs,!)
+LONG_TBS := $(call suite_tbs,)
+
+VECTORS := $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
+
+models: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(TBS))) $(VECTORS)
 
 # Reference model driver and library, outside Verilator
 MODEL_SRCS := $(filter-out %/qph_dpi.c %/qph_cli.c,$(wildcard dv/model/*.c)) dv/channel/qph_channel.c
@@ -93,12 +104,12 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	@gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_SRCS) -lm
 
-test: models model
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TBS)
+test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(SHORT_TBS))) $(VECTORS) model
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(SHORT_TBS)
 
 # Full-size target measurements, marked suite=long in cases.txt
-test-long: models model
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --suite long $(TBS)
+test-long: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(LONG_TBS))) $(VECTORS) model
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --suite long $(LONG_TBS)
 
 # Mutation testing of the units marked for CI in dv/mutants/units.txt
 MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)

@@ -28,7 +28,7 @@ not exist yet.
      - Client FIFO of 32 entries of 8 bytes. Idle insertion and deletion decided
        on the fill sampled once per data sub-block at a fixed schedule point. Gaps
        never shortened below 8 bytes.
-     - Unit cases ``pcs_tx/b2b64_fast``, ``b2b64_slow``, ``b2b1522_fast`` and ``b2b1522_slow`` (±200 ppm) (FIFO level assertions on). Top-level ``top/throughput_15m`` and ``top/throughput_50m`` at full size, 100 ppm apart, ``top/straddle`` for frames across every kind of small sub-block, and ``top/ppm_step_full`` and ``top/ppm_step_full_a`` at full size with a step from -100 to +100 ppm under back-to-back frames.
+     - Unit cases ``pcs_tx/b2b64_fast``, ``b2b64_slow``, ``b2b1522_fast`` and ``b2b1522_slow`` (±200 ppm) (FIFO level assertions on). Top-level ``top_full/throughput_15m`` and ``top_full/throughput_50m`` at full size, 100 ppm apart, ``top/straddle`` for frames across every kind of small sub-block, and ``top_full/ppm_step_full`` and ``top_full/ppm_step_full_a`` at full size with a step from -100 to +100 ppm under back-to-back frames.
    * - 2
      - high
      - Header symbols are BPSK and not precoded. After an FFE trained as the
@@ -65,7 +65,7 @@ not exist yet.
        sub-block.
      - A floor of 36 entries at the start of the long gap, fill sampled at a fixed
        schedule point, peak inside 64 entries.
-     - ``msd2/ppm_fast`` and ``msd2/ppm_slow`` (fill 38 to 42 entries at the start of the long gap, floor 7 to 9, peak 42 of 64), with level assertions on. ``top/latency_full`` measures ADC to client in the same kind of run. ``top/ppm_step_full`` reads the elastic buffer fill samples of both ends through a step from -100 to +100 ppm.
+     - ``msd2/ppm_fast`` and ``msd2/ppm_slow`` (fill 38 to 42 entries at the start of the long gap, floor 7 to 9, peak 42 of 64), with level assertions on. ``top_full/latency_full`` measures ADC to client in the same kind of run. ``top_full/ppm_step_full`` reads the elastic buffer fill samples of both ends through a step from -100 to +100 ppm.
    * - 6
      - high
      - Client reset alone mid-traffic: the elastic buffer's read pointer returns

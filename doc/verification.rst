@@ -84,10 +84,12 @@ line in ``dv/tb/top/cases.txt``.
 Structure
 ~~~~~~~~~
 
-Both block sizes are built into one model. ``tb_top_pair`` holds A and B at one
-value of ``CW_PER_SB``, and ``tb_top`` instantiates one pair at 1 and one at 8.
-The plusarg ``+cw_per_sb`` selects the pair that gets clocks and leaves reset.
-The other pair stays in reset with its clocks still.
+``tb_top_pair`` holds A and B at one value of ``CW_PER_SB``. The same
+``tb_top`` source builds two models: ``top`` at the shortened size and
+``top_full`` at full size, with ``QPH_TB_FULL`` defined in
+``dv/tb/top_full/files.f``. Each model holds one pair only, so neither build
+compiles the other size, and ``make test`` builds only the shortened one. The
+plusarg ``+cw_per_sb`` must match the size of the model, or the case fails.
 
 In ideal sampling each receiver runs on the transmit clock of its partner
 (``clk_rx_i`` of B is ``clk_tx_i`` of A and the other way round), and the
@@ -443,9 +445,9 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        generator from its seed on every symbol, and the model comparison of
        the normal stream in patterns 2 and 0
 
-The cases marked ``suite=long`` in ``dv/tb/top/cases.txt`` run under ``make
-test-long`` and are left out of ``make test``, because each simulates two
-instances for several full blocks: ``latency_full``, ``throughput_15m``,
+The full-size cases are in ``dv/tb/top_full/cases.txt``, marked
+``suite=long``. They run under ``make test-long`` and are left out of ``make
+test``, because each simulates two instances for several full blocks: ``latency_full``, ``throughput_15m``,
 ``throughput_50m``, ``ppm_step_full`` and ``ppm_step_full_a``.
 
 Results

@@ -84,6 +84,8 @@ def main():
     cases = [c for tb in opts.tbs for c in load_cases(tb)
              if (not opts.only or opts.only in c[0])
              and opts.suite in ("all", c[3])]
+    # Start the longest cases first, so that short ones fill the gaps
+    cases.sort(key=lambda c: -c[2])
     print(f"running {len(cases)} cases on {opts.jobs} jobs", flush=True)
     results = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:

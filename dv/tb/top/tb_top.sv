@@ -20,6 +20,13 @@ module tb_top;
   localparam int NEW_SET = 2;
   localparam int GAIN_UNITY = PGA_UNITY;
 
+  // Block size built into this model, so that each size compiles on its own
+`ifdef QPH_TB_FULL
+  localparam int BUILT_CW_PER_SB = 8;
+`else
+  localparam int BUILT_CW_PER_SB = 1;
+`endif
+
   //--------------------------------------------------------------------------
   // Settings
   //--------------------------------------------------------------------------
@@ -120,63 +127,89 @@ module tb_top;
     if (!$value$plusargs("cw_per_sb=%d", cw_per_sb)) cw_per_sb = 1;
   end
 
-  tb_top_pair #(
-      .CW_PER_SB(1),
-      .PHY_ID_A (PHY_ID_A),
-      .PHY_ID_B (PHY_ID_B)
-  ) u_short (
-      .enable_i      (cw_per_sb == 1),
-      .clk_tx_i      (clk_tx_size[0]),
-      .clk_client_i  (clk_client_size[0]),
-      .rst_tx_n_i    (rst_tx_n),
-      .rst_rx_n_i    (rst_rx_n),
-      .rst_client_n_i(rst_client_n),
-      .rst_mgmt_n_i  (rst_mgmt_n),
-      .dac_o         (dac_size[0]),
-      .adc_i         (adc),
-      .pga_gain_o    (pga_size[0]),
-      .pll_freq_o    (freq_size[0]),
-      .mdc_i         (mdc),
-      .mdio_i        (mdio_line),
-      .mdio_o        (mdio_size[0]),
-      .mdio_oe_o     (mdio_oe_size[0]),
-      .phy_addr_i    (phy_addr),
-      .gmii_txd_i    (txd),
-      .gmii_tx_en_i  (tx_en),
-      .gmii_tx_er_i  (tx_er),
-      .gmii_rxd_o    (rxd_size[0]),
-      .gmii_rx_dv_o  (rx_dv_size[0]),
-      .gmii_rx_er_o  (rx_er_size[0])
-  );
+  if (BUILT_CW_PER_SB == 1) begin : g_short
+    tb_top_pair #(
+        .CW_PER_SB(1),
+        .PHY_ID_A (PHY_ID_A),
+        .PHY_ID_B (PHY_ID_B)
+    ) u_short (
+        .enable_i      (cw_per_sb == 1),
+        .clk_tx_i      (clk_tx_size[0]),
+        .clk_client_i  (clk_client_size[0]),
+        .rst_tx_n_i    (rst_tx_n),
+        .rst_rx_n_i    (rst_rx_n),
+        .rst_client_n_i(rst_client_n),
+        .rst_mgmt_n_i  (rst_mgmt_n),
+        .dac_o         (dac_size[0]),
+        .adc_i         (adc),
+        .pga_gain_o    (pga_size[0]),
+        .pll_freq_o    (freq_size[0]),
+        .mdc_i         (mdc),
+        .mdio_i        (mdio_line),
+        .mdio_o        (mdio_size[0]),
+        .mdio_oe_o     (mdio_oe_size[0]),
+        .phy_addr_i    (phy_addr),
+        .gmii_txd_i    (txd),
+        .gmii_tx_en_i  (tx_en),
+        .gmii_tx_er_i  (tx_er),
+        .gmii_rxd_o    (rxd_size[0]),
+        .gmii_rx_dv_o  (rx_dv_size[0]),
+        .gmii_rx_er_o  (rx_er_size[0])
+    );
+  end else begin : g_no_short
+    for (genvar i = 0; i < 2; i++) begin : g_tie
+      assign dac_size[0][i] = '0;
+      assign pga_size[0][i] = '0;
+      assign freq_size[0][i] = '0;
+      assign mdio_size[0][i] = 1'b1;
+      assign mdio_oe_size[0][i] = 1'b0;
+      assign rxd_size[0][i] = '0;
+      assign rx_dv_size[0][i] = 1'b0;
+      assign rx_er_size[0][i] = 1'b0;
+    end
+  end
 
-  tb_top_pair #(
-      .CW_PER_SB(8),
-      .PHY_ID_A (PHY_ID_A),
-      .PHY_ID_B (PHY_ID_B)
-  ) u_full (
-      .enable_i      (cw_per_sb == 8),
-      .clk_tx_i      (clk_tx_size[1]),
-      .clk_client_i  (clk_client_size[1]),
-      .rst_tx_n_i    (rst_tx_n),
-      .rst_rx_n_i    (rst_rx_n),
-      .rst_client_n_i(rst_client_n),
-      .rst_mgmt_n_i  (rst_mgmt_n),
-      .dac_o         (dac_size[1]),
-      .adc_i         (adc),
-      .pga_gain_o    (pga_size[1]),
-      .pll_freq_o    (freq_size[1]),
-      .mdc_i         (mdc),
-      .mdio_i        (mdio_line),
-      .mdio_o        (mdio_size[1]),
-      .mdio_oe_o     (mdio_oe_size[1]),
-      .phy_addr_i    (phy_addr),
-      .gmii_txd_i    (txd),
-      .gmii_tx_en_i  (tx_en),
-      .gmii_tx_er_i  (tx_er),
-      .gmii_rxd_o    (rxd_size[1]),
-      .gmii_rx_dv_o  (rx_dv_size[1]),
-      .gmii_rx_er_o  (rx_er_size[1])
-  );
+  if (BUILT_CW_PER_SB == 8) begin : g_full
+    tb_top_pair #(
+        .CW_PER_SB(8),
+        .PHY_ID_A (PHY_ID_A),
+        .PHY_ID_B (PHY_ID_B)
+    ) u_full (
+        .enable_i      (cw_per_sb == 8),
+        .clk_tx_i      (clk_tx_size[1]),
+        .clk_client_i  (clk_client_size[1]),
+        .rst_tx_n_i    (rst_tx_n),
+        .rst_rx_n_i    (rst_rx_n),
+        .rst_client_n_i(rst_client_n),
+        .rst_mgmt_n_i  (rst_mgmt_n),
+        .dac_o         (dac_size[1]),
+        .adc_i         (adc),
+        .pga_gain_o    (pga_size[1]),
+        .pll_freq_o    (freq_size[1]),
+        .mdc_i         (mdc),
+        .mdio_i        (mdio_line),
+        .mdio_o        (mdio_size[1]),
+        .mdio_oe_o     (mdio_oe_size[1]),
+        .phy_addr_i    (phy_addr),
+        .gmii_txd_i    (txd),
+        .gmii_tx_en_i  (tx_en),
+        .gmii_tx_er_i  (tx_er),
+        .gmii_rxd_o    (rxd_size[1]),
+        .gmii_rx_dv_o  (rx_dv_size[1]),
+        .gmii_rx_er_o  (rx_er_size[1])
+    );
+  end else begin : g_no_full
+    for (genvar i = 0; i < 2; i++) begin : g_tie
+      assign dac_size[1][i] = '0;
+      assign pga_size[1][i] = '0;
+      assign freq_size[1][i] = '0;
+      assign mdio_size[1][i] = 1'b1;
+      assign mdio_oe_size[1][i] = 1'b0;
+      assign rxd_size[1][i] = '0;
+      assign rx_dv_size[1][i] = 1'b0;
+      assign rx_er_size[1][i] = 1'b0;
+    end
+  end
 
   for (genvar i = 0; i < 2; i++) begin : g_select
     assign dac[i] = cw_per_sb == 8 ? dac_size[1][i] : dac_size[0][i];
@@ -1145,8 +1178,8 @@ module tb_top;
     void'($value$plusargs("tx_ppm_step_b=%f", tx_ppm_step));
     void'($value$plusargs("client_ppm_step=%f", client_ppm_step));
     void'($value$plusargs("client_step_inst=%d", client_step_inst));
-    if (cw_per_sb != 1 && cw_per_sb != 8) begin
-      $display("ERROR: only 1 and 8 codewords a sub-block are built");
+    if (cw_per_sb != BUILT_CW_PER_SB) begin
+      $display("ERROR: this model is built for %0d codewords a sub-block, not %0d", BUILT_CW_PER_SB, cw_per_sb);
       $display("TEST FAILED");
       $finish;
     end

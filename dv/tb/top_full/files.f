@@ -1,0 +1,3 @@
+// top: tb_top
++define+QPH_TB_FULL
+-f dv/tb/top/files.f
