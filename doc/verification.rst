@@ -502,33 +502,34 @@ The test-mode cases were run under ``dv/run_tests.py`` as listed, with
      - Value
      - Case
    * - ADC-to-client latency, full size, A to B
-     - 1,859 to 2,102 rx cycles, mean 1,990 (134 frames)
+     - 1,852 to 2,127 rx cycles, mean 1,999 (129 frames)
      - ``latency_full``
    * - ADC-to-client latency, full size, B to A
-     - 1,886 to 2,135 rx cycles, mean 2,004 (133 frames)
+     - 1,885 to 2,132 rx cycles, mean 2,004 (126 frames)
      - ``latency_full``
    * - ADC-to-client latency, full size, back-to-back frames
-     - 1,865 to 2,133 rx cycles, mean 2,006 and 2,004 (847 and 857 frames)
+     - 1,853 to 2,133 rx cycles, mean 1,998 and 2,004 (821 and 851 frames)
      - ``throughput_15m``
    * - ADC-to-client latency, ``CW_PER_SB`` = 1
      - 1,989 to 2,248 rx cycles
      - ``straddle``
    * - Back-to-back 64 and 1,522-byte frames for 8 blocks at 25.01 dB, 15 m
-     - 847 and 857 frames sent at 0.990 and 0.987 Gb/s of frame bytes, all
+     - 821 and 851 frames sent at 0.990 and 0.988 Gb/s of frame bytes, all
        intact, none lost or marked
      - ``throughput_15m``
    * - Frames crossing S1 and the block boundary, a PHS, an S2 (line A, line B)
      - 8, 87, 80 and 8, 84, 85 of 112 and 107 frames
      - ``straddle``
    * - Transmit words compared bit for bit with the model
-     - 2,016,000 per line (9 full blocks)
+     - 2,240,000 per line (10 full blocks)
      - ``throughput_15m``
    * - Fill samples through a step from -100 to +100 ppm, back-to-back frames
-     - client FIFO 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64, no
-       frame lost or marked (331 and 308, 344 and 336 frames)
+     - client FIFO 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64, no
+       frame lost or marked (336 and 349, 328 and 321 frames)
      - ``ppm_step_full``, ``ppm_step_full_a``
    * - Set armed by B one block after A's switch
-     - not applied within 12 blocks (EQ_STATUS keeps commit 1)
+     - applied at B's next block start (FFE commit 2 live), 56 failed
+       codewords at B between A's switch and that block
      - ``thp_change_c``
    * - Wall-clock time of one run on one core
      - 33 to 59 s for ``CW_PER_SB`` = 1 cases, 92 s for ``latency_full``,

@@ -88,10 +88,10 @@ the three runs in CI. See `doc/implementation.rst`.
 
 | Figure | Target | Measured | Where measured |
 |---|---|---|---|
-| Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 847 and 857 frames, 50 m: 833 and 878 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_full/throughput_15m`, `top_full/throughput_50m` |
+| Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 821 and 851 frames, 50 m: 866 and 888 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_full/throughput_15m`, `top_full/throughput_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles | `make test`, `bch_dec/full_rate_t28` |
-| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,852 to 2,135 rx cycles | `make test-long`, `top_full/latency_full`, `top_full/throughput_15m` |
+| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,852 to 2,133 rx cycles | `make test-long`, `top_full/latency_full`, `top_full/throughput_15m` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, designed sets | at most 0.5 dB | 0.16 dB on 50 m, 0.07 dB on 15 m | `make model`, then `build/model/qph_cli --full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, sets trained by the model's adaptation in each mode | at most 0.5 dB | 0.17 dB on 50 m, 0.11 dB on 15 m | `make model`, then `build/model/qph_cli --full --adapt --profile 15m --profile 50m --snr 23.5:25.0:0.25` |
 | Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 3 blocks, 50 m: 4 blocks, RTL bit-exact to the model | `make test`, `eq/converge_15m`, `eq/converge_50m` |
@@ -105,7 +105,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | One top-level case on the synthesized netlist | passes | not run | `make gates` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
-| Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 over three runs of each | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
+| Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
 
 The acquisition target (both ends in Data within 16 blocks from reset) is not
