@@ -189,6 +189,7 @@ module tb_eq;
   bit restart_prev = 0;
   int drv_lag = 0;
   eq_adapt_cfg_t drv_adapt = ADAPT_CFG_RESET;
+  int converge_limit = 4;
   longint report_checks = 0;
   longint status_checks = 0;
   longint est_checks = 0;
@@ -1329,15 +1330,15 @@ module tb_eq;
     train_from_start(CW_PER_SB_FULL, lag_used);
     $display("cycle %0d: training from block start at lag %0d", cyc, lag_used);
     blocks = 0;
-    while (!model_state[ST_CONVERGED] && blocks < 6) begin
+    while (!model_state[ST_CONVERGED] && blocks < converge_limit + 2) begin
       source_to(0);
       source_to(DECIDE_AGE + 8);
       blocks++;
       show_state($sformatf("full block %0d of training", blocks));
     end
-    if (!model_state[ST_CONVERGED] || blocks > 4) begin
-      fail($sformatf("not converged within 4 full-size blocks (%0d blocks, converged %0d)", blocks,
-                     model_state[ST_CONVERGED]));
+    if (!model_state[ST_CONVERGED] || blocks > converge_limit) begin
+      fail($sformatf("not converged within %0d full-size blocks (%0d blocks, converged %0d)", converge_limit,
+                     blocks, model_state[ST_CONVERGED]));
     end else begin
       $display("converged after %0d full-size blocks", blocks);
     end
@@ -1345,6 +1346,7 @@ module tb_eq;
 
   initial begin
     string test;
+    string gear_set;
     int blocks;
     bit mild;
     if (!$value$plusargs("test=%s", test)) test = "ffe_delays";
@@ -1353,9 +1355,20 @@ module tb_eq;
     if (!$value$plusargs("taps=%s", tap_mode)) tap_mode = "mild";
     if (!$value$plusargs("profile=%s", profile_name)) profile_name = "15m";
     if (!$value$plusargs("restart_pos=%d", restart_position)) restart_position = 0;
+    if (!$value$plusargs("converge_blocks=%d", converge_limit)) converge_limit = 4;
+    if (!$value$plusargs("gears=%s", gear_set)) gear_set = "reset";
     mild = tap_mode == "mild";
-    $display("tb_eq: test %s, taps %s, block of %0d symbols, latency %0d", test, tap_mode, BLK_LEN,
-             EQ_LAT);
+
+    // Select the gear set
+    if (gear_set == "fb_first") begin
+      drv_adapt.gears[0] = '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd6};
+      drv_adapt.gears[1] = '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd4};
+      drv_adapt.gears[2] = '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd5};
+    end else if (gear_set != "reset") begin
+      fail($sformatf("unknown gear set %s", gear_set));
+    end
+    $display("tb_eq: test %s, taps %s, gears %s, block of %0d symbols, latency %0d", test, tap_mode, gear_set,
+             BLK_LEN, EQ_LAT);
     if (eq_ref_selftest() != 1) begin
       $display("ERROR: reference S1 generator differs from the specification");
       $display("TEST FAILED");
