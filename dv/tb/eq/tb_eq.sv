@@ -1361,7 +1361,7 @@ module tb_eq;
 
     // Select the gear set
     if (gear_set == "fb_first") begin
-      drv_adapt.gears[0] = '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd6};
+      drv_adapt.gears[0] = '{length: 8'd6, fb_shift: 4'd3, ffe_shift: 4'd6};
       drv_adapt.gears[1] = '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd4};
       drv_adapt.gears[2] = '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd5};
     end else if (gear_set != "reset") begin
