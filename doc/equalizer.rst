@@ -449,6 +449,85 @@ as 1.
      - 8
      - kept
 
+Choosing the gears
+~~~~~~~~~~~~~~~~~~
+
+The FFE taps whose samples hold only past symbols and the feedback taps
+cancel the same post-cursor ISI. Along that direction the training error
+changes only through the noise that those FFE taps pass, so its LMS time
+constant is several hundred blocks at any usable step. Training never
+corrects it, and the split between FFE and feedback filter is the one that
+the first S2 sub-blocks after the restart leave behind. The MMSE design puts
+the post-cursor ISI into the feedback filter. If the FFE adapts as fast as the
+feedback filter at the start, it takes up a large part of that ISI itself, and
+the offer comes out too small (``b1`` of 0.81 instead of 1.11 on the 50 m
+channel). The FFE then pays for it with noise enhancement, and the slicer SNR
+of the trained set lies about 0.5 dB below the design. More training blocks,
+smaller steps in gear 3, another ``TRAIN_LEAD`` or the table lag in place of
+the estimate do not change this.
+
+You should therefore let the feedback taps lead in the first gears: a slow
+FFE and a fast feedback filter in gear 0, both fast in gear 1, and the usual
+decrease after that. ``FB_SHIFT`` must not be set below 3, because the
+feedback loop diverges at 2 with the update delay of 10 positions. This
+limit was found at the default pilot amplitude (144), and the effective
+feedback step grows with the square of the pilot amplitude. The following set brings the trained sets to within about 0.15 dB of the design,
+at the price of one more block to convergence. The reset values of the
+registers are still the gears of the previous table.
+
+.. list-table:: Gears with the feedback taps leading
+   :header-rows: 1
+
+   * - Gear
+     - ``rc``
+     - ``rb``
+     - ``LENGTH`` (S2 sub-blocks)
+   * - 0
+     - 6
+     - 3
+     - 6
+   * - 1
+     - 4
+     - 3
+     - 13
+   * - 2
+     - 5
+     - 4
+     - 13
+   * - 3
+     - 6
+     - 8
+     - kept
+
+.. list-table:: Trained sets at 25.01 dB (``qph_cli --adapt``, floating-point mode)
+   :header-rows: 1
+
+   * - Channel
+     - Gears
+     - Slicer SNR
+     - Full blocks to ``converged``
+   * - 15 m
+     - reset values
+     - 24.50 dB
+     - 3
+   * - 15 m
+     - feedback leading
+     - 24.91 dB
+     - 4
+   * - 50 m
+     - reset values
+     - 24.49 dB
+     - 4
+   * - 50 m
+     - feedback leading
+     - 24.84 dB
+     - 5
+
+The slicer SNR is measured on the data symbols of a run with the trained FFE
+and the offered set, and the designed sets give 25.0 dB on both channels. The
+blocks to ``converged`` are counted in the unit testbench from a restart at a
+block start.
+
 Convergence and offer
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -860,6 +939,11 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
        inside data sub-blocks
    * - ``converge_15m``, ``converge_50m``
      - full-size blocks at 25.01 dB, converged within 4 blocks of the restart
+   * - ``converge_fb_first_15m``, ``converge_fb_first_50m``
+     - as above with the gears of the feedback-leading table, converged within
+       4 blocks (15 m) and 5 blocks (50 m)
+   * - ``tracking_fb_first_50m``, ``fallback_fb_first_15m``
+     - as ``tracking_50m`` and ``fallback_15m`` with those gears
    * - ``training_mid_50m``, ``tracking_mid_50m``, ``fallback_mid_15m``,
        ``gaps_mid_15m``
      - as the cases without ``mid``, with the first restart acting on position
@@ -882,3 +966,8 @@ block timing of the management sets times out inside each block, which the
 adaptation does not use. The timing part of design review row 3 (the
 decision-directed timing loop walking the main tap) needs the timing loop and
 is covered at the top level, not here.
+
+The adaptation cases drive the reset values of the adaptation registers
+unless they say otherwise. ``+gears=fb_first`` loads the gears of the
+feedback-leading table instead, and ``+converge_blocks`` sets the number of
+full blocks that ``converge`` allows (4 unless given).
