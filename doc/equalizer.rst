@@ -471,9 +471,10 @@ FFE and a fast feedback filter in gear 0, both fast in gear 1, and the usual
 decrease after that. ``FB_SHIFT`` must not be set below 3, because the
 feedback loop diverges at 2 with the update delay of 10 positions. This
 limit was found at the default pilot amplitude (144), and the effective
-feedback step grows with the square of the pilot amplitude. The following set brings the trained sets to within about 0.15 dB of the design,
-at the price of one more block to convergence. The reset values of the
-registers are still the gears of the previous table.
+feedback step grows with the square of the pilot amplitude. The following set
+brings the trained sets to within about 0.15 dB of the design, at the price of
+one more block to convergence. The reset values of the registers are still
+the gears of the previous table.
 
 .. list-table:: Gears with the feedback taps leading
    :header-rows: 1
@@ -499,34 +500,51 @@ registers are still the gears of the previous table.
      - 8
      - kept
 
-.. list-table:: Trained sets at 25.01 dB (``qph_cli --adapt``, floating-point mode)
+.. list-table:: Trained sets at 25.01 dB (floating-point model, channel seed 3)
    :header-rows: 1
 
    * - Channel
-     - Gears
+     - Set
      - Slicer SNR
+     - ``E`` in training
      - Full blocks to ``converged``
    * - 15 m
-     - reset values
-     - 24.50 dB
+     - designed
+     - 25.01 dB
+     - 226.0
+     -
+   * - 15 m
+     - trained, reset gears
+     - 24.49 dB
+     - 257.7
      - 3
    * - 15 m
-     - feedback leading
+     - trained, feedback leading
      - 24.91 dB
+     - 236.7
      - 4
    * - 50 m
-     - reset values
-     - 24.49 dB
+     - designed
+     - 25.00 dB
+     - 226.6
+     -
+   * - 50 m
+     - trained, reset gears
+     - 24.54 dB
+     - 252.9
      - 4
    * - 50 m
-     - feedback leading
+     - trained, feedback leading
      - 24.84 dB
+     - 238.6
      - 5
 
 The slicer SNR is measured on the data symbols of a run with the trained FFE
-and the offered set, and the designed sets give 25.0 dB on both channels. The
-blocks to ``converged`` are counted in the unit testbench from a restart at a
-block start.
+and the offered set, or with the designed sets. ``E`` of a trained set is the
+mean over blocks 7 to 14 of a run with 14 training blocks, and ``E`` of a
+designed set is its MMSE over the training positions, computed from the
+channel. The blocks to ``converged`` are counted in the unit testbench from a
+restart at a block start.
 
 Convergence and offer
 ~~~~~~~~~~~~~~~~~~~~~
