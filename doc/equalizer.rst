@@ -455,7 +455,7 @@ Choosing the gears
 The FFE taps whose samples hold only past symbols and the feedback taps
 cancel the same post-cursor ISI. Along that direction the training error
 changes only through the noise that those FFE taps pass, so its LMS time
-constant is several hundred blocks at any usable step. Training never
+constant is a few hundred blocks or more at any stable step. Training never
 corrects it, and the split between FFE and feedback filter is the one that
 the first S2 sub-blocks after the restart leave behind. The MMSE design puts
 the post-cursor ISI into the feedback filter. If the FFE adapts as fast as the
