@@ -472,8 +472,8 @@ decrease after that. ``FB_SHIFT`` must not be set below 3, because the
 feedback loop diverges at 2 with the update delay of 10 positions. This
 limit was found at the default pilot amplitude (144), and the effective
 feedback step grows with the square of the pilot amplitude. The following set
-brings the trained sets to within about 0.15 dB of the design, at the price of
-one more block to convergence. The reset values of the registers are still
+brings the trained sets to within 0.1 to 0.3 dB of the design over channel
+seeds 1 to 3, at the price of one more block to convergence. The reset values of the registers are still
 the gears of the previous table.
 
 .. list-table:: Gears with the feedback taps leading
