@@ -1337,8 +1337,12 @@ module tb_eq;
       show_state($sformatf("full block %0d of training", blocks));
     end
     if (!model_state[ST_CONVERGED] || blocks > converge_limit) begin
-      fail($sformatf("not converged within %0d full-size blocks (%0d blocks, converged %0d)", converge_limit,
-                     blocks, model_state[ST_CONVERGED]));
+      fail($sformatf(
+           "not converged within %0d full-size blocks (%0d blocks, converged %0d)",
+           converge_limit,
+           blocks,
+           model_state[ST_CONVERGED]
+           ));
     end else begin
       $display("converged after %0d full-size blocks", blocks);
     end
@@ -1367,8 +1371,8 @@ module tb_eq;
     end else if (gear_set != "reset") begin
       fail($sformatf("unknown gear set %s", gear_set));
     end
-    $display("tb_eq: test %s, taps %s, gears %s, block of %0d symbols, latency %0d", test, tap_mode, gear_set,
-             BLK_LEN, EQ_LAT);
+    $display("tb_eq: test %s, taps %s, gears %s, block of %0d symbols, latency %0d", test,
+             tap_mode, gear_set, BLK_LEN, EQ_LAT);
     if (eq_ref_selftest() != 1) begin
       $display("ERROR: reference S1 generator differs from the specification");
       $display("TEST FAILED");
