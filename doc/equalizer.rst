@@ -466,6 +466,11 @@ of the trained set lies about 0.5 dB below the design. More training blocks,
 smaller steps in gear 3, another ``TRAIN_LEAD`` or the table lag in place of
 the estimate do not change this.
 
+The training positions themselves are not at fault. The least-squares solution
+over the 1,677 training positions of a block, with their guard zeros and S2
+sequences, lies within 0.01 dB of the MMSE design on both channels, and the
+gap is the same in the floating-point mode of the model.
+
 You should therefore let the feedback taps lead in the first gears: a slow
 FFE and a fast feedback filter in gear 0, both fast in gear 1, and the usual
 decrease after that. ``FB_SHIFT`` must not be set below 3, because the
