@@ -18,6 +18,7 @@ static void *rx_table[MAX_INSTANCES];
 static void *enc_table[MAX_INSTANCES];
 static void *dec_table[MAX_INSTANCES];
 static void *timing_table[MAX_INSTANCES];
+static void *acq_table[MAX_INSTANCES];
 
 static int free_slot(void *const *table) {
   int i;
@@ -719,6 +720,60 @@ int qph_dpi_timing_cycle(int handle, const int *in_ints, int *out_ints, double *
   out_ints[6] = out.dd_valid;
   out_ints[7] = out.dd;
   *freq_float = out.freq_float;
+  return 1;
+}
+
+/* Acquisition, ports as qph_model_dpi */
+int qph_dpi_acq_create(int cw_per_sb, int fixed) {
+  int slot = free_slot(acq_table);
+  if (!slot) return 0;
+  acq_table[slot] = qph_acq_create(cw_per_sb, fixed);
+  return acq_table[slot] ? slot : 0;
+}
+
+void qph_dpi_acq_free(int handle) {
+  qph_acq_t *acq = (qph_acq_t *)lookup(acq_table, handle);
+  if (!acq) return;
+  qph_acq_free(acq);
+  acq_table[handle] = NULL;
+}
+
+int qph_dpi_acq_cycle(int handle, const int *in_ints, int *out_ints, double *out_float) {
+  qph_acq_t *acq = (qph_acq_t *)lookup(acq_table, handle);
+  qph_acq_in_t in;
+  qph_acq_out_t out;
+  if (!acq) return 0;
+  in.reset = in_ints[0];
+  in.adc = in_ints[1];
+  in.restart = in_ints[2];
+  in.thresh = in_ints[3];
+  in.main_lag = in_ints[4];
+  in.miss_limit = in_ints[5];
+  in.agc_enable = in_ints[6];
+  in.gain = in_ints[7];
+  in.agc_target = in_ints[8];
+  qph_acq_cycle(acq, &in, &out);
+  out_ints[0] = out.smp_valid;
+  out_ints[1] = out.smp;
+  out_ints[2] = out.blk_start;
+  out_ints[3] = out.smp_tag.kind;
+  out_ints[4] = out.smp_tag.sb_index;
+  out_ints[5] = out.smp_tag.small_index;
+  out_ints[6] = out.smp_tag.sym;
+  out_ints[7] = out.smp_tag.cw;
+  out_ints[8] = out.smp_tag.cw_sym;
+  out_ints[9] = out.pga_gain;
+  out_ints[10] = out.coarse_valid;
+  out_ints[11] = out.coarse_freq;
+  out_ints[12] = out.locked;
+  out_ints[13] = out.s1_hit;
+  out_ints[14] = out.s1_miss;
+  out_ints[15] = out.s1_lost;
+  out_ints[16] = out.peak;
+  out_ints[17] = out.coarse_phase;
+  out_float[0] = out.gain_float;
+  out_float[1] = out.coarse_phase_float;
+  out_float[2] = out.coarse_freq_float;
   return 1;
 }
 

@@ -502,6 +502,60 @@ void qph_timing_set_config(qph_timing_t *t, const qph_timing_config_t *cfg);
 void qph_timing_reset(qph_timing_t *t);
 void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out_t *out);
 
+/* Acquisition */
+#define QPH_ACQ_LAT 11
+#define QPH_ACQ_LOCK_LAT 9
+#define QPH_ACQ_PHASE_LAT 7
+#define QPH_ACQ_GAIN_LAT 2
+
+/* Inputs of one clk_rx cycle, sampled at its closing edge */
+typedef struct {
+  int reset;
+  int adc;
+  int restart;
+  int thresh;
+  int main_lag;
+  int miss_limit;
+  int agc_enable;
+  int gain;
+  int agc_target;
+} qph_acq_in_t;
+
+typedef struct {
+  int smp_valid;
+  int smp;
+  qph_pos_t smp_tag;
+  int blk_start;
+  int pga_gain;
+  double gain_float;
+  int coarse_valid;
+  int coarse_freq;
+  double coarse_freq_float;
+  int locked;
+  int s1_hit;
+  int s1_miss;
+  int s1_lost;
+  int peak;
+  int coarse_phase;
+  double coarse_phase_float;
+} qph_acq_out_t;
+
+typedef struct qph_acq qph_acq_t;
+
+qph_acq_t *qph_acq_create(int cw_per_sb, int fixed);
+void qph_acq_free(qph_acq_t *acq);
+void qph_acq_reset(qph_acq_t *acq);
+void qph_acq_cycle(qph_acq_t *acq, const qph_acq_in_t *in, qph_acq_out_t *out);
+int qph_acq_window(int cw_per_sb);
+int64_t qph_acq_freq_scale(int cw_per_sb);
+int qph_acq_log16(int64_t x);
+int qph_acq_agc_step(int64_t target_power, int64_t energy);
+double qph_acq_agc_step_float(double target_power, double energy);
+int qph_acq_phase(int c, int early, int late);
+double qph_acq_phase_float(int c, int early, int late);
+int qph_acq_coarse_freq(int cw_per_sb, int d, int p1, int p2);
+double qph_acq_coarse_freq_float(int cw_per_sb, int d, double p1, double p2);
+
 /* Equalizer and precoder design */
 typedef struct {
   int delay;

@@ -10,6 +10,9 @@ package qph_model_dpi;
   localparam int TIMING_CFG = 21;
   localparam int TIMING_IN = 19;
   localparam int TIMING_OUT = 8;
+  localparam int ACQ_IN = 9;
+  localparam int ACQ_OUT = 18;
+  localparam int ACQ_FLOAT = 3;
 
   // Receive trace selection for qph_dpi_rx_trace
   localparam int TRACE_SYM = 1;
@@ -134,5 +137,14 @@ package qph_model_dpi;
   import "DPI-C" function void qph_dpi_timing_reset(input int handle);
   import "DPI-C" function int qph_dpi_timing_cycle(input int handle, input int in[TIMING_IN],
                                                    output int out[TIMING_OUT], output real freq_float);
+
+  // Acquisition: in {reset, adc, restart, thresh, main lag, miss limit, agc enable, gain, agc target};
+  // out {smp valid, smp, blk start, kind, sb index, small index, sym, cw, cw sym, gain, coarse valid,
+  // coarse freq, locked, s1 hit, s1 miss, s1 lost, peak, coarse phase}; float {gain, coarse phase,
+  // coarse freq}
+  import "DPI-C" function int qph_dpi_acq_create(input int cw_per_sb, input int fixed);
+  import "DPI-C" function void qph_dpi_acq_free(input int handle);
+  import "DPI-C" function int qph_dpi_acq_cycle(input int handle, input int in[ACQ_IN], output int out[ACQ_OUT],
+                                                output real out_float[ACQ_FLOAT]);
 
 endpackage

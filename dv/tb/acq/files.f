@@ -24,6 +24,7 @@ dv/model/qph_thp.c
 dv/model/qph_tx.c
 dv/model/qph_rx.c
 dv/model/qph_timing.c
+dv/model/qph_acq.c
 dv/model/qph_eq_adapt.c
 dv/model/qph_dpi.c
 dv/channel/qph_channel.c
