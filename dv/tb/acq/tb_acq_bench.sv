@@ -292,6 +292,22 @@ module tb_acq_bench
   real         float_gap_max;
   longint      float_gap_count;
 
+  // C model of the acquisition, fed the unit's own inputs
+  bit          acqmodel_on;
+  bit          acq_prev_valid;
+  int          acqmodel;
+  int          acqmodel_float;
+  longint      acqmodel_cycles;
+  longint      acqmodel_mismatches;
+  longint      acqmodel_hits;
+  longint      acqmodel_tags;
+  longint      acqmodel_gain_steps;
+  longint      acqmodel_coarse;
+  int          acqmodel_gain_seen;
+  real         acq_gain_gap_max;
+  real         acq_phase_gap_max;
+  real         acq_freq_gap_max;
+
   longint      cycle;
   longint      max_cycles;
   bit          verbose;
@@ -1150,9 +1166,102 @@ module tb_acq_bench
     if (ted_valid && dd_valid && tim_locked && !loop_hold) cmodel_both++;
   endfunction
 
+  function automatic void acqmodel_mismatch(string msg);
+    acqmodel_mismatches++;
+    if (acqmodel_mismatches == 1) $display("C acquisition model: first difference at cycle %0d", cycle);
+    if (acqmodel_mismatches <= 10) fail($sformatf("C acquisition model: %s", msg));
+  endfunction
+
+  function automatic string acq_tag_text(int out[ACQ_OUT]);
+    return $sformatf("start %0d kind %0d sb %0d small %0d sym %0d cw %0d cw_sym %0d", out[2], out[3],
+                     out[4], out[5], out[6], out[7], out[8]);
+  endfunction
+
+  // Step the C acquisition model on this cycle's inputs and compare its outputs
+  function automatic void acqmodel_compare();
+    int inputs[ACQ_IN];
+    int outputs[ACQ_OUT];
+    int float_outputs[ACQ_OUT];
+    real fixed_real[ACQ_FLOAT];
+    real float_real[ACQ_FLOAT];
+    real gap;
+    rx_tag_t tag;
+    inputs[0] = int'(!rst_n);
+    inputs[1] = int'(adc);
+    inputs[2] = int'(restart);
+    inputs[3] = int'(thresh);
+    inputs[4] = int'(main_lag);
+    inputs[5] = int'(miss_limit);
+    inputs[6] = int'(agc_enable);
+    inputs[7] = int'(gain_reg);
+    inputs[8] = int'(agc_target);
+    void'(qph_dpi_acq_cycle(acqmodel, inputs, outputs, fixed_real));
+    void'(qph_dpi_acq_cycle(acqmodel_float, inputs, float_outputs, float_real));
+    acqmodel_cycles++;
+
+    // Skip the outputs of the first edge, which come before the reset has acted
+    if (acqmodel_cycles == 1) return;
+
+    // Compare the sample path once the model has seen every sample it delays
+    if (acqmodel_cycles > ACQ_LAT && int'(smp) != outputs[1])
+      acqmodel_mismatch($sformatf("smp_o %0d, model %0d", smp, outputs[1]));
+    if (int'(smp_valid) != outputs[0])
+      acqmodel_mismatch($sformatf("smp_valid_o %0d, model %0d", smp_valid, outputs[0]));
+    tag = '0;
+    tag.blk_start = outputs[2] != 0;
+    tag.kind = sb_kind_e'(outputs[3]);
+    tag.sb_index = 5'(outputs[4]);
+    tag.small_index = 4'(outputs[5]);
+    tag.sym = 13'(outputs[6]);
+    tag.cw = 3'(outputs[7]);
+    tag.cw_sym = 10'(outputs[8]);
+    if (smp_valid && outputs[0] != 0) begin
+      if (smp_tag != tag)
+        acqmodel_mismatch($sformatf("smp_tag_o (%s), model (%s)", tag_text(smp_tag),
+                                    acq_tag_text(outputs)));
+      acqmodel_tags++;
+    end
+
+    // Events of the block timing
+    if (int'(s1_hit) != outputs[13] || int'(s1_miss) != outputs[14] || int'(s1_lost) != outputs[15])
+      acqmodel_mismatch($sformatf("s1_hit_o %0d s1_miss_o %0d s1_lost_o %0d, model %0d %0d %0d", s1_hit,
+                                  s1_miss, s1_lost, outputs[13], outputs[14], outputs[15]));
+    if (int'(locked) != outputs[12])
+      acqmodel_mismatch($sformatf("locked_o %0d, model %0d", locked, outputs[12]));
+    if (int'(coarse_valid) != outputs[10])
+      acqmodel_mismatch($sformatf("coarse_freq_valid_o %0d, model %0d", coarse_valid, outputs[10]));
+    if (coarse_valid && outputs[10] != 0) begin
+      if (int'(coarse_freq) != outputs[11])
+        acqmodel_mismatch($sformatf("coarse_freq_o %0d, model %0d", coarse_freq, outputs[11]));
+      gap = fixed_real[2] - float_real[2];
+      if (gap < 0.0) gap = -gap;
+      if (gap > acq_freq_gap_max) acq_freq_gap_max = gap;
+      acqmodel_coarse++;
+    end
+    if ((s1_hit || (smp_valid && !acq_prev_valid)) && int'(peak_value) != outputs[16])
+      acqmodel_mismatch($sformatf("peak_o %0d, model %0d", peak_value, outputs[16]));
+    if (s1_hit) acqmodel_hits++;
+    acq_prev_valid = smp_valid;
+
+    // Registers compared in every cycle
+    if (int'(coarse_phase) != outputs[17])
+      acqmodel_mismatch($sformatf("coarse_phase_o %0d, model %0d", coarse_phase, outputs[17]));
+    gap = fixed_real[1] - float_real[1];
+    if (gap < 0.0) gap = -gap;
+    if (gap > acq_phase_gap_max) acq_phase_gap_max = gap;
+    if (int'(pga_gain) != outputs[9])
+      acqmodel_mismatch($sformatf("pga_gain_o %0d, model %0d", pga_gain, outputs[9]));
+    if (rst_n && int'(pga_gain) != acqmodel_gain_seen) acqmodel_gain_steps++;
+    acqmodel_gain_seen = int'(pga_gain);
+    gap = fixed_real[0] - float_real[0];
+    if (gap < 0.0) gap = -gap;
+    if (gap > acq_gain_gap_max) acq_gain_gap_max = gap;
+  endfunction
+
   always @(posedge clk) begin
     edges++;
     if (enable) begin
+      if (acqmodel_on) acqmodel_compare();
       if (!rst_n) begin
         ref_ted_q.delete();
         ref_edge_q.delete();
@@ -2004,6 +2113,9 @@ module tb_acq_bench
       if ($value$plusargs("thresh=%d", value)) thresh = thresh_t'(value);
       if ($value$plusargs("miss_limit=%d", value)) miss_limit = miss_limit_t'(value);
       if ($value$plusargs("freq_hold=%d", value)) freq_hold = freq_word_t'(value);
+      if ($value$plusargs("agc=%d", value)) agc_enable = value != 0;
+      if ($value$plusargs("gain_random=%d", value) && value != 0)
+        gain_reg = gain_t'($urandom_range(160, 96));
 
       // The main cursor of the symbol-spaced channel
       taps = qph_chan_taps(profile, taps_out);
@@ -2048,9 +2160,30 @@ module tb_acq_bench
         float_gap_count = 0;
         $display("tb_acq: loop outputs compared with the C model every cycle");
       end
+      acqmodel_on = 1'b0;
+      if ($value$plusargs("acqmodel=%d", value)) acqmodel_on = value != 0;
+      acqmodel_cycles = 0;
+      acqmodel_mismatches = 0;
+      acqmodel_hits = 0;
+      acqmodel_tags = 0;
+      acqmodel_gain_steps = 0;
+      acqmodel_coarse = 0;
+      acqmodel_gain_seen = 1 << (GAIN_W - 1);
+      acq_prev_valid = 1'b0;
+      acq_gain_gap_max = 0.0;
+      acq_phase_gap_max = 0.0;
+      acq_freq_gap_max = 0.0;
+      if (acqmodel_on) begin
+        acqmodel = qph_dpi_acq_create(int'(CW_PER_SB), 1);
+        acqmodel_float = qph_dpi_acq_create(int'(CW_PER_SB), 0);
+        check(acqmodel != 0 && acqmodel_float != 0, "C acquisition model not created");
+        $display("tb_acq: acquisition outputs compared with the C model every cycle");
+      end
       $display(
           "tb_acq: test %s, %s channel, SNR %0.1f dB, %0d codeword(s) per sub-block, main lag %0d",
           test_name, profile_name, snr, CW_PER_SB, main_lag);
+      $display("tb_acq: AGC %0s, start gain word %0d, target %0d", agc_enable ? "on" : "off",
+               gain_reg, agc_target);
 
       case (test_name)
         "acquire": test_acquire();
@@ -2091,6 +2224,17 @@ module tb_acq_bench
         check(cmodel_checks > 0 && cmodel_ted_checks > 0, "C model compared nothing");
         check(cmodel_mismatches == 0, $sformatf("%0d cycles differ from the C model",
                                                 cmodel_mismatches));
+      end
+      if (acqmodel_on) begin
+        $display("C acquisition model: %0d cycles, %0d tags, %0d S1 hits, %0d gain changes, %0d coarse estimates, %0d mismatches",
+                 acqmodel_cycles, acqmodel_tags, acqmodel_hits, acqmodel_gain_steps,
+                 acqmodel_coarse, acqmodel_mismatches);
+        $display("C acquisition model: floating point from fixed point at most %0.2f gain steps, %0.2f/32 phase, %0.1f frequency steps",
+                 acq_gain_gap_max, acq_phase_gap_max, acq_freq_gap_max);
+        check(acqmodel_cycles > 0 && acqmodel_tags > 0, "C acquisition model compared nothing");
+        check(test_name == "silent" || acqmodel_hits > 0, "no S1 hit compared with the C model");
+        check(acqmodel_mismatches == 0, $sformatf("%0d differences from the C acquisition model",
+                                                  acqmodel_mismatches));
       end
       if (errors == 0) begin
         $display("TEST PASSED");
