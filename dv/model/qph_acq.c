@@ -26,7 +26,6 @@ struct qph_acq {
   int fixed;
   int block_len;
   int window;
-  int64_t freq_scale;
   uint8_t s1[QPH_PILOT_LEN];
 
   /* Samples and their index since reset, -1 in reset */
@@ -147,7 +146,6 @@ qph_acq_t *qph_acq_create(int cw_per_sb, int fixed) {
   acq->fixed = fixed;
   acq->block_len = qph_block_len(cw_per_sb);
   acq->window = qph_acq_window(cw_per_sb);
-  acq->freq_scale = qph_acq_freq_scale(cw_per_sb);
   qph_s1_bits(acq->s1);
   acq->cycle = 0;
   acq->since_reset = -1;

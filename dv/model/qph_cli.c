@@ -26,6 +26,9 @@ typedef struct {
   int adapt;
   int train_blocks;
   int track_blocks;
+  int acq;
+  int acq_blocks;
+  int cw_given;
 } options_t;
 
 typedef struct {
@@ -42,7 +45,8 @@ typedef struct {
 static void usage(void) {
   printf("usage: qph_cli [--full] [--profile ideal|15m|50m]... [--snr FROM:TO:STEP]\n"
          "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
-         "               [--adapt] [--train-blocks N] [--track-blocks N]\n");
+         "               [--adapt] [--train-blocks N] [--track-blocks N]\n"
+         "       qph_cli --acq [--profile 15m|50m]... [--cw-per-sb N] [--blocks N] [--seed N]\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -58,6 +62,11 @@ static int parse(int argc, char **argv, options_t *opt) {
       opt->full = 1;
     } else if (!strcmp(arg, "--verbose")) {
       opt->verbose = 1;
+    } else if (!strcmp(arg, "--acq")) {
+      opt->acq = 1;
+    } else if (!strcmp(arg, "--blocks") && value) {
+      opt->acq_blocks = atoi(value);
+      i++;
     } else if (!strcmp(arg, "--adapt")) {
       opt->adapt = 1;
     } else if (!strcmp(arg, "--train-blocks") && value) {
@@ -85,12 +94,24 @@ static int parse(int argc, char **argv, options_t *opt) {
       i++;
     } else if (!strcmp(arg, "--cw-per-sb") && value) {
       opt->cw_per_sb = atoi(value);
+      opt->cw_given = 1;
       i++;
     } else if (!strcmp(arg, "--seed") && value) {
       opt->seed = strtoull(value, NULL, 0);
       i++;
     } else {
       return -1;
+    }
+  }
+
+  /* Acquisition runs on the fiber channels, at the short size unless asked */
+  if (opt->acq) {
+    if (!opt->cw_given) opt->cw_per_sb = 1;
+    if (!opt->acq_blocks) opt->acq_blocks = 16;
+    if (!opt->profile_count) {
+      opt->profile_count = 2;
+      opt->profiles[0] = QPH_PROFILE_15M;
+      opt->profiles[1] = QPH_PROFILE_50M;
     }
   }
 
@@ -377,6 +398,274 @@ static double crossing(const options_t *opt, const result_t *res) {
   return NAN;
 }
 
+/* Acquisition and timing loop closed on the channel */
+#define ACQ_RING 4096
+#define ACQ_MEASURE_STRIDE 97
+
+typedef struct {
+  int detect_block;
+  int lock_block;
+  int timing_lock_block;
+  int timing_unlocks;
+  int misses;
+  int start_gain;
+  int final_gain;
+  double final_gain_float;
+  int coarse_freq;
+  double coarse_freq_float;
+  double freq_mean;
+  double error_mean;
+  double error_rms;
+  int64_t measured;
+} acq_result_t;
+
+/* Phase where h(m - 1) equals h(m + 1) around the main cursor */
+static double ted_zero(int profile, int main_lag) {
+  double low = main_lag - 0.5, high = main_lag + 0.9;
+  int n;
+  for (n = 0; n < 40; n++) {
+    double mid = 0.5 * (low + high);
+    if (qph_channel_pulse(profile, mid - 1.0) - qph_channel_pulse(profile, mid + 1.0) < 0.0)
+      low = mid;
+    else
+      high = mid;
+  }
+  return 0.5 * (low + high);
+}
+
+static int tag_offset(int cw_per_sb, const qph_pos_t *tag) {
+  int sb_len = QPH_SMALL_LEN + qph_data_sb_len(cw_per_sb);
+  return tag->sb_index * sb_len + tag->sym + (tag->kind == QPH_SB_DATA ? QPH_SMALL_LEN : 0);
+}
+
+static void acq_run(const options_t *opt, int profile, double ppm, double phase, int start_gain, int first_pos,
+                    uint64_t seed, int fixed, acq_result_t *res) {
+  double h[64];
+  int len = qph_channel_symbol_taps(profile, h, 64);
+  int block_len = qph_block_len(opt->cw_per_sb);
+  int main_lag = 0;
+  double target;
+  qph_coef_t coef;
+  qph_tx_config_t tx_cfg;
+  qph_channel_config_t ch_cfg;
+  qph_timing_config_t tim_cfg;
+  qph_tx_t *tx;
+  qph_channel_t *chan;
+  qph_acq_t *acq;
+  qph_timing_t *tim;
+  qph_acq_in_t acq_in;
+  qph_timing_in_t tim_in;
+  qph_timing_out_t tim_out;
+  static int tx_pos[ACQ_RING];
+  static int64_t tx_block[ACQ_RING];
+  static double instant_at[ACQ_RING];
+  int64_t pushed = 0, cycle, cycles;
+  int freq_word = 0, gain_word = start_gain;
+  int prev_valid = 0, prev_locked = 0, prev_lock = 0, k;
+  double error_sum = 0.0, error_sq = 0.0, freq_sum = 0.0;
+
+  memset(res, 0, sizeof(*res));
+  res->detect_block = res->lock_block = res->timing_lock_block = -1;
+  res->start_gain = start_gain;
+  for (k = 1; k < len; k++)
+    if (h[k] > h[main_lag]) main_lag = k;
+  target = ted_zero(profile, main_lag) - main_lag;
+
+  /* Transmitter, channel and the two receive units */
+  qph_coef_design(h, len, 25.0, &coef);
+  qph_tx_default_config(&tx_cfg, opt->cw_per_sb, 1);
+  tx = qph_tx_create(&tx_cfg);
+  memset(&ch_cfg, 0, sizeof(ch_cfg));
+  ch_cfg.profile = profile;
+  ch_cfg.fixed = 1;
+  ch_cfg.adc_gain = coef.adc_gain;
+  ch_cfg.noise_sigma = qph_channel_noise_sigma(coef.ffe_adc, QPH_NUM_TAPS, coef.adc_gain, 25.0);
+  ch_cfg.seed = seed;
+  ch_cfg.start_phase = phase;
+  ch_cfg.ppm = ppm;
+  chan = qph_channel_create(&ch_cfg);
+  acq = qph_acq_create(opt->cw_per_sb, fixed);
+  qph_timing_default_config(&tim_cfg);
+  for (k = 0; k < 3; k++) {
+    tim_cfg.gear_kp[k] = opt->cw_per_sb == 1 ? 5 : 8;
+    tim_cfg.gear_ki[k] = opt->cw_per_sb == 1 ? 10 : 13;
+  }
+  tim_cfg.lock_thresh = 4096 / 10;
+  tim_cfg.unlock_thresh = 3 * 4096 / 10;
+  tim_cfg.main_lag = main_lag;
+  tim = qph_timing_create(&tim_cfg, fixed);
+
+  /* Start the stream at a random place in a block */
+  for (k = 0; k < first_pos; k++) qph_tx_pull(tx, NULL);
+
+  memset(&acq_in, 0, sizeof(acq_in));
+  acq_in.thresh = 64;
+  acq_in.main_lag = main_lag;
+  acq_in.miss_limit = 3;
+  acq_in.agc_enable = 1;
+  acq_in.gain = start_gain;
+  acq_in.agc_target = 64;
+  memset(&tim_in, 0, sizeof(tim_in));
+  cycles = (int64_t)opt->acq_blocks * block_len;
+  for (cycle = 0; cycle < cycles; cycle++) {
+    qph_acq_out_t out;
+    double instant = qph_channel_instant(chan);
+    int64_t n = cycle - QPH_ACQ_LAT;
+
+    /* Feed the channel up to the sampling instant */
+    while ((double)pushed <= instant + 1.0) {
+      qph_tx_sym_t info;
+      double dac = qph_tx_pull(tx, &info);
+      tx_pos[pushed % ACQ_RING] = info.index;
+      tx_block[pushed % ACQ_RING] = info.block;
+      qph_channel_push(chan, dac);
+      pushed++;
+    }
+    instant_at[cycle % ACQ_RING] = instant;
+    acq_in.reset = cycle < 4;
+    acq_in.adc = (int)qph_channel_pull(chan, freq_word, gain_word);
+    qph_acq_cycle(acq, &acq_in, &out);
+
+    /* Timing loop on the tagged samples */
+    tim_in.smp_valid = out.smp_valid;
+    tim_in.smp = out.smp;
+    tim_in.smp_tag = out.smp_tag;
+    tim_in.locked = out.locked;
+    tim_in.coarse_valid = out.coarse_valid;
+    tim_in.coarse_freq = out.coarse_freq;
+    tim_in.coarse_phase = out.coarse_phase;
+    if (acq_in.reset) qph_timing_reset(tim);
+    qph_timing_cycle(tim, &tim_in, &tim_out);
+    freq_word = fixed ? tim_out.freq_word : (int)qph_sat(llround(tim_out.freq_float), QPH_FREQ_W);
+    gain_word = out.pga_gain;
+
+    /* Events in the transmit block of the sample that leaves */
+    if (n >= 0) {
+      int64_t nearest = (int64_t)floor(instant_at[n % ACQ_RING] - target + 0.5);
+      int64_t block = nearest >= 0 && nearest < pushed ? tx_block[nearest % ACQ_RING] : -1;
+      if (out.smp_valid && !prev_valid && res->detect_block < 0) res->detect_block = (int)block;
+      if (out.locked && !prev_locked && res->lock_block < 0) res->lock_block = (int)block;
+      if (tim_out.lock && !prev_lock && res->timing_lock_block < 0) res->timing_lock_block = (int)block;
+      if (!tim_out.lock && prev_lock) res->timing_unlocks++;
+      if (out.s1_miss) res->misses++;
+      if (out.coarse_valid) {
+        res->coarse_freq = out.coarse_freq;
+        res->coarse_freq_float = out.coarse_freq_float;
+      }
+
+      /* Sampling instant against the detector zero, second half of the run */
+      if (cycle >= cycles / 2 && out.smp_valid && out.locked && tim_out.lock && n % ACQ_MEASURE_STRIDE == 0 &&
+          block >= 0) {
+        int offset = tag_offset(opt->cw_per_sb, &out.smp_tag) - tx_pos[nearest % ACQ_RING];
+        double error;
+        if (offset > block_len / 2) offset -= block_len;
+        if (offset < -block_len / 2) offset += block_len;
+        error = instant_at[n % ACQ_RING] - (double)(nearest + offset) - target;
+        error_sum += error;
+        error_sq += error * error;
+        freq_sum += fixed ? tim_out.freq_word : tim_out.freq_float;
+        res->measured++;
+      }
+      prev_valid = out.smp_valid;
+      prev_locked = out.locked;
+      prev_lock = tim_out.lock;
+    }
+    res->final_gain = out.pga_gain;
+    res->final_gain_float = out.gain_float;
+  }
+  if (res->measured) {
+    res->error_mean = error_sum / res->measured;
+    res->error_rms = sqrt(error_sq / res->measured);
+    res->freq_mean = freq_sum / res->measured;
+  }
+  qph_timing_free(tim);
+  qph_acq_free(acq);
+  qph_channel_free(chan);
+  qph_tx_free(tx);
+}
+
+/* Both modes from the same start, each judged alone and against the other */
+static int acq_main(const options_t *opt) {
+  static const double ppms[2] = {100.0, -100.0};
+  uint64_t rng[4];
+  int failures = 0;
+  int p, i, mode;
+  int lock_by = opt->cw_per_sb == 1 ? 6 : 8;
+  double coarse_step = (double)qph_acq_freq_scale(opt->cw_per_sb) / 256.0;
+
+  qph_rng_seed(rng, opt->seed);
+  printf("acquisition and timing loop closed on the channel, %d codewords a data sub-block, %d blocks, 25 dB\n",
+         opt->cw_per_sb, opt->acq_blocks);
+  printf("%-8s %6s %6s %5s | %-5s %6s %5s %6s %6s %9s %9s %8s %8s\n", "channel", "ppm", "phase", "gain", "mode",
+         "detect", "lock", "t-lock", "gain", "coarse", "freq ppm", "mean", "rms");
+  for (p = 0; p < opt->profile_count; p++) {
+    int profile = opt->profiles[p];
+    for (i = 0; i < 2; i++) {
+      acq_result_t res[2];
+      double phase = (double)(qph_rng_next(rng) >> 11) * ldexp(1.0, -53);
+      int gain = 96 + (int)(qph_rng_next(rng) % 65);
+      int first_pos = 200 + (int)(qph_rng_next(rng) % (uint64_t)(qph_block_len(opt->cw_per_sb) - 600));
+      uint64_t seed = qph_rng_next(rng);
+      double offset_word = ppms[i] * 1e-6 * 4294967296.0;
+
+      for (mode = 1; mode >= 0; mode--) {
+        acq_result_t *r = &res[mode];
+        double freq_ppm;
+        acq_run(opt, profile, ppms[i], phase, gain, first_pos, seed, mode, r);
+        freq_ppm = (r->freq_mean - offset_word) / 4294.967296;
+        printf("%-8s %6.0f %6.3f %5d | %-5s %6d %5d %6d %6.1f %9.1f %9.3f %8.4f %8.4f\n", qph_channel_name(profile),
+               ppms[i], phase, gain, mode ? "fixed" : "float", r->detect_block, r->lock_block, r->timing_lock_block,
+               r->final_gain_float, mode ? (double)r->coarse_freq : r->coarse_freq_float, freq_ppm, r->error_mean,
+               r->error_rms);
+        fflush(stdout);
+
+        /* Each mode alone: lock in time, stay locked, meet the timing error target */
+        if (r->lock_block < 0 || r->timing_lock_block < 0 || r->timing_lock_block > lock_by) {
+          printf("  FAIL: %s mode has no timing lock by block %d\n", mode ? "fixed" : "float", lock_by);
+          failures++;
+        }
+        if (r->timing_unlocks || r->misses) {
+          printf("  FAIL: %s mode lost lock or missed S1\n", mode ? "fixed" : "float");
+          failures++;
+        }
+        if (r->measured < 100 || !(r->error_rms <= 0.02)) {
+          printf("  FAIL: %s mode rms timing error above 0.02 symbol\n", mode ? "fixed" : "float");
+          failures++;
+        }
+        if (!(fabs(freq_ppm) < 1.0)) {
+          printf("  FAIL: %s mode frequency word more than 1 ppm off\n", mode ? "fixed" : "float");
+          failures++;
+        }
+      }
+
+      /* Fixed against float */
+      if (res[0].lock_block != res[1].lock_block || abs(res[0].timing_lock_block - res[1].timing_lock_block) > 1) {
+        printf("  FAIL: the modes lock in different blocks\n");
+        failures++;
+      }
+      if (fabs(res[0].final_gain_float - res[1].final_gain) > 2.0) {
+        printf("  FAIL: gain words more than 2 steps apart\n");
+        failures++;
+      }
+      /* Truncating both phases to 1/32 sample moves D by less than 2 */
+      if (fabs(res[0].coarse_freq_float - res[1].coarse_freq) > 2.0 * coarse_step + 1.0) {
+        printf("  FAIL: coarse estimates more than two phase steps apart\n");
+        failures++;
+      }
+      if (fabs(res[0].freq_mean - res[1].freq_mean) > 0.05 * 4294.967296) {
+        printf("  FAIL: mean frequency words more than 0.05 ppm apart\n");
+        failures++;
+      }
+      if (fabs(res[0].error_rms - res[1].error_rms) > 0.005 || fabs(res[0].error_mean - res[1].error_mean) > 0.01) {
+        printf("  FAIL: timing errors of the modes differ by more than 0.005 symbol rms or 0.01 mean\n");
+        failures++;
+      }
+    }
+  }
+  printf("\n%s\n", failures ? "TEST FAILED" : "TEST PASSED");
+  return failures ? 1 : 0;
+}
+
 int main(int argc, char **argv) {
   options_t opt;
   result_t results[2][MAX_POINTS];
@@ -387,6 +676,7 @@ int main(int argc, char **argv) {
     usage();
     return 2;
   }
+  if (opt.acq) return acq_main(&opt);
   printf("codeword failure rate against SNR, %d codewords a data sub-block, %s run, %s sets\n", opt.cw_per_sb,
          opt.full ? "full" : "short", opt.adapt ? "adapted" : "designed");
   printf("SNR is the THP output power over N0 at the slicer of the float model (noise variance N0/2)\n");
