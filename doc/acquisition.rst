@@ -730,6 +730,46 @@ run has had a pilot-aided and a decision-directed error in the same cycle, or
 an opening of the loop during the phase pulse, so those two rules are
 modelled but not compared.
 
+With ``+acqmodel=1`` the bench steps the C model of ``qph_acq`` (see
+:doc:`model`) on the unit's own inputs in every cycle, reset cycles included,
+and compares ``smp_o``, ``smp_valid_o``, ``s1_hit_o``, ``s1_miss_o``,
+``s1_lost_o``, ``locked_o``, ``coarse_freq_valid_o``, ``pga_gain_o`` and
+``coarse_phase_o`` in every cycle, ``smp_tag_o`` in every cycle in which both
+mark the sample valid, ``coarse_freq_o`` at every estimate, and ``peak_o`` at
+every peak that is used. The first difference fails the case with its cycle and
+both values. A floating-point model runs beside it on the same inputs, and the
+bench reports how far its gain word, coarse phase and coarse frequency lie
+from the fixed-point ones. ``+agc=1`` turns the AGC on for any case, and
+``+gain_random=1`` draws the start gain word from 96 to 160 (-8 to +8 dB).
+The ``model_acq_`` cases run this way.
+
+.. list-table:: Cases compared with the acquisition model
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``model_acq_15m_p100``, ``model_acq_15m_m100``, ``model_acq_50m_p100``,
+       ``model_acq_50m_m100``
+     - closed loop of ``loop`` at +100 and -100 ppm on both fiber channels,
+       random start phase, AGC on from a random gain word, 20 blocks (the
+       first and the last also compare the loop model)
+   * - ``model_acq_acquire``
+     - 4 sampling phases on 50 m from random stream positions
+   * - ``model_acq_coarse_full``
+     - coarse estimate at -100 ppm at ``CW_PER_SB`` = 8, loop held, so every
+       later S1 is missed
+   * - ``model_acq_loss``, ``model_acq_late``, ``model_acq_early``
+     - S1 removed for 3 blocks, every S1 one sample late and one sample early
+   * - ``model_acq_restart``, ``model_acq_reset``
+     - restart and reset in the data of block 3
+   * - ``model_acq_agc_high``
+     - AGC from 8 dB high with target 48, then held again
+
+Every ``model_acq_`` case agrees with the model in every cycle. Together they
+compare 5.68 million cycles with 120 S1 hits and 20 coarse estimates. The
+floating-point mode is checked on its own in a closed loop by ``qph_cli
+--acq`` (``model/acq_float``).
+
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
 

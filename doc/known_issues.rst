@@ -38,11 +38,6 @@ Features not built or not joined up
        bank for fallback, and the unit testbench checks it bit for bit against
        the model. No top-level case trains, because no case runs the startup
        machine on its own.
-   * - Timing loop model
-     - The C model covers the loop (both detectors, gears, PI loop, phase pulse,
-       lock detector) and ``acq/model_*`` compare it with the RTL every cycle.
-       The AGC, the coarse phase and the coarse frequency estimate are not in
-       the model, and its floating-point mode has no pass or fail check.
    * - Variant B at the top level
      - The AXI4-Stream adapters are tested in ``tb_axis`` only. No top-level
        testbench connects two ``qph_axis_top`` instances, so the throughput

@@ -43,6 +43,9 @@ Reference model
      - streaming transmitter
    * - ``qph_rx.c``
      - FFE, feedback filter, level-2 coordinate, streaming receiver
+   * - ``qph_acq.c``
+     - S1 correlator, window energy, threshold and peak rule, block timing and
+       tag, coarse phase, coarse frequency, AGC
    * - ``qph_timing.c``
      - pilot-aided and decision-directed detectors, loop, gears, phase pulse,
        lock detector
@@ -162,6 +165,50 @@ The model settles the following points where the specification leaves room.
   publishes the estimate. The unit reads it during the lag search that follows,
   so the testbench changes it only far from block starts.
 
+Acquisition
+~~~~~~~~~~~
+
+``qph_acq_cycle`` steps ``qph_acq`` by one ``clk_rx`` cycle in the same way.
+You give it the unit's inputs of that cycle (the reset, the ADC word,
+``restart_i`` and the settings ``thresh_i``, ``main_lag_i``,
+``s1_miss_limit_i``, ``agc_enable_i``, ``gain_i`` and ``agc_target_i``) and it
+returns the outputs of that cycle: the delayed sample with its valid bit and
+tag, ``pga_gain_o``, ``s1_hit_o``, ``s1_miss_o``, ``s1_lost_o``, ``locked_o``,
+``coarse_freq_valid_o`` and ``coarse_freq_o``, ``peak_o`` and
+``coarse_phase_o``. The model keeps its own sample history and evaluates the
+correlation, the window energy, the threshold and the peak rule of the
+acquisition specification on the sample that leaves in that cycle, so it needs
+nothing from the RTL but the inputs. Call it in reset cycles too, with the
+reset flag set, because the sample path is not reset.
+
+In fixed-point mode every output is exact. In floating-point mode the gain
+word, the coarse phase and the coarse frequency are real (the ``_float``
+fields of the output), the sidelobe correction and the phase quotient are not
+truncated, and the AGC step uses ``16 * log2`` of the powers. The correlation,
+the energy and every decision are the same as in fixed point, so both modes
+find the same peaks in the same samples. The integer outputs of the
+floating-point mode are the real values rounded, because the PGA, the loop and
+the phase load take integer words.
+
+Where the specification leaves a point open, the model reads it as follows.
+
+* A sample can be a peak from the 129th sample after reset on (the 140th
+  cycle), when every sample that the decision reads was taken after reset.
+* In confirm the first peak inside the window is taken. When the last sample of
+  the window (``L + W`` after the first peak) leaves without a peak,
+  ``smp_valid_o`` is low from that sample on and the search starts with the
+  next one.
+* At the miss that ends track, ``smp_valid_o`` and ``locked_o`` are already
+  low in the cycle of ``s1_lost_o``, and the search starts with the next
+  sample.
+* ``restart_i`` in one cycle gives the search state from the next cycle on.
+  The sample that leaves in that cycle can already be found as a peak.
+* ``peak_o`` changes in the cycle in which the peak sample leaves.
+* The gain word loads ``gain_i`` when ``agc_enable_i`` was low in either of
+  the two cycles before, and a reset cycle counts as low. The gain word
+  therefore leaves reset at 128, takes ``gain_i`` one cycle later even with the
+  AGC on, and starts the loop from there.
+
 Timing loop
 ~~~~~~~~~~~
 
@@ -175,7 +222,8 @@ registers and ``MAIN_LAG`` in ``qph_timing_config_t``, and
 ``qph_timing_default_config`` gives their reset values. The model contains
 both detectors, the loop filter, the gears, the phase pulse and the lock
 detector of the acquisition specification, with the latencies of its table,
-so it needs nothing from the RTL but the inputs.
+so it needs nothing from the RTL but the inputs. The coarse estimates can come
+from the RTL or from the acquisition model.
 
 In fixed-point mode every value is exact, and the model is compared with the
 RTL bit for bit. In floating-point mode the errors, ``I``, ``F``, the phase
@@ -184,10 +232,9 @@ of the outputs), and every decision stays as in fixed point. The
 floating-point mode runs in the same step. The acquisition bench runs it
 beside the fixed-point model on the same inputs and reports how far its loop
 word lies from the fixed-point one (about 10 to 700 steps on average in the
-``model_`` cases), but it checks no figure of it.
+``model_`` cases). The floating-point mode is checked in a closed loop by
+``qph_cli --acq`` (see below).
 
-The model does not cover ``qph_acq``, so the coarse phase, the coarse
-frequency and the AGC gain word must come from the RTL or from the bench.
 Where the specification leaves a point open, the model reads it as follows.
 
 * The lock is a register. It is cleared at the end of the first cycle in which
@@ -404,6 +451,10 @@ streams run in fixed-point mode.
    * - ``qph_dpi_timing_create(fixed, cfg[21])``, ``_config(h, cfg[21])``,
        ``_reset(h)``, ``_cycle(h, in[19], out[8], freq_float)``, ``_free(h)``
      - timing loop, one call per cycle, fields in the order of
+       ``qph_model_dpi``
+   * - ``qph_dpi_acq_create(cw_per_sb, fixed)``,
+       ``_cycle(h, in[9], out[18], out_float[3])``, ``_free(h)``
+     - acquisition, one call per cycle, fields in the order of
        ``qph_model_dpi``
    * - ``qph_dpi_tx_create(cw_per_sb, pilot_amp, hdr_amp, data_scale, phase65, tx_set, taps[16])``
      - streaming transmitter
@@ -629,6 +680,112 @@ The fixed-point loss comes mostly from the ADC, whose quantization noise grows
 against the channel noise as the FFE gain rises with the fiber length. No run
 showed an undetected error. The full run takes about a quarter of an hour.
 
+Acquisition in a closed loop
+----------------------------
+
+``qph_cli --acq`` checks the floating-point mode of the acquisition and the
+loop against the targets and against the fixed-point mode. The streaming
+transmitter sends full blocks from a random position in the block, and the
+channel runs at 25 dB with a random start phase. The acquisition model with the
+AGC on from a random gain word between 96 and 160 feeds the timing loop model,
+and the loop's frequency word and the gain word drive the channel. Each run
+takes 16 blocks of the short size (``--cw-per-sb`` and ``--blocks`` change
+that), on 15 m and 50 m at +100 and -100 ppm. Both modes start from the same
+phase, gain, stream position and noise. The real words of the floating-point
+mode are rounded before they reach the channel.
+
+The timing error is measured every 97th sample in the second half of the run,
+as the sampling instant minus the transmit symbol that the sample's tag names
+minus the detector zero of the channel. A run fails when a mode does any of the
+following:
+
+* has no timing lock by block 6 (block 8 at full size), loses it, or misses an
+  S1;
+* has an rms timing error above 0.02 symbol;
+* has a mean frequency word more than 1 ppm from the offset.
+
+It also fails when the two modes disagree by more than these tolerances:
+
+.. list-table:: Fixed point against floating point
+   :header-rows: 1
+
+   * - Quantity
+     - Tolerance
+   * - block of ``locked_o``
+     - same block
+   * - block of timing lock
+     - one block
+   * - final gain word
+     - 2 steps
+   * - coarse frequency
+     - ``2 * FS / 256 + 1`` words, because truncating each coarse phase to
+       1/32 sample moves ``D`` by less than 1
+   * - mean frequency word
+     - 0.05 ppm
+   * - timing error
+     - 0.005 symbol rms, 0.01 symbol mean
+
+The results below were measured with ``make model`` followed by
+``build/model/qph_cli --acq`` (``CW_PER_SB`` = 1, the ``acq_float`` case) and
+``build/model/qph_cli --acq --cw-per-sb 8``. Timing error is in symbols,
+measured over blocks 8 to 15.
+
+.. list-table:: Closed-loop acquisition, fixed and floating point
+   :header-rows: 1
+
+   * - Run
+     - ``CW_PER_SB``
+     - Timing lock, fixed / float
+     - rms error, fixed / float
+     - Frequency word, fixed / float
+   * - 15 m, +100 ppm
+     - 1
+     - block 3 / 4
+     - 0.0129 / 0.0130
+     - -0.027 / -0.030 ppm
+   * - 15 m, -100 ppm
+     - 1
+     - block 3 / 3
+     - 0.0125 / 0.0125
+     - -0.011 / -0.013 ppm
+   * - 50 m, +100 ppm
+     - 1
+     - block 4 / 4
+     - 0.0165 / 0.0166
+     - -0.015 / -0.016 ppm
+   * - 50 m, -100 ppm
+     - 1
+     - block 3 / 3
+     - 0.0167 / 0.0167
+     - -0.008 / -0.008 ppm
+   * - 15 m, +100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0112 / 0.0112
+     - -0.002 / -0.002 ppm
+   * - 15 m, -100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0109 / 0.0109
+     - 0.001 / 0.001 ppm
+   * - 50 m, +100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0147 / 0.0148
+     - 0.001 / 0.001 ppm
+   * - 50 m, -100 ppm
+     - 8
+     - block 3 / 4
+     - 0.0144 / 0.0145
+     - 0.002 / 0.003 ppm
+
+Block timing locks in block 2 in every run, one block after the first whole
+S1. The final gain words of the two modes lie within 0.7 steps of each other.
+Note that the coarse estimate itself is off by up to 0.6 sample a block in
+these runs (18 ppm at ``CW_PER_SB`` = 1 and 1.5 ppm at 8), because the
+two-neighbour phase rule reads the fractional spacing short on the fiber
+channels. The loop removes the rest.
+
 Self-tests
 ----------
 
@@ -677,6 +834,8 @@ SystemVerilog, from the constants of ``qph_pkg``, or from galois.
        codes against galois, including 29 errors and shortened positions
    * - ``snr_short``
      - runs the short ``qph_cli`` table
+   * - ``acq_float``
+     - runs ``qph_cli --acq``
 
 The link cases pass when every frame arrives intact, no codeword fails, and
 every header is valid with the expected fields.
