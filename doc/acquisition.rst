@@ -764,11 +764,19 @@ The ``model_acq_`` cases run this way.
      - restart and reset in the data of block 3
    * - ``model_acq_agc_high``
      - AGC from 8 dB high with target 48, then held again
+   * - ``model_acq_confirm_miss``
+     - S1 removed in the block that should confirm, so the confirm window
+       passes empty and the next S1 is found again
+   * - ``model_acq_reset_edge``
+     - ideal channel without noise, 13 resets placed so that an S1 peak falls
+       on sample 124 to 136 after reset (``+edge_low``, ``+edge_high``)
 
-Every ``model_acq_`` case agrees with the model in every cycle. Together they
-compare 5.68 million cycles with 120 S1 hits and 20 coarse estimates. The
-floating-point mode is checked on its own in a closed loop by ``qph_cli
---acq`` (``model/acq_float``).
+Every ``model_acq_`` case but ``model_acq_reset_edge`` agrees with the model
+in every cycle. Together they compare 5.86 million cycles with 123 S1 hits and
+21 coarse estimates. ``model_acq_reset_edge`` fails because the RTL finds a
+peak only from sample 131 after reset on, where this document gives sample 129
+(see :doc:`known_issues`). The floating-point mode is checked on its own in a
+closed loop by ``qph_cli --acq`` (``model/acq_float``).
 
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1

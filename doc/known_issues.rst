@@ -200,4 +200,16 @@ Layout and gate-level coverage
 Failing tests
 -------------
 
-No listed case fails on the design as it stands.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - ``acq/model_acq_reset_edge``
+     - ``qph_acq`` finds an S1 peak only from sample 131 after reset on,
+       counting the first sample taken after reset as sample 0. The
+       acquisition specification starts detection 140 samples after reset,
+       when every sample that a decision reads was taken after reset, which is
+       sample 129, and the model follows that. A peak on sample 129 or 130 is
+       found one block later by the RTL.

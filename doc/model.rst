@@ -192,12 +192,14 @@ the phase load take integer words.
 
 Where the specification leaves a point open, the model reads it as follows.
 
-* A sample can be a peak from the 129th sample after reset on (the 140th
-  cycle), when every sample that the decision reads was taken after reset.
-* In confirm the first peak inside the window is taken. When the last sample of
-  the window (``L + W`` after the first peak) leaves without a peak,
-  ``smp_valid_o`` is low from that sample on and the search starts with the
-  next one.
+* Counting the first sample taken after reset as sample 0, a sample can be a
+  peak from sample 129 on, which leaves 140 cycles after sample 0. That is the
+  first sample for which every sample that the decision reads was taken after
+  reset.
+* In confirm the first peak inside the window is taken. When the window
+  (``L - W`` to ``L + W`` samples after the first peak) has passed without a
+  peak, ``smp_valid_o`` is low from the next sample on, and the search starts
+  with that sample.
 * At the miss that ends track, ``smp_valid_o`` and ``locked_o`` are already
   low in the cycle of ``s1_lost_o``, and the search starts with the next
   sample.

@@ -256,6 +256,9 @@ static void block_timing(qph_acq_t *acq, qph_acq_out_t *out) {
   }
   peak = acq->age[n & (HISTORY - 1)] >= PEAK_READ && is_peak(acq, n, acq->last.thresh, corr);
 
+  /* Search again from the first sample after an empty confirm window */
+  if (acq->state == CONFIRM && n > acq->expected + acq->window) to_search(acq);
+
   switch (acq->state) {
     case SEARCH:
       if (peak) {
@@ -281,8 +284,6 @@ static void block_timing(qph_acq_t *acq, qph_acq_out_t *out) {
         acq->lock_due = acq->cycle + QPH_ACQ_LOCK_LAT;
         acq->coarse_pending = qph_acq_coarse_freq(acq->cw_per_sb, d, acq->first_phase, p2);
         acq->coarse_pending_float = qph_acq_coarse_freq_float(acq->cw_per_sb, d, acq->first_phase_float, p2_float);
-      } else if (n >= acq->expected + acq->window) {
-        to_search(acq);
       }
       break;
 

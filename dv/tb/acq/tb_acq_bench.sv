@@ -2026,6 +2026,66 @@ module tb_acq_bench
     check(locked, "not locked at the end of the run");
   endtask
 
+  // S1 missing in the block after the first detection, so the confirm window
+  // passes empty and the search starts again
+  task automatic test_confirm_miss();
+    int first_pos;
+    first_pos = first_pos_pick();
+    s1_off_first = 2;
+    s1_off_last = 2;
+    $display("confirm_miss: S1 removed in block 2, the block that should confirm");
+    begin_run(urand(), 0.0, first_pos);
+    run_to(block_start(6, first_pos) + 400);
+    expect_blocks("detection", detect_blocks, '{1, 3});
+    expect_blocks("lock", lock_blocks, '{4});
+    expect_blocks("S1 hits", hit_blocks, '{4, 5, 6});
+    expect_blocks("S1 misses", miss_blocks, '{});
+    check(locked, "not locked at the end of the run");
+  endtask
+
+  // Reset released so that the S1 peak is the k-th sample after it, across
+  // the point where detection starts
+  task automatic test_reset_edge();
+    int first_pos;
+    int reset_len;
+    int low;
+    int high;
+    longint peak_sample;
+    first_pos = first_pos_pick();
+    reset_len = 3;
+    low = 124;
+    high = 136;
+    void'($value$plusargs("edge_low=%d", low));
+    void'($value$plusargs("edge_high=%d", high));
+    check_tags = 1'b0;
+    $display("reset_edge: S1 peak at sample %0d to %0d after the reset", low, high);
+    begin_run(urand(), 0.0, first_pos);
+    while (!smp_valid) tick();
+    peak_sample = driven - 1 - ACQ_LAT;
+    for (int k = low; k <= high; k++) begin
+      longint target;
+      longint detected;
+      target = peak_sample + 2 * BLOCK_LEN;
+      peak_sample = target;
+
+      // The sample driven before the release is the first one the unit takes
+      run_to(target - k + 1 - reset_len);
+      rst_n = 1'b0;
+      repeat (reset_len) tick();
+      rst_n = 1'b1;
+      detected = -1;
+      while (driven < target + BLOCK_LEN + 400) begin
+        tick();
+        if (smp_valid && detected < 0) detected = driven - 1 - ACQ_LAT;
+      end
+      $display("  peak %0d samples after the reset: %s", k,
+               detected == target ? "found in the same block" :
+               detected == target + BLOCK_LEN ? "found one block later" :
+               $sformatf("found at sample %0d", detected - target));
+      check(detected == target || detected == target + BLOCK_LEN, "S1 not found where expected");
+    end
+  endtask
+
   // Loop registers: one gear unless a case asks for more
   function automatic void init_cfg();
     int value;
@@ -2199,6 +2259,8 @@ module tb_acq_bench
         "dd_loop": test_dd_loop();
         "phase_load": test_phase_load();
         "reset":   test_reset();
+        "confirm_miss": test_confirm_miss();
+        "reset_edge": test_reset_edge();
         default:   fail($sformatf("unknown test %s", test_name));
       endcase
 
@@ -2211,7 +2273,7 @@ module tb_acq_bench
             "no detector output checked");
       if (test_name != "coarse" && test_name != "loop" && test_name != "ted" &&
           test_name != "silent" && test_name != "dd" && test_name != "dd_loop" &&
-          test_name != "phase_load") begin
+          test_name != "phase_load" && test_name != "reset_edge") begin
         check(tag_checks > 0 && phase_checks > 0, "no tag or peak checked");
       end
       if (cmodel_on) begin
