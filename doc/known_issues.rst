@@ -38,11 +38,6 @@ Features not built or not joined up
        bank for fallback, and the unit testbench checks it bit for bit against
        the model. No top-level case trains, because no case runs the startup
        machine on its own.
-   * - Timing loop model
-     - The C model covers the loop (both detectors, gears, PI loop, phase pulse,
-       lock detector) and ``acq/model_*`` compare it with the RTL every cycle.
-       The AGC, the coarse phase and the coarse frequency estimate are not in
-       the model, and its floating-point mode has no pass or fail check.
    * - Variant B at the top level
      - The AXI4-Stream adapters are tested in ``tb_axis`` only. No top-level
        testbench connects two ``qph_axis_top`` instances, so the throughput
@@ -205,4 +200,16 @@ Layout and gate-level coverage
 Failing tests
 -------------
 
-No listed case fails on the design as it stands.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - ``acq/model_acq_reset_edge``
+     - ``qph_acq`` finds an S1 peak only from sample 131 after reset on,
+       counting the first sample taken after reset as sample 0. The
+       acquisition specification starts detection 140 samples after reset,
+       when every sample that a decision reads was taken after reset, which is
+       sample 129, and the model follows that. A peak on sample 129 or 130 is
+       found one block later by the RTL.
