@@ -54,9 +54,11 @@ elab:
 	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
 	done
 
-# Verilator models, one per testbench
+# Verilator models, one per testbench, rebuilt when a folder of their list changes
+TB_DIRS = $(sort $(dir $(shell grep -h '^dv/tb/' dv/tb/$(1)/files.f)))
+
 .SECONDEXPANSION:
-$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call TB_DIRS,$$*))) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
 	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f --top-module tb_$* \

@@ -1,6 +1,10 @@
 // Top-level testbench: two instances back to back
 
+`ifdef QPH_VARIANT_B
+module tb_top_axis;
+`else
 module tb_top;
+`endif
 
   import qph_pkg::*;
   import qph_regs_pkg::*;
@@ -116,6 +120,49 @@ module tb_top;
   logic rx_dv_size[2][2];
   logic rx_er_size[2][2];
 
+`ifdef QPH_VARIANT_B
+  // Stream ports, with tx_en and rx_dv standing for a packet open on each side
+  logic [63:0] s_tdata[2];
+  logic [7:0] s_tkeep[2];
+  logic s_tlast[2];
+  logic s_tuser[2];
+  logic s_tvalid[2];
+  logic s_tready[2];
+  logic [63:0] m_tdata[2];
+  logic [7:0] m_tkeep[2];
+  logic m_tlast[2];
+  logic m_tuser[2];
+  logic m_tvalid[2];
+  logic m_tready[2];
+  logic tx_packet_dry[2];
+  logic rx_packet_cut[2];
+  logic rx_packet_drop[2];
+  logic rx_frame_empty[2];
+  logic s_tready_size[2][2];
+  logic [63:0] m_tdata_size[2][2];
+  logic [7:0] m_tkeep_size[2][2];
+  logic m_tlast_size[2][2];
+  logic m_tuser_size[2][2];
+  logic m_tvalid_size[2][2];
+  logic status_size[2][4][2];
+
+  for (genvar i = 0; i < 2; i++) begin : g_select_axis
+    assign s_tready[i] = cw_per_sb == 8 ? s_tready_size[1][i] : s_tready_size[0][i];
+    assign m_tdata[i] = cw_per_sb == 8 ? m_tdata_size[1][i] : m_tdata_size[0][i];
+    assign m_tkeep[i] = cw_per_sb == 8 ? m_tkeep_size[1][i] : m_tkeep_size[0][i];
+    assign m_tlast[i] = cw_per_sb == 8 ? m_tlast_size[1][i] : m_tlast_size[0][i];
+    assign m_tuser[i] = cw_per_sb == 8 ? m_tuser_size[1][i] : m_tuser_size[0][i];
+    assign m_tvalid[i] = cw_per_sb == 8 ? m_tvalid_size[1][i] : m_tvalid_size[0][i];
+    assign tx_packet_dry[i] = cw_per_sb == 8 ? status_size[1][0][i] : status_size[0][0][i];
+    assign rx_packet_cut[i] = cw_per_sb == 8 ? status_size[1][1][i] : status_size[0][1][i];
+    assign rx_packet_drop[i] = cw_per_sb == 8 ? status_size[1][2][i] : status_size[0][2][i];
+    assign rx_frame_empty[i] = cw_per_sb == 8 ? status_size[1][3][i] : status_size[0][3][i];
+    assign tx_en[i] = s_tvalid[i];
+    assign rx_dv[i] = m_tvalid[i];
+    assign rx_er[i] = m_tvalid[i] & m_tuser[i];
+  end
+`endif
+
   initial begin
     if (!$value$plusargs("cw_per_sb=%d", cw_per_sb)) cw_per_sb = 1;
   end
@@ -141,12 +188,31 @@ module tb_top;
       .mdio_o        (mdio_size[0]),
       .mdio_oe_o     (mdio_oe_size[0]),
       .phy_addr_i    (phy_addr),
+`ifdef QPH_VARIANT_B
+      .s_axis_tdata_i  (s_tdata),
+      .s_axis_tkeep_i  (s_tkeep),
+      .s_axis_tlast_i  (s_tlast),
+      .s_axis_tuser_i  (s_tuser),
+      .s_axis_tvalid_i (s_tvalid),
+      .s_axis_tready_o (s_tready_size[0]),
+      .m_axis_tdata_o  (m_tdata_size[0]),
+      .m_axis_tkeep_o  (m_tkeep_size[0]),
+      .m_axis_tlast_o  (m_tlast_size[0]),
+      .m_axis_tuser_o  (m_tuser_size[0]),
+      .m_axis_tvalid_o (m_tvalid_size[0]),
+      .m_axis_tready_i (m_tready),
+      .tx_packet_dry_o (status_size[0][0]),
+      .rx_packet_cut_o (status_size[0][1]),
+      .rx_packet_drop_o(status_size[0][2]),
+      .rx_frame_empty_o(status_size[0][3])
+`else
       .gmii_txd_i    (txd),
       .gmii_tx_en_i  (tx_en),
       .gmii_tx_er_i  (tx_er),
       .gmii_rxd_o    (rxd_size[0]),
       .gmii_rx_dv_o  (rx_dv_size[0]),
       .gmii_rx_er_o  (rx_er_size[0])
+`endif
   );
 
   tb_top_pair #(
@@ -170,12 +236,31 @@ module tb_top;
       .mdio_o        (mdio_size[1]),
       .mdio_oe_o     (mdio_oe_size[1]),
       .phy_addr_i    (phy_addr),
+`ifdef QPH_VARIANT_B
+      .s_axis_tdata_i  (s_tdata),
+      .s_axis_tkeep_i  (s_tkeep),
+      .s_axis_tlast_i  (s_tlast),
+      .s_axis_tuser_i  (s_tuser),
+      .s_axis_tvalid_i (s_tvalid),
+      .s_axis_tready_o (s_tready_size[1]),
+      .m_axis_tdata_o  (m_tdata_size[1]),
+      .m_axis_tkeep_o  (m_tkeep_size[1]),
+      .m_axis_tlast_o  (m_tlast_size[1]),
+      .m_axis_tuser_o  (m_tuser_size[1]),
+      .m_axis_tvalid_o (m_tvalid_size[1]),
+      .m_axis_tready_i (m_tready),
+      .tx_packet_dry_o (status_size[1][0]),
+      .rx_packet_cut_o (status_size[1][1]),
+      .rx_packet_drop_o(status_size[1][2]),
+      .rx_frame_empty_o(status_size[1][3])
+`else
       .gmii_txd_i    (txd),
       .gmii_tx_en_i  (tx_en),
       .gmii_tx_er_i  (tx_er),
       .gmii_rxd_o    (rxd_size[1]),
       .gmii_rx_dv_o  (rx_dv_size[1]),
       .gmii_rx_er_o  (rx_er_size[1])
+`endif
   );
 
   for (genvar i = 0; i < 2; i++) begin : g_select
@@ -184,9 +269,11 @@ module tb_top;
     assign pll_freq[i] = cw_per_sb == 8 ? freq_size[1][i] : freq_size[0][i];
     assign phy_mdio[i] = cw_per_sb == 8 ? mdio_size[1][i] : mdio_size[0][i];
     assign phy_oe[i] = cw_per_sb == 8 ? mdio_oe_size[1][i] : mdio_oe_size[0][i];
+`ifndef QPH_VARIANT_B
     assign rxd[i] = cw_per_sb == 8 ? rxd_size[1][i] : rxd_size[0][i];
     assign rx_dv[i] = cw_per_sb == 8 ? rx_dv_size[1][i] : rx_dv_size[0][i];
     assign rx_er[i] = cw_per_sb == 8 ? rx_er_size[1][i] : rx_er_size[0][i];
+`endif
     assign mdio_line[i] = station_oe[i] ? station_mdio[i] : (phy_oe[i] ? phy_mdio[i] : 1'b1);
   end
 
@@ -207,6 +294,52 @@ module tb_top;
       .mdio_i   (mdio_line[1])
   );
 
+`ifdef QPH_VARIANT_B
+  // The stream models keep the GMII instance names, so every scenario drives either variant
+  qph_axis_tx_bfm u_gmii_tx_a (
+      .clk_i   (clk_client[0]),
+      .rst_n_i (rst_client_n[0]),
+      .tdata_o (s_tdata[0]),
+      .tkeep_o (s_tkeep[0]),
+      .tlast_o (s_tlast[0]),
+      .tuser_o (s_tuser[0]),
+      .tvalid_o(s_tvalid[0]),
+      .tready_i(s_tready[0])
+  );
+
+  qph_axis_tx_bfm u_gmii_tx_b (
+      .clk_i   (clk_client[1]),
+      .rst_n_i (rst_client_n[1]),
+      .tdata_o (s_tdata[1]),
+      .tkeep_o (s_tkeep[1]),
+      .tlast_o (s_tlast[1]),
+      .tuser_o (s_tuser[1]),
+      .tvalid_o(s_tvalid[1]),
+      .tready_i(s_tready[1])
+  );
+
+  qph_axis_rx_bfm u_gmii_rx_a (
+      .clk_i   (clk_client[0]),
+      .rst_n_i (rst_client_n[0]),
+      .tdata_i (m_tdata[0]),
+      .tkeep_i (m_tkeep[0]),
+      .tlast_i (m_tlast[0]),
+      .tuser_i (m_tuser[0]),
+      .tvalid_i(m_tvalid[0]),
+      .tready_o(m_tready[0])
+  );
+
+  qph_axis_rx_bfm u_gmii_rx_b (
+      .clk_i   (clk_client[1]),
+      .rst_n_i (rst_client_n[1]),
+      .tdata_i (m_tdata[1]),
+      .tkeep_i (m_tkeep[1]),
+      .tlast_i (m_tlast[1]),
+      .tuser_i (m_tuser[1]),
+      .tvalid_i(m_tvalid[1]),
+      .tready_o(m_tready[1])
+  );
+`else
   qph_gmii_tx_bfm u_gmii_tx_a (
       .clk_i  (clk_client[0]),
       .txd_o  (txd[0]),
@@ -234,6 +367,7 @@ module tb_top;
       .rx_dv_i(rx_dv[1]),
       .rx_er_i(rx_er[1])
   );
+`endif
 
   //--------------------------------------------------------------------------
   // Checks and bookkeeping
