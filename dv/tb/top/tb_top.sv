@@ -1231,6 +1231,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_stats.svh"
+
   //--------------------------------------------------------------------------
   // Case
   //--------------------------------------------------------------------------
@@ -1431,6 +1433,7 @@ module tb_top;
       read_counters(0);
       read_counters(1);
     join
+    check_stats();
 
     // Final accounting
     for (int d = 0; d < 2; d++) begin
