@@ -54,9 +54,11 @@ elab:
 	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
 	done
 
-# Verilator models, one per testbench
+# Verilator models, one per testbench, rebuilt when a folder of their list changes
+TB_DIRS = $(sort $(dir $(shell grep -h '^dv/tb/' dv/tb/$(1)/files.f)))
+
 .SECONDEXPANSION:
-$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call TB_DIRS,$$*))) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
 	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f \
@@ -75,8 +77,9 @@ $(BUILD)/%/vectors.done: dv/tb/%/gen_vectors.py
 	  || { tail -20 $(BUILD)/$*/vectors.log; exit 1; }
 	@touch $@
 
-# The full-size model is built from the top-level testbench's sources
+# The full-size models are built from the top-level testbench's sources
 $(BUILD)/top_full/Vtb: $(wildcard dv/tb/top/*)
+$(BUILD)/top_axis_full/Vtb: $(wildcard dv/tb/top/* dv/tb/top_axis/*)
 
 # Testbenches with cases in each suite, so that a suite builds only its models
 suite_tbs = $(shell for tb in $(TBS); do \
