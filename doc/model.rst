@@ -464,6 +464,21 @@ streams run in fixed-point mode.
      - the fixed-point sets to load over MDIO
    * - ``qph_chan_noise_sigma(profile, snr_db)``
      - noise in DAC codes for the SNR
+   * - ``qph_chan_change(h, profile, snr_db)``
+     - switch a running channel to another profile with the designed ADC gain
+       and noise of that profile and SNR
+   * - ``qph_chan_set_profile(h, profile)``, ``qph_chan_set_gain(h, adc_gain)``,
+       ``qph_chan_set_noise(h, sigma)``, ``qph_chan_set_ppm(h, ppm)``
+     - change one property of a running channel
+   * - ``qph_chan_mute(h, on)``
+     - the line carries zeros from the next DAC word until it is restored
+   * - ``qph_chan_pulse(profile, t)``
+     - pulse response at ``t`` symbol periods, interpolated as the channel does
+
+A change takes effect at the next sample. The DAC words already in the fiber
+take the new pulse at once, and a muted line still delivers the words sent
+before it was muted, plus the noise. Model tests of these changes are in the
+``chan`` case of ``tb_model``.
 
 A testbench lists the C files of both models in its ``files.f``, as
 ``dv/tb/model/files.f`` does, and imports ``qph_model_dpi`` and

@@ -21,6 +21,7 @@ struct qph_channel {
   uint64_t rng[4];
   int gain_word;
   double gain;
+  int mute;
   qph_channel_stats_t stats;
 };
 
@@ -123,7 +124,7 @@ qph_channel_t *qph_channel_create(const qph_channel_config_t *cfg) {
 void qph_channel_free(qph_channel_t *chan) { free(chan); }
 
 void qph_channel_push(qph_channel_t *chan, double dac) {
-  chan->dac[chan->pushed & (HISTORY - 1)] = dac;
+  chan->dac[chan->pushed & (HISTORY - 1)] = chan->mute ? 0.0 : dac;
   chan->pushed++;
   chan->stats.pushed++;
 }
@@ -131,6 +132,29 @@ void qph_channel_push(qph_channel_t *chan, double dac) {
 double qph_channel_instant(const qph_channel_t *chan) { return (double)chan->instant + chan->fraction; }
 
 void qph_channel_stats(const qph_channel_t *chan, qph_channel_stats_t *stats) { *stats = chan->stats; }
+
+/* The DAC words already in the fiber take the new pulse at once, which is a
+   step of the channel response between two receive samples */
+int qph_channel_set_profile(qph_channel_t *chan, int profile) {
+  if (profile < 0 || profile >= QPH_CHANNEL_PROFILES) return -1;
+  chan->cfg.profile = profile;
+  chan->pulse = qph_channel_pulses[profile];
+  chan->taps = qph_channel_taps[profile];
+  return 0;
+}
+
+void qph_channel_set_gain(qph_channel_t *chan, double adc_gain) {
+  chan->cfg.adc_gain = adc_gain;
+  chan->gain = adc_gain * pow(10.0, (chan->gain_word - QPH_PGA_UNITY) * 0.25 / 20.0);
+}
+
+void qph_channel_set_noise(qph_channel_t *chan, double noise_sigma) { chan->cfg.noise_sigma = noise_sigma; }
+
+/* A muted line carries zeros from the next DAC word on, and the words already
+   in the fiber still arrive */
+void qph_channel_mute(qph_channel_t *chan, int mute) { chan->mute = mute != 0; }
+
+void qph_channel_set_ppm(qph_channel_t *chan, double ppm) { chan->cfg.ppm = ppm; }
 
 double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
   double signal = 0.0;

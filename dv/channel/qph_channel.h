@@ -45,6 +45,11 @@ void qph_channel_push(qph_channel_t *chan, double dac);
 double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word);
 double qph_channel_instant(const qph_channel_t *chan);
 void qph_channel_stats(const qph_channel_t *chan, qph_channel_stats_t *stats);
+int qph_channel_set_profile(qph_channel_t *chan, int profile);
+void qph_channel_set_gain(qph_channel_t *chan, double adc_gain);
+void qph_channel_set_noise(qph_channel_t *chan, double noise_sigma);
+void qph_channel_mute(qph_channel_t *chan, int mute);
+void qph_channel_set_ppm(qph_channel_t *chan, double ppm);
 
 double qph_gauss(uint64_t state[4]);
 void qph_rng_seed(uint64_t state[4], uint64_t seed);

@@ -96,6 +96,47 @@ void qph_chan_stats(int handle, int *stats) {
   stats[3] = (int)st.clipped;
 }
 
+int qph_chan_set_profile(int handle, int profile) {
+  qph_channel_t *chan = lookup(handle);
+  return chan ? qph_channel_set_profile(chan, profile) : -1;
+}
+
+void qph_chan_set_gain(int handle, double adc_gain) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_set_gain(chan, adc_gain);
+}
+
+void qph_chan_set_noise(int handle, double noise_sigma) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_set_noise(chan, noise_sigma);
+}
+
+/* Switch to a profile at an SNR, with the designed ADC gain and noise of that pair */
+int qph_chan_change(int handle, int profile, double snr_db) {
+  qph_channel_t *chan = lookup(handle);
+  qph_coef_t coef;
+  if (!chan || design(profile, snr_db, &coef) < 0) return -1;
+  if (qph_channel_set_profile(chan, profile) < 0) return -1;
+  qph_channel_set_gain(chan, coef.adc_gain);
+  qph_channel_set_noise(chan, qph_chan_noise_sigma(profile, snr_db));
+  return 0;
+}
+
+void qph_chan_mute(int handle, int mute) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_mute(chan, mute);
+}
+
+void qph_chan_set_ppm(int handle, double ppm) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_set_ppm(chan, ppm);
+}
+
+double qph_chan_pulse(int profile, double t) {
+  if (!*qph_channel_name(profile)) return 0.0;
+  return qph_channel_pulse(profile, t);
+}
+
 int qph_chan_taps(int profile, double *taps) { return qph_channel_symbol_taps(profile, taps, MAX_TAPS); }
 
 int qph_chan_coef(int profile, double snr_db, int *delay, int *ffe, int *fb, double *adc_gain) {

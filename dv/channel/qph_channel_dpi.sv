@@ -25,4 +25,12 @@ package qph_channel_dpi;
                                                input real phase, output int delay,
                                                output int ffe[16], output int fb[16]);
 
+  import "DPI-C" function int qph_chan_set_profile(input int handle, input int profile);
+  import "DPI-C" function void qph_chan_set_gain(input int handle, input real adc_gain);
+  import "DPI-C" function void qph_chan_set_noise(input int handle, input real noise_sigma);
+  import "DPI-C" function int qph_chan_change(input int handle, input int profile, input real snr_db);
+  import "DPI-C" function void qph_chan_mute(input int handle, input int mute);
+  import "DPI-C" function void qph_chan_set_ppm(input int handle, input real ppm);
+  import "DPI-C" function real qph_chan_pulse(input int profile, input real t);
+
 endpackage

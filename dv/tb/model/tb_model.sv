@@ -949,6 +949,15 @@ module tb_model;
       end
       check(fabs(qph_chan_instant(drift) - (0.25 + 100000 * 1.0001)) < 1e-6, "instant with a 100 ppm offset");
       check(fabs(qph_chan_instant(locked) - 100000.25) < 1e-3, "positive word does not speed the receiver up");
+
+      // Step the offset of the drifting channel to -100 ppm
+      qph_chan_set_ppm(drift, -100.0);
+      for (int n = 0; n < 100000; n++) begin
+        qph_chan_push(drift, 0);
+        void'(qph_chan_pull(drift, 0, PGA_UNITY));
+      end
+      check(fabs(qph_chan_instant(drift) - (0.25 + 100000 * 1.0001 + 100000 * 0.9999)) < 1e-6,
+            "instant after a step of the offset");
       qph_chan_free(drift);
       qph_chan_free(locked);
     end
@@ -968,6 +977,71 @@ module tb_model;
       end
       check(fabs($sqrt(energy / 20000) / sigma - 1.0) < 0.03, "measured noise");
       qph_chan_free(chan);
+    end
+
+    $display("chan: profile, gain, noise and silence changed mid-run");
+    begin
+      real taps_15m[64];
+      real taps_50m[64];
+      int count_15m = qph_chan_taps(PROFILE_15M, taps_15m);
+      int count_50m = qph_chan_taps(PROFILE_50M, taps_50m);
+      int chan = qph_chan_create_raw(PROFILE_15M, gain, 0.0, 3, 0.0, 0.0);
+      int loud = qph_chan_create_raw(PROFILE_15M, gain, 0.0, 3, 0.0, 0.0);
+      int mismatches = 0;
+      int silent_nonzero = 0;
+      real energy = 0.0;
+      real sigma = qph_chan_noise_sigma(PROFILE_50M, 25.01);
+
+      // Switch 15 m to 50 m at sample 2000, mute from 3000 and restore at 3500
+      check(qph_chan_set_profile(chan, 7) < 0, "unknown profile accepted");
+      for (int n = 0; n < 4096; n++) begin
+        int adc;
+        real value = 0.0;
+        dac[n] = rand_range(-256, 255);
+        if (n == 2000) begin
+          check(qph_chan_set_profile(chan, PROFILE_50M) == 0, "profile change refused");
+          check(qph_chan_change(loud, PROFILE_50M, 25.01) == 0, "profile change at an SNR refused");
+        end
+        if (n == 3000) qph_chan_mute(chan, 1);
+        if (n == 3500) qph_chan_mute(chan, 0);
+        qph_chan_push(chan, dac[n]);
+        qph_chan_push(loud, dac[n]);
+        adc = qph_chan_pull(chan, 0, PGA_UNITY);
+        void'(qph_chan_pull(loud, 0, PGA_UNITY));
+        if (n < 2000) begin
+          for (int k = 0; k < count_15m && k <= n; k++) value += taps_15m[k] * dac[n-k];
+        end else begin
+          for (int k = 0; k < count_50m && k <= n; k++)
+            if (n - k < 3000 || n - k >= 3500) value += taps_50m[k] * dac[n-k];
+        end
+        value *= gain;
+        if (value > 255.0) value = 255.0;
+        if (value < -256.0) value = -256.0;
+        if (fabs(value - adc) > 0.5) mismatches++;
+        if (n >= 3000 + count_50m && n < 3500 && adc != 0) silent_nonzero++;
+      end
+      check(mismatches == 0, $sformatf("%0d samples differ from the FIR of the profile in use", mismatches));
+      check(silent_nonzero == 0, $sformatf("%0d samples of a silent line are not zero", silent_nonzero));
+      qph_chan_free(chan);
+
+      // The loud channel now has the noise of 50 m at 25.01 dB
+      qph_chan_set_gain(loud, 1.0);
+      for (int n = 0; n < 20000; n++) begin
+        int adc;
+        qph_chan_push(loud, 0);
+        adc = qph_chan_pull(loud, 0, PGA_UNITY);
+        if (n >= 64) energy += real'(adc) * adc;
+      end
+      check(fabs($sqrt(energy / (20000 - 64)) / sigma - 1.0) < 0.03, "noise after the change");
+      qph_chan_set_noise(loud, 0.0);
+      energy = 0.0;
+      for (int n = 0; n < 1000; n++) begin
+        qph_chan_push(loud, 0);
+        energy += $pow(real'(qph_chan_pull(loud, 0, PGA_UNITY)), 2.0);
+      end
+      check(energy == 0.0, "noise left after it was removed");
+      qph_chan_free(loud);
+      check(fabs(qph_chan_pulse(PROFILE_50M, 3.0) - taps_50m[3]) < 1e-12, "pulse at an integer instant");
     end
   endtask
 
