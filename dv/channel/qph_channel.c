@@ -7,7 +7,7 @@
 #include "qph_channel.h"
 #include "qph_channels.h"
 
-#define HISTORY 128
+#define HISTORY 1024
 #define SIGNAL_POWER (256.0 / 3.0)
 
 struct qph_channel {
@@ -155,6 +155,15 @@ void qph_channel_set_noise(qph_channel_t *chan, double noise_sigma) { chan->cfg.
 void qph_channel_mute(qph_channel_t *chan, int mute) { chan->mute = mute != 0; }
 
 void qph_channel_set_ppm(qph_channel_t *chan, double ppm) { chan->cfg.ppm = ppm; }
+
+/* A positive shift moves the sampling instant later in the transmitted stream */
+void qph_channel_shift(qph_channel_t *chan, double symbols) {
+  double whole;
+  chan->fraction += symbols;
+  whole = floor(chan->fraction);
+  chan->instant += (int64_t)whole;
+  chan->fraction -= whole;
+}
 
 double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
   double signal = 0.0;

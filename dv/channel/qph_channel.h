@@ -50,6 +50,7 @@ void qph_channel_set_gain(qph_channel_t *chan, double adc_gain);
 void qph_channel_set_noise(qph_channel_t *chan, double noise_sigma);
 void qph_channel_mute(qph_channel_t *chan, int mute);
 void qph_channel_set_ppm(qph_channel_t *chan, double ppm);
+void qph_channel_shift(qph_channel_t *chan, double symbols);
 
 double qph_gauss(uint64_t state[4]);
 void qph_rng_seed(uint64_t state[4], uint64_t seed);

@@ -132,6 +132,11 @@ void qph_chan_set_ppm(int handle, double ppm) {
   if (chan) qph_channel_set_ppm(chan, ppm);
 }
 
+void qph_chan_shift(int handle, double symbols) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_shift(chan, symbols);
+}
+
 double qph_chan_pulse(int profile, double t) {
   if (!*qph_channel_name(profile)) return 0.0;
   return qph_channel_pulse(profile, t);

@@ -31,6 +31,7 @@ package qph_channel_dpi;
   import "DPI-C" function int qph_chan_change(input int handle, input int profile, input real snr_db);
   import "DPI-C" function void qph_chan_mute(input int handle, input int mute);
   import "DPI-C" function void qph_chan_set_ppm(input int handle, input real ppm);
+  import "DPI-C" function void qph_chan_shift(input int handle, input real symbols);
   import "DPI-C" function real qph_chan_pulse(input int profile, input real t);
 
 endpackage

@@ -400,6 +400,7 @@ module tb_top;
   endfunction
 
   `include "tb_top_test_modes.svh"
+  `include "tb_top_startup.svh"
 
   //--------------------------------------------------------------------------
   // Coefficient sets from the model for the channel into and out of an instance
@@ -1194,13 +1195,13 @@ module tb_top;
     #(4 * CLIENT_PERIOD_PS);
     $asserton;
     #(36 * CLIENT_PERIOD_PS);
-    rst_mgmt_n = '{1'b1, 1'b1};
+    rst_mgmt_n = '{1'b1, !hold_b_reset};
     #(3 * CLIENT_PERIOD_PS);
-    rst_tx_n = '{1'b1, 1'b1};
+    rst_tx_n = '{1'b1, !hold_b_reset};
     #(3 * CLIENT_PERIOD_PS);
-    rst_rx_n = '{1'b1, 1'b1};
+    rst_rx_n = '{1'b1, !hold_b_reset};
     #(3 * CLIENT_PERIOD_PS);
-    rst_client_n = '{1'b1, 1'b1};
+    rst_client_n = '{1'b1, !hold_b_reset};
     #(20 * CLIENT_PERIOD_PS);
     u_gmii_rx_a.enable = 1'b1;
     u_gmii_rx_b.enable = 1'b1;
@@ -1213,6 +1214,7 @@ module tb_top;
       logic [15:0] id1;
       logic [15:0] id2;
       logic [31:0] id;
+      if (i == 1 && hold_b_reset) continue;
       c22_read(i, C22_PHY_ID1, id1);
       c22_read(i, C22_PHY_ID2, id2);
       id = i == 0 ? PHY_ID_A : PHY_ID_B;
@@ -1220,6 +1222,7 @@ module tb_top;
     end
     u_mdio_a.read(phy_addr[0] + 5'd1, C22_PHY_ID1, value);
     if (u_mdio_a.last_ack) fail("A answered at an address that is not its own");
+    if (scenario != "") run_startup_scenario();
 
     // Load both instances, let THP go live, then force Data on both
     fork

@@ -317,6 +317,7 @@ package tb_top_pkg;
         last_state = 0;
         prev_valid = 1'b0;
         stream_valid = 1'b0;
+        data_started = 1'b0;
         return;
       end
       blocks_header++;
@@ -375,6 +376,7 @@ package tb_top_pkg;
 
       if (fields[0] != int'(LS_DATA)) begin
         if (has_data) error($sformatf("block %0d in state %0d carries data", block_seq, fields[0]));
+        data_started = 1'b0;
         prev_fields = fields;
         prev_valid = 1'b1;
         stream_valid = 1'b0;

@@ -1,0 +1,692 @@
+// Startup, tracking and relink scenarios, included in tb_top
+
+  // Scenario settings
+  string scenario = "";
+  real apart_blocks = 0.0;
+  real acquire_limit = 16.0;
+  int track_blocks = 4;
+  real max_rms = 0.02;
+  real event_at = 1.0;
+  real silence_blocks = 6.0;
+  real relink_limit = 24.0;
+  int change_profile = -1;
+  real change_snr = -1.0;
+  bit align_cursor = 1'b1;
+  int quality_threshold = -1;
+  real step_ppm = 0.0;
+  bit hold_b_reset;
+
+  initial begin
+    void'($value$plusargs("scenario=%s", scenario));
+    void'($value$plusargs("apart_blocks=%f", apart_blocks));
+    void'($value$plusargs("acquire_limit=%f", acquire_limit));
+    void'($value$plusargs("track_blocks=%d", track_blocks));
+    void'($value$plusargs("max_rms=%f", max_rms));
+    void'($value$plusargs("event_at=%f", event_at));
+    void'($value$plusargs("silence_blocks=%f", silence_blocks));
+    void'($value$plusargs("relink_limit=%f", relink_limit));
+    void'($value$plusargs("change_profile=%d", change_profile));
+    void'($value$plusargs("change_snr=%f", change_snr));
+    void'($value$plusargs("quality_threshold=%d", quality_threshold));
+    void'($value$plusargs("step_ppm=%f", step_ppm));
+    if ($test$plusargs("no_align")) align_cursor = 1'b0;
+    hold_b_reset = apart_blocks > 0.0;
+  end
+
+  //--------------------------------------------------------------------------
+  // Register access shared by the watchers and the scenario steps
+  //--------------------------------------------------------------------------
+  semaphore station[2];
+
+  initial begin
+    station[0] = new(1);
+    station[1] = new(1);
+  end
+
+  task automatic sx_read(int inst, logic [15:0] addr, output logic [15:0] value);
+    station[inst].get(1);
+    ext_read(inst, addr, value);
+    station[inst].put(1);
+  endtask
+
+  task automatic sx_write(int inst, logic [15:0] addr, logic [15:0] value);
+    station[inst].get(1);
+    ext_write(inst, addr, value);
+    station[inst].put(1);
+  endtask
+
+  task automatic sx_read_burst(int inst, logic [15:0] addr, int count, output logic [15:0] words[$]);
+    station[inst].get(1);
+    ext_read_burst(inst, addr, count, words);
+    station[inst].put(1);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Link state of each end as its registers report it
+  //--------------------------------------------------------------------------
+  realtime release_time[2];
+  realtime data_seen[2] = '{-1.0, -1.0};
+  realtime up_seen[2] = '{-1.0, -1.0};
+  realtime lock_seen[2] = '{-1.0, -1.0};
+  logic [15:0] link_status[2];
+  int link_drops[2];
+  int state_changes[2];
+  bit watching;
+
+  for (genvar i = 0; i < 2; i++) begin : g_release
+    always @(posedge rst_rx_n[i]) release_time[i] = $realtime;
+  end
+
+  function automatic real blocks_since(int inst, realtime at);
+    return (at - release_time[inst]) / block_time;
+  endfunction
+
+  function automatic bit in_data_up(int inst);
+    return link_status[inst][2:0] == 3'(LS_DATA) && link_status[inst][3];
+  endfunction
+
+  task automatic watch_link(int inst);
+    logic [15:0] value;
+    logic [15:0] last = 16'hFFFF;
+    while (watching) begin
+      sx_read(inst, EXT_LINK_STATUS, value);
+      link_status[inst] = value;
+      if (value != last) begin
+        $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, locked %0d, partner %0d), %0.2f blocks",
+                 $realtime, inst_name(inst), value, value[2:0], value[3], value[4], value[10:8],
+                 blocks_since(inst, $realtime));
+        state_changes[inst]++;
+        if (last != 16'hFFFF && last[3] && !value[3]) link_drops[inst]++;
+      end
+      if (value[4] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
+      if (value[2:0] == 3'(LS_DATA) && data_seen[inst] < 0.0) data_seen[inst] = $realtime;
+      if (value[3] && up_seen[inst] < 0.0) up_seen[inst] = $realtime;
+      last = value;
+      #(block_time / 32);
+    end
+  endtask
+
+  task automatic wait_both_up(output bit up, input real blocks_allowed);
+    realtime limit = $realtime + blocks_allowed * block_time;
+    up = 1'b0;
+    while ($realtime < limit) begin
+      if (in_data_up(0) && in_data_up(1)) begin
+        up = 1'b1;
+        return;
+      end
+      #(block_time / 64);
+    end
+  endtask
+
+  task automatic read_word(int inst, logic [15:0] addr, output int value);
+    logic [15:0] word;
+    sx_read(inst, addr, word);
+    value = int'(word);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Line checkers learn every set offered in the headers of the other end
+  //--------------------------------------------------------------------------
+  task automatic learn_offers();
+    int seen[2] = '{-1, -1};
+    forever begin
+      for (int d = 0; d < 2; d++) begin
+        if (line[d].prev_valid && line[d].prev_fields[24] != 0 && line[d].block_seq != seen[d]) begin
+          int taps[16];
+          for (int k = 0; k < 16; k++) taps[k] = line[d].prev_fields[7+k];
+          line[1-d].set_thp(line[d].prev_fields[6], taps);
+          seen[d] = int'(line[d].block_seq);
+        end
+      end
+      #(block_time / 16);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Timing error against the channel model's sampling instant
+  //--------------------------------------------------------------------------
+  int chan_profile[2];
+  real ted_zero[2];
+  bit timing_window;
+  real timing_sum[2];
+  real timing_sq[2];
+  longint timing_count[2];
+  real locked_sq[2];
+  longint locked_count[2];
+
+  // Pulse position where the outer lags of the pilot-aided detector balance,
+  // or -1 when they do not cross near the lag
+  function automatic real detector_zero(int profile_in_use, int lag);
+    real low = real'(lag) - 0.5;
+    real high = real'(lag) + 0.9;
+    if (qph_chan_pulse(profile_in_use, low - 1.0) >= qph_chan_pulse(profile_in_use, low + 1.0) ||
+        qph_chan_pulse(profile_in_use, high - 1.0) < qph_chan_pulse(profile_in_use, high + 1.0))
+      return -1.0;
+    for (int n = 0; n < 40; n++) begin
+      real mid = 0.5 * (low + high);
+      if (qph_chan_pulse(profile_in_use, mid - 1.0) - qph_chan_pulse(profile_in_use, mid + 1.0) < 0.0) low = mid;
+      else high = mid;
+    end
+    return 0.5 * (low + high);
+  endfunction
+
+  function automatic int table_lag(int profile_in_use);
+    real taps[64];
+    int count = qph_chan_taps(profile_in_use, taps);
+    int lag = 0;
+    for (int k = 0; k < count; k++) if (taps[k] > taps[lag]) lag = k;
+    return lag;
+  endfunction
+
+  function automatic void set_profile_of(int c, int profile_in_use);
+    chan_profile[c] = profile_in_use;
+    ted_zero[c] = detector_zero(profile_in_use, table_lag(profile_in_use));
+  endfunction
+
+  // Take the detector zero at the lag that the receiver uses
+  task automatic zero_at_lag_in_use(int rx);
+    int status;
+    int lag;
+    real zero;
+    int c = 1 - rx;
+    read_word(rx, EXT_EQ_ADAPT_STATUS, status);
+    lag = (status >> 12) & 15;
+    zero = detector_zero(chan_profile[c], lag);
+    if (zero < 0.0) begin
+      $display("[startup] note: %s uses lag %0d, where the detector has no zero, so the table lag %0d is taken",
+               inst_name(rx), lag, table_lag(chan_profile[c]));
+    end else begin
+      ted_zero[c] = zero;
+    end
+    $display("[startup] %s receiver: lag in use %0d, detector zero %0.4f symbol after the pulse start", inst_name(rx),
+             lag, ted_zero[c]);
+  endtask
+
+  // Channel c feeds the receiver of the other end
+  function automatic void timing_sample(int c, real instant);
+    real offset = instant - ted_zero[c];
+    real error = offset - $floor(offset + 0.5);
+    int rx = 1 - c;
+    if (link_status[rx][4]) begin
+      locked_sq[rx] += error * error;
+      locked_count[rx]++;
+    end
+    if (timing_window) begin
+      timing_sum[rx] += error;
+      timing_sq[rx] += error * error;
+      timing_count[rx]++;
+    end
+  endfunction
+
+  for (genvar c = 0; c < 2; c++) begin : g_timing_probe
+    int spacing = 0;
+    always @(posedge clk_tx[c]) begin
+      if (watching && chan[c] != 0) begin
+        spacing++;
+        if (spacing == 97) begin
+          spacing = 0;
+          timing_sample(c, qph_chan_instant(chan[c]));
+        end
+      end
+    end
+  end
+
+  // Index of the largest live FFE tap
+  task automatic main_tap(int inst, output int index, output int value);
+    logic [15:0] words[$];
+    sx_read_burst(inst, EXT_EQ_LIVE_FFE_TAP, 16, words);
+    index = 0;
+    value = 0;
+    for (int k = 0; k < 16; k++) begin
+      int tap = int'($signed(words[k]));
+      if ((tap < 0 ? -tap : tap) > (value < 0 ? -value : value)) begin
+        index = k;
+        value = tap;
+      end
+    end
+  endtask
+
+  // Measure over whole blocks after both ends are up
+  task automatic measure_tracking();
+    int first_tap[2];
+    int tap_index;
+    int tap_value;
+    int moves[2];
+
+    for (int i = 0; i < 2; i++) begin
+      zero_at_lag_in_use(i);
+      timing_sum[i] = 0.0;
+      timing_sq[i] = 0.0;
+      timing_count[i] = 0;
+      main_tap(i, first_tap[i], tap_value);
+      $display("[startup] %0t: %s FFE main tap at %0d (%0d)", $realtime, inst_name(i), first_tap[i], tap_value);
+    end
+    timing_window = 1'b1;
+    for (int b = 0; b < track_blocks; b++) begin
+      #(block_time);
+      for (int i = 0; i < 2; i++) begin
+        main_tap(i, tap_index, tap_value);
+        if (tap_index != first_tap[i]) moves[i]++;
+        $display("[startup] %0t: tracking block %0d, %s FFE main tap at %0d (%0d), rms so far %0.4f symbol",
+                 $realtime, b + 1, inst_name(i), tap_index, tap_value,
+                 timing_count[i] > 0 ? $sqrt(timing_sq[i] / real'(timing_count[i])) : 0.0);
+      end
+    end
+    timing_window = 1'b0;
+
+    for (int i = 0; i < 2; i++) begin
+      real mean;
+      real total;
+      if (timing_count[i] < 100) begin
+        fail($sformatf("only %0d timing samples of %s", timing_count[i], inst_name(i)));
+        continue;
+      end
+      mean = timing_sum[i] / real'(timing_count[i]);
+      total = $sqrt(timing_sq[i] / real'(timing_count[i]));
+      $display("[startup] RESULT %s receiver: rms timing error %0.4f symbol over %0d blocks (%0d samples), mean %0.4f, rms about the mean %0.4f",
+               inst_name(i), total, track_blocks, timing_count[i], mean, $sqrt(total * total - mean * mean));
+      if (locked_count[i] > 0)
+        $display("[startup] %s receiver: rms timing error %0.4f symbol from its timing lock on (%0d samples)",
+                 inst_name(i), $sqrt(locked_sq[i] / real'(locked_count[i])), locked_count[i]);
+      if (total > max_rms) fail($sformatf("rms timing error of %s %0.4f symbol, the limit is %0.3f", inst_name(i),
+                                          total, max_rms));
+      if (moves[i] != 0) fail($sformatf("FFE main tap of %s left tap %0d in %0d of %0d blocks", inst_name(i),
+                                        first_tap[i], moves[i], track_blocks));
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Start-up from reset
+  //--------------------------------------------------------------------------
+  task automatic configure_auto(int inst);
+    logic [15:0] value;
+    int in = 1 - inst;
+    sx_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
+    if (quality_threshold >= 0) sx_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
+    sx_read(inst, EXT_LINK_CTRL, value);
+    if (!value[0]) begin
+      $display("[startup] note: %s LINK_CTRL reads 0x%04h after reset, AUTO_START is set over MDIO", inst_name(inst),
+               value);
+      sx_write(inst, EXT_LINK_CTRL, value | 16'h0001);
+    end
+  endtask
+
+  task automatic release_b();
+    #(apart_blocks * block_time);
+    rst_mgmt_n[1] = 1'b1;
+    #(3 * CLIENT_PERIOD_PS);
+    rst_tx_n[1] = 1'b1;
+    #(3 * CLIENT_PERIOD_PS);
+    rst_rx_n[1] = 1'b1;
+    #(3 * CLIENT_PERIOD_PS);
+    rst_client_n[1] = 1'b1;
+    #(20 * CLIENT_PERIOD_PS);
+    configure_auto(1);
+    $display("[startup] %0t: B released %0.2f blocks after A", $realtime, blocks_since(0, release_time[1]));
+  endtask
+
+  task automatic print_acquisition();
+    for (int i = 0; i < 2; i++)
+      $display("[startup] RESULT %s: blocks from reset to timing lock %s, to Data %s, to link up %s", inst_name(i),
+               lock_seen[i] < 0.0 ? "never" : $sformatf("%0.2f", blocks_since(i, lock_seen[i])),
+               data_seen[i] < 0.0 ? "never" : $sformatf("%0.2f", blocks_since(i, data_seen[i])),
+               up_seen[i] < 0.0 ? "never" : $sformatf("%0.2f", blocks_since(i, up_seen[i])));
+  endtask
+
+  // Bring both ends up from reset and check the acquisition limit
+  task automatic start_both(output bit up);
+    realtime limit;
+    watching = 1'b1;
+    for (int d = 0; d < 2; d++) set_profile_of(d, profile);
+    fork
+      watch_link(0);
+      learn_offers();
+    join_none
+    configure_auto(0);
+    if (hold_b_reset) release_b();
+    else configure_auto(1);
+    fork
+      watch_link(1);
+    join_none
+
+    limit = release_time[1] + (acquire_limit + 4.0) * block_time;
+    up = 1'b0;
+    while ($realtime < limit && !up) begin
+      up = in_data_up(0) && in_data_up(1);
+      #(block_time / 64);
+    end
+    print_acquisition();
+    for (int i = 0; i < 2; i++)
+      if (data_seen[i] < 0.0 || blocks_since(i, data_seen[i]) > acquire_limit)
+        fail($sformatf("%s not in Data within %0.1f blocks of its reset", inst_name(i), acquire_limit));
+    if (!up) fail("the link did not come up on both ends");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Traffic and final accounting
+  //--------------------------------------------------------------------------
+  task automatic start_traffic();
+    for (int d = 0; d < 2; d++) scoreboard[d].checking_from = $realtime;
+    traffic_on = 1'b1;
+    traffic_start = $realtime;
+    $display("[startup] %0t: traffic starts", $realtime);
+    fork
+      if (directions & 1) run_traffic(0);
+      if (directions & 2) run_traffic(1);
+    join_none
+  endtask
+
+  task automatic stop_traffic();
+    traffic_on = 1'b0;
+    traffic_stop = $realtime;
+    $display("[startup] %0t: traffic stops, draining", $realtime);
+    drain();
+  endtask
+
+  task automatic read_relinks(int inst, output int count, output int cause);
+    int monitor;
+    read_word(inst, EXT_RELINK_COUNT, count);
+    read_word(inst, EXT_LINK_MONITOR, monitor);
+    cause = (monitor >> 8) & 7;
+  endtask
+
+  task automatic finish_scenario(bit with_traffic);
+    int total;
+    int relinks;
+    int cause;
+    int fallbacks;
+    watching = 1'b0;
+    #(block_time / 16);
+    for (int i = 0; i < 2; i++) begin
+      read_relinks(i, relinks, cause);
+      read_word(i, EXT_FALLBACK_COUNT, fallbacks);
+      $display("[startup] %s: %0d relinks (last cause %0d), %0d fallbacks, %0d link drops seen", inst_name(i), relinks,
+               cause, fallbacks, link_drops[i]);
+    end
+    fork
+      read_counters(0);
+      read_counters(1);
+    join
+    if (with_traffic) begin
+      for (int d = 0; d < 2; d++) begin
+        if ((directions >> d) & 1) scoreboard[d].finish(min_frames);
+        else scoreboard[d].finish(0);
+        $display("[tb] offered load %s: %0d frames, %0.3f Gb/s of client bytes", scoreboard[d].name,
+                 scoreboard[d].started_count(),
+                 8.0 * (d == 0 ? u_gmii_tx_a.bytes_sent : u_gmii_tx_b.bytes_sent) / (traffic_stop - traffic_start) *
+                     1000.0);
+      end
+    end
+    if (mdio_clash != 0) fail($sformatf("station and PHY drove MDIO together in %0d cycles", mdio_clash));
+    report_all();
+    total = errors + u_mdio_a.errors + u_mdio_b.errors;
+    for (int d = 0; d < 2; d++) total += scoreboard[d].errors + line[d].errors;
+    $display("[startup] scenario %s: %0d tx cycles of A, %0d errors", scenario, cycles, total);
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  task automatic expect_no_relink(int inst, string during);
+    int relinks;
+    int cause;
+    read_relinks(inst, relinks, cause);
+    if (relinks != 0) fail($sformatf("%s relinked %0d times %s (last cause %0d)", inst_name(inst), relinks, during, cause));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Scenarios
+  //--------------------------------------------------------------------------
+
+  // From reset to Data, then tracking
+  task automatic scenario_acquire();
+    bit up;
+    start_both(up);
+    if (up) measure_tracking();
+    for (int i = 0; i < 2; i++) expect_no_relink(i, "from reset to the end of tracking");
+    finish_scenario(1'b0);
+  endtask
+
+  // Ends released apart never relink
+  task automatic scenario_apart();
+    bit up;
+    start_both(up);
+    if (up) #(2 * block_time);
+    for (int i = 0; i < 2; i++) begin
+      expect_no_relink(i, "with the ends released apart");
+      if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
+    end
+    finish_scenario(1'b0);
+  endtask
+
+  // Every reset of B in mid-frame, with nothing written afterwards
+  task automatic scenario_partner_reset();
+    bit up;
+    realtime assert_time;
+    realtime lead_time = 60_000.0 * TX_PERIOD_PS;
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    start_traffic();
+    #(event_at * block_time);
+    while (!tx_en[1]) @(posedge clk_client[1]);
+    repeat (int'($urandom % 40)) @(posedge clk_client[1]);
+    for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
+    line[1].allow_restart(1'b1, 1'b0);
+    #(($urandom % 997) * 1.0);
+    assert_time = $realtime;
+
+    // Keep the station off B while its management interface is in reset
+    station[1].get(1);
+    set_reset(1, "all", 1'b0);
+    $display("[startup] %0t: every reset of B asserted", $realtime);
+    #(reset_cycles * TX_PERIOD_PS);
+    set_reset(1, "all", 1'b1);
+    #(4 * CLIENT_PERIOD_PS);
+    station[1].put(1);
+    data_seen[1] = -1.0;
+    up_seen[1] = -1.0;
+    lock_seen[1] = -1.0;
+    $display("[startup] %0t: every reset of B released after %0.0f ns", $realtime, ($realtime - assert_time) / 1000.0);
+
+    // A notices the restart only after some blocks
+    #(2 * block_time);
+    wait_both_up(up, relink_limit);
+    print_acquisition();
+    if (!up) begin
+      fail($sformatf("link not back on both ends within %0.1f blocks of the partner reset", relink_limit + 2.0));
+    end else begin
+      $display("[startup] %0t: link back %0.2f blocks after the reset of B", $realtime, blocks_since(1, $realtime));
+      for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
+    end
+    line[1].allow_restart(1'b0, 1'b0);
+    #(traffic_blocks * block_time);
+    stop_traffic();
+    finish_scenario(1'b1);
+  endtask
+
+  // Silence on the line from B to A, then the line back
+  task automatic scenario_silence();
+    bit up;
+    int relinks;
+    int cause;
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    start_traffic();
+    #(event_at * block_time);
+    for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - block_time);
+    qph_chan_mute(chan[1], 1);
+    $display("[startup] %0t: line from B to A silent", $realtime);
+    #(silence_blocks * block_time);
+    read_relinks(0, relinks, cause);
+    $display("[startup] %0t: A after %0.1f silent blocks: LINK_STATUS 0x%04h, %0d relinks (last cause %0d)", $realtime,
+             silence_blocks, link_status[0], relinks, cause);
+    if (relinks == 0) fail("A did not relink while its partner's line was silent");
+    if (link_status[0][3]) fail("link of A still up at the end of the silence");
+    qph_chan_mute(chan[1], 0);
+    $display("[startup] %0t: line from B to A back", $realtime);
+    for (int i = 0; i < 2; i++) begin
+      release_time[i] = $realtime;
+      data_seen[i] = -1.0;
+      up_seen[i] = -1.0;
+      lock_seen[i] = -1.0;
+    end
+    #(block_time / 4);
+    wait_both_up(up, relink_limit);
+    print_acquisition();
+    if (!up) begin
+      fail($sformatf("link not back on both ends within %0.1f blocks of the line's return", relink_limit));
+    end else begin
+      $display("[startup] %0t: link back %0.2f blocks after the line returned", $realtime, blocks_since(0, $realtime));
+      for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
+    end
+    #(traffic_blocks * block_time);
+    stop_traffic();
+    finish_scenario(1'b1);
+  endtask
+
+  // Channel or noise change under traffic, which fallback must absorb
+  task automatic scenario_fallback();
+    bit up;
+    int fallbacks[2];
+    int start_count[2];
+    int sets_before[2];
+    int sets_after[2];
+    realtime change_time;
+    realtime limit;
+    bit done;
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    for (int i = 0; i < 2; i++) begin
+      read_word(i, EXT_FALLBACK_COUNT, start_count[i]);
+      read_word(i, EXT_TX_STATUS, sets_before[i]);
+    end
+    start_traffic();
+    #(event_at * block_time);
+
+    // Both directions share the fiber, so both channels change
+    change_time = $realtime;
+    for (int d = 0; d < 2; d++) scoreboard[d].open_window(change_time);
+    for (int c = 0; c < 2; c++) begin
+      int new_profile = change_profile >= 0 ? change_profile : chan_profile[c];
+      real new_snr = change_snr > 0.0 ? change_snr : snr_db;
+      int old_cursor = cursor[c];
+      if (qph_chan_change(chan[c], new_profile, new_snr) != 0) fail("channel change refused");
+      set_profile_of(c, new_profile);
+      cursor[c] = table_lag(new_profile);
+
+      // Keep the main cursor where it arrives, so that the change is one of the
+      // response and not of the fiber delay, which a link meets only at startup
+      if (align_cursor && cursor[c] != old_cursor) qph_chan_shift(chan[c], real'(cursor[c] - old_cursor));
+    end
+    $display("[startup] %0t: channels change to profile %0d at %s", $realtime, chan_profile[0],
+             change_snr > 0.0 ? $sformatf("%0.2f dB", change_snr) : "the same SNR");
+
+    // Wait for a completed fallback on each end
+    limit = $realtime + relink_limit * block_time;
+    done = 1'b0;
+    while (!done && $realtime < limit) begin
+      #(block_time / 4);
+      done = 1'b1;
+      for (int i = 0; i < 2; i++) begin
+        read_word(i, EXT_FALLBACK_COUNT, fallbacks[i]);
+        if (fallbacks[i] == start_count[i]) done = 1'b0;
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      read_word(i, EXT_TX_STATUS, sets_after[i]);
+      $display("[startup] RESULT %s: %0d fallbacks completed, THP set %0d before and %0d after", inst_name(i),
+               fallbacks[i] - start_count[i], sets_before[i] & 15, sets_after[i] & 15);
+      if (fallbacks[i] == start_count[i])
+        fail($sformatf("no fallback of %s completed within %0.1f blocks of the change", inst_name(i), relink_limit));
+    end
+    #(block_time);
+    for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime);
+    #(traffic_blocks * block_time);
+    for (int i = 0; i < 2; i++) begin
+      expect_no_relink(i, "across the change");
+      if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
+    end
+    stop_traffic();
+    for (int d = 0; d < 2; d++)
+      if (scoreboard[d].lost_in_window != 0)
+        fail($sformatf("%s: %0d frames lost across the fallback", scoreboard[d].name, scoreboard[d].lost_in_window));
+    finish_scenario(1'b1);
+  endtask
+
+  // THP sets replaced through the exchange on a channel that does not change
+  task automatic scenario_exchange();
+    bit up;
+    int start_count[2];
+    int end_count[2];
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    for (int i = 0; i < 2; i++) read_word(i, EXT_FALLBACK_COUNT, start_count[i]);
+    start_traffic();
+    #(traffic_blocks * block_time);
+    for (int i = 0; i < 2; i++) begin
+      read_word(i, EXT_FALLBACK_COUNT, end_count[i]);
+      $display("[startup] RESULT %s: %0d fallbacks under traffic, THP sets %p compared on its line", inst_name(i),
+               end_count[i] - start_count[i], line[i].set_blocks);
+      if (end_count[i] == start_count[i]) fail($sformatf("no THP change of %s through the exchange", inst_name(i)));
+      expect_no_relink(i, "under traffic");
+      if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
+    end
+    stop_traffic();
+    finish_scenario(1'b1);
+  endtask
+
+  // Full-rate traffic once the link is up on its own
+  task automatic scenario_throughput();
+    bit up;
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    start_traffic();
+    #(traffic_blocks * block_time);
+    for (int i = 0; i < 2; i++) begin
+      expect_no_relink(i, "under traffic");
+      if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
+    end
+    stop_traffic();
+    finish_scenario(1'b1);
+  endtask
+
+  // Transmit clock of B steps under traffic with every loop closed
+  task automatic scenario_ppm_step();
+    bit up;
+    start_both(up);
+    if (!up) finish_scenario(1'b0);
+    start_traffic();
+    #(event_at * block_time);
+    while (!tx_en[1] || !tx_en[0]) @(posedge clk_client[1]);
+    tx_half[1] = TX_PERIOD_PS / (1.0 + step_ppm * 1.0e-6) / 2.0;
+    qph_chan_set_ppm(chan[0], tx_ppm[0] - step_ppm);
+    qph_chan_set_ppm(chan[1], step_ppm - tx_ppm[0]);
+    $display("[startup] %0t: tx clock of B steps from %0.1f to %0.1f ppm", $realtime, tx_ppm[1], step_ppm);
+    tx_ppm[1] = step_ppm;
+    #(traffic_blocks * block_time);
+    for (int i = 0; i < 2; i++) begin
+      expect_no_relink(i, "across the clock step");
+      if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
+    end
+    stop_traffic();
+    finish_scenario(1'b1);
+  endtask
+
+  task automatic run_startup_scenario();
+    $display("[startup] %0t: scenario %s, channel profile %0d, %s, tx B %0.1f ppm from A", $realtime, scenario, profile,
+             snr_db >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr_db), tx_ppm[1] - tx_ppm[0]);
+    case (scenario)
+      "acquire": scenario_acquire();
+      "apart": scenario_apart();
+      "partner_reset": scenario_partner_reset();
+      "silence": scenario_silence();
+      "fallback": scenario_fallback();
+      "exchange": scenario_exchange();
+      "throughput": scenario_throughput();
+      "ppm_step": scenario_ppm_step();
+      default: begin
+        fail($sformatf("unknown scenario %s", scenario));
+        finish_scenario(1'b0);
+      end
+    endcase
+  endtask
