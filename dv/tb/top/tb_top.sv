@@ -69,6 +69,12 @@ module tb_top;
   int shadow_partner_set[2] = '{THP_SET, THP_SET};
   int live_seq[2];
   bit switch_dropped;
+  bit auto_start;
+  int startup_blocks = 16;
+  real start_phase[2];
+  real pga_error_db[2];
+  realtime reset_release;
+  realtime data_time[2];
 
   int block_cycles;
   realtime block_time;
@@ -317,17 +323,22 @@ module tb_top;
     always @(posedge mdc[i]) tx_rise_at_mdc[i] = last_tx_rise[i];
   end
 
-  // Channel from each transmitter to the partner's ADC, one symbol per transmit clock
+  // Channel from each transmitter to the partner's ADC, one symbol per transmit clock.
+  // The receiver runs on the partner's transmit clock, which is where a locked PLL
+  // sits. The channel model moves the sampling instant by the receiver's own
+  // frequency word against the offset between the two references instead.
   for (genvar i = 0; i < 2; i++) begin : g_line
     logic [8:0] sample = '0;
     assign adc[1-i] = sample;
 
     always @(posedge clk_tx[i]) begin
       int word;
+      int freq_word;
       word = int'($signed(dac[i]));
+      freq_word = auto_start ? int'($signed(pll_freq[1-i])) : 0;
       if (chan[i] != 0) begin
         qph_chan_push(chan[i], inject_word(i, word));
-        sample <= 9'(qph_chan_pull(chan[i], 0, int'(pga_gain[1-i])));
+        sample <= 9'(qph_chan_pull(chan[i], freq_word, int'(pga_gain[1-i])));
       end
       if (line[i] != null) line[i].push(word, $realtime);
 
@@ -402,6 +413,69 @@ module tb_top;
   `include "tb_top_test_modes.svh"
 
   //--------------------------------------------------------------------------
+  // Channel with free-running sampling, for the startup cases
+  //--------------------------------------------------------------------------
+  function automatic int open_channel(int c);
+    real ratio;
+    real ppm;
+    real gain;
+    int seed;
+
+    // Offset of the transmitter against the receiver's own reference
+    ratio = (1.0 + tx_ppm[c] * 1.0e-6) / (1.0 + tx_ppm[1-c] * 1.0e-6);
+    ppm = (ratio - 1.0) * 1.0e6;
+
+    // Draw the start phase and the PGA error unless a plusarg gave them
+    seed = 32'h5EED_0000 + c * 7919 + int'($urandom % 1000);
+    if (start_phase[c] < 0.0) start_phase[c] = real'($urandom % 1_000_000) / 1.0e6;
+    if (pga_error_db[c] > 99.0) pga_error_db[c] = real'(int'($urandom % 1201) - 600) / 100.0;
+    gain = coef_gain[c] * $pow(10.0, pga_error_db[c] / 20.0);
+    $display("[tb] channel %s: %0.3f ppm, start phase %0.4f symbol, ADC gain %0.2f dB off its design", inst_name(c),
+             ppm, start_phase[c], pga_error_db[c]);
+    return qph_chan_create_raw(profile, gain, qph_chan_noise_sigma(profile, snr_db), seed, start_phase[c], ppm);
+  endfunction
+
+  // The reset gains of the timing loop suit full-size blocks. Shortened blocks
+  // have their pilots seven times closer, so they take the gains of the
+  // acquisition document for that size.
+  task automatic start_machine(int inst);
+    if (cw_per_sb == 1) begin
+      logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
+      ext_write_burst(inst, EXT_TIM_GEAR0, gains);
+    end
+    ext_write(inst, EXT_LINK_CTRL, 16'h0003);
+  endtask
+
+  // Poll both ends from the reset release until both are in Data and the link is up
+  task automatic wait_startup(output bit up);
+    logic [15:0] status[2];
+    logic [15:0] last[2] = '{16'hFFFF, 16'hFFFF};
+    realtime limit = reset_release + startup_blocks * block_time;
+    up = 1'b0;
+    data_time = '{-1.0, -1.0};
+    while ($realtime < limit) begin
+      fork
+        ext_read(0, EXT_LINK_STATUS, status[0]);
+        ext_read(1, EXT_LINK_STATUS, status[1]);
+      join
+      if (status != last) $display("[tb] %0t: block %0.2f, link status A 0x%04h B 0x%04h", $realtime,
+                                   ($realtime - reset_release) / block_time, status[0], status[1]);
+      last = status;
+      for (int i = 0; i < 2; i++)
+        if (data_time[i] < 0.0 && status[i][2:0] == 3'(LS_DATA)) data_time[i] = $realtime;
+      if (status[0][3] && status[1][3]) begin
+        up = 1'b1;
+        break;
+      end
+      #(block_time / 16);
+    end
+    for (int i = 0; i < 2; i++)
+      if (data_time[i] < 0.0) $display("[tb] %s not in Data after %0d blocks", inst_name(i), startup_blocks);
+      else $display("[tb] %s in Data %0.2f blocks after reset", inst_name(i), (data_time[i] - reset_release) / block_time);
+    if (up) $display("[tb] %0t: link up %0.2f blocks after reset", $realtime, ($realtime - reset_release) / block_time);
+  endtask
+
+  //--------------------------------------------------------------------------
   // Coefficient sets from the model for the channel into and out of an instance
   //--------------------------------------------------------------------------
   task automatic design_sets();
@@ -413,7 +487,8 @@ module tb_top;
       if (status == 1) $display("note: a tap of the design for profile %0d saturates", profile);
       cursor[c] = 0;
       for (int k = 0; k < count; k++) if (taps[k] > taps[cursor[c]]) cursor[c] = k;
-      chan[c] = qph_chan_create(profile, snr_db, 32'h5EED_0000 + c * 7919 + int'($urandom % 1000), 0.0, 0.0);
+      if (auto_start) chan[c] = open_channel(c);
+      else chan[c] = qph_chan_create(profile, snr_db, 32'h5EED_0000 + c * 7919 + int'($urandom % 1000), 0.0, 0.0);
       if (chan[c] == 0) fail("channel model not created");
     end
     // Move the FFE along its delay line, which gives the same output with a larger main-tap delay
@@ -1020,6 +1095,17 @@ module tb_top;
     $display("[tb] %s: registers read back, FFE commit %0d live, LINK_STATUS 0x%04h", who, ffe_seq[inst], value);
   endtask
 
+  // Both ends stay in Data after an automatic startup
+  task automatic check_link(int inst);
+    logic [15:0] status;
+    logic [15:0] relinks;
+    ext_read(inst, EXT_LINK_STATUS, status);
+    ext_read(inst, EXT_RELINK_COUNT, relinks);
+    if (status[2:0] != 3'(LS_DATA) || !status[3] || status[10:8] != 3'(LS_DATA))
+      fail($sformatf("%s LINK_STATUS reads 0x%04h", inst_name(inst), status));
+    $display("[tb] %s: LINK_STATUS 0x%04h, %0d relinks", inst_name(inst), status, relinks);
+  endtask
+
   longint counters[2][string];
   longint start_failures[2][2];
 
@@ -1145,6 +1231,14 @@ module tb_top;
     void'($value$plusargs("tx_ppm_step_b=%f", tx_ppm_step));
     void'($value$plusargs("client_ppm_step=%f", client_ppm_step));
     void'($value$plusargs("client_step_inst=%d", client_step_inst));
+    auto_start = $test$plusargs("auto");
+    void'($value$plusargs("startup_blocks=%d", startup_blocks));
+    start_phase = '{-1.0, -1.0};
+    pga_error_db = '{100.0, 100.0};
+    void'($value$plusargs("phase_a=%f", start_phase[0]));
+    void'($value$plusargs("phase_b=%f", start_phase[1]));
+    void'($value$plusargs("pga_error_a=%f", pga_error_db[0]));
+    void'($value$plusargs("pga_error_b=%f", pga_error_db[1]));
     if (cw_per_sb != 1 && cw_per_sb != 8) begin
       $display("ERROR: only 1 and 8 codewords a sub-block are built");
       $display("TEST FAILED");
@@ -1174,6 +1268,8 @@ module tb_top;
       line[d].set_thp(THP_SET, coef_fb[d]);
       line[d].scoreboard = scoreboard[d];
     end
+    line[0].partner = line[1];
+    line[1].partner = line[0];
     u_gmii_rx_b.scoreboard = scoreboard[0];
     u_gmii_rx_a.scoreboard = scoreboard[1];
     u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
@@ -1201,6 +1297,7 @@ module tb_top;
     rst_rx_n = '{1'b1, 1'b1};
     #(3 * CLIENT_PERIOD_PS);
     rst_client_n = '{1'b1, 1'b1};
+    reset_release = $realtime;
     #(20 * CLIENT_PERIOD_PS);
     u_gmii_rx_a.enable = 1'b1;
     u_gmii_rx_b.enable = 1'b1;
@@ -1221,23 +1318,32 @@ module tb_top;
     u_mdio_a.read(phy_addr[0] + 5'd1, C22_PHY_ID1, value);
     if (u_mdio_a.last_ack) fail("A answered at an address that is not its own");
 
-    // Load both instances, let THP go live, then force Data on both
-    fork
-      load_sets(0);
-      load_sets(1);
-    join
-    fork
-      wait_thp_live(0);
-      wait_thp_live(1);
-    join
-    fork
-      read_failures(0, start_failures[0], "before forced Data");
-      read_failures(1, start_failures[1], "before forced Data");
-    join
-    force_data_both();
-    wait_link_up(up, link_blocks);
+    // Start up on their own, or load both instances, let THP go live and force Data on both
+    if (auto_start) begin
+      fork
+        start_machine(0);
+        start_machine(1);
+      join
+      wait_startup(up);
+    end else begin
+      fork
+        load_sets(0);
+        load_sets(1);
+      join
+      fork
+        wait_thp_live(0);
+        wait_thp_live(1);
+      join
+      fork
+        read_failures(0, start_failures[0], "before forced Data");
+        read_failures(1, start_failures[1], "before forced Data");
+      join
+      force_data_both();
+      wait_link_up(up, link_blocks);
+    end
     if (!up) begin
-      fail($sformatf("link not up within %0d blocks of forced Data", link_blocks));
+      if (auto_start) fail($sformatf("link not up within %0d blocks of reset", startup_blocks));
+      else fail($sformatf("link not up within %0d blocks of forced Data", link_blocks));
       fork
         read_counters(0);
         read_counters(1);
@@ -1289,10 +1395,17 @@ module tb_top;
     wait (fill_watchers == 0);
 
     // Read back what runs and the counters
-    fork
-      check_registers(0);
-      check_registers(1);
-    join
+    if (auto_start) begin
+      fork
+        check_link(0);
+        check_link(1);
+      join
+    end else begin
+      fork
+        check_registers(0);
+        check_registers(1);
+      join
+    end
     fork
       read_counters(0);
       read_counters(1);
@@ -1330,8 +1443,10 @@ module tb_top;
         if (counters[i]["HDR_FAIL"] != start_failures[i][0] || counters[i]["CW_FAIL"] != start_failures[i][1])
           fail($sformatf("%s counted %0d failed headers and %0d failed codewords under traffic", who,
                          counters[i]["HDR_FAIL"] - start_failures[i][0], counters[i]["CW_FAIL"] - start_failures[i][1]));
-        if (counters[i]["HDR_FAIL"] != 0) fail($sformatf("%s counted %0d failed headers", who, counters[i]["HDR_FAIL"]));
-        if (counters[i]["CW_FAIL"] != 0) fail($sformatf("%s counted %0d failed codewords", who, counters[i]["CW_FAIL"]));
+        if (!auto_start && counters[i]["HDR_FAIL"] != 0)
+          fail($sformatf("%s counted %0d failed headers", who, counters[i]["HDR_FAIL"]));
+        if (!auto_start && counters[i]["CW_FAIL"] != 0)
+          fail($sformatf("%s counted %0d failed codewords", who, counters[i]["CW_FAIL"]));
         if (counters[i]["EBUF_BAD_FRAME"] != 0 || counters[i]["CLIENT_FRAME_CUT"] != 0 ||
             counters[i]["TX_FRAME_CUT"] != 0 || counters[i]["FRAME_DROP"] != 0)
           fail($sformatf("%s counted dropped, cut or elastic-buffer frames", who));

@@ -55,6 +55,7 @@ package tb_top_pkg;
     bit thp_known[16];
 
     qph_frame_scoreboard scoreboard;
+    tb_top_line partner;
 
     // Block alignment
     int word[];
@@ -365,6 +366,16 @@ package tb_top_pkg;
           error($sformatf("first header after the restart carries set %0d, next set %0d, countdown %0d; set %0d was live",
                           fields[3], fields[4], fields[5], restart_set));
         else $display("%0t: line %s: restarted with set %0d", $realtime, name, fields[3]);
+      end
+
+      // The partner precodes with the set that this end offers
+      if (fields[24] != 0 && partner != null) begin
+        int taps[16];
+        for (int i = 0; i < 16; i++) taps[i] = fields[7+i];
+        if (!partner.thp_known[fields[6]] || partner.thp_taps[fields[6]] != taps) begin
+          partner.set_thp(fields[6], taps);
+          $display("%0t: line %s: offers THP set %0d to the partner", $realtime, name, fields[6]);
+        end
       end
 
       if (fields[0] != last_state || fields[3] != last_tx_set)
