@@ -12,6 +12,7 @@
   int change_profile = -1;
   real change_snr = -1.0;
   bit align_cursor = 1'b1;
+  bit main_lag_write;
   int quality_threshold = -1;
   real step_ppm = 0.0;
   bit hold_b_reset;
@@ -30,6 +31,7 @@
     void'($value$plusargs("quality_threshold=%d", quality_threshold));
     void'($value$plusargs("step_ppm=%f", step_ppm));
     if ($test$plusargs("no_align")) align_cursor = 1'b0;
+    main_lag_write = $test$plusargs("main_lag_write");
     hold_b_reset = apart_blocks > 0.0;
   end
 
@@ -41,6 +43,17 @@
   initial begin
     station[0] = new(1);
     station[1] = new(1);
+  end
+
+  // Start each sampling instant well behind the newest DAC word. A receiver whose
+  // loop has not yet caught the 100 ppm offset drifts 23 symbols a full block,
+  // and an instant ahead of the words pushed would read a line that is not there.
+  localparam real CHANNEL_LEAD = 256.0;
+
+  initial begin
+    wait (chan[0] != 0 && chan[1] != 0);
+    if (scenario != "" && auto_start)
+      for (int c = 0; c < 2; c++) qph_chan_shift(chan[c], -CHANNEL_LEAD);
   end
 
   task automatic sx_read(int inst, logic [15:0] addr, output logic [15:0] value);
@@ -122,24 +135,6 @@
     logic [15:0] word;
     sx_read(inst, addr, word);
     value = int'(word);
-  endtask
-
-  //--------------------------------------------------------------------------
-  // Line checkers learn every set offered in the headers of the other end
-  //--------------------------------------------------------------------------
-  task automatic learn_offers();
-    int seen[2] = '{-1, -1};
-    forever begin
-      for (int d = 0; d < 2; d++) begin
-        if (line[d].prev_valid && line[d].prev_fields[24] != 0 && line[d].block_seq != seen[d]) begin
-          int taps[16];
-          for (int k = 0; k < 16; k++) taps[k] = line[d].prev_fields[7+k];
-          line[1-d].set_thp(line[d].prev_fields[6], taps);
-          seen[d] = int'(line[d].block_seq);
-        end
-      end
-      #(block_time / 16);
-    end
   endtask
 
   //--------------------------------------------------------------------------
@@ -301,7 +296,7 @@
   task automatic configure_auto(int inst);
     logic [15:0] value;
     int in = 1 - inst;
-    sx_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
+    if (main_lag_write) sx_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
     if (quality_threshold >= 0) sx_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
     sx_read(inst, EXT_LINK_CTRL, value);
     if (!value[0]) begin
@@ -340,7 +335,6 @@
     for (int d = 0; d < 2; d++) set_profile_of(d, profile);
     fork
       watch_link(0);
-      learn_offers();
     join_none
     configure_auto(0);
     if (hold_b_reset) release_b();
@@ -418,6 +412,11 @@
       end
     end
     if (mdio_clash != 0) fail($sformatf("station and PHY drove MDIO together in %0d cycles", mdio_clash));
+    for (int c = 0; c < 2; c++) begin
+      int stats[4];
+      qph_chan_stats(chan[c], stats);
+      if (stats[2] != 0) fail($sformatf("channel %0d sampled %0d times ahead of the DAC words", c, stats[2]));
+    end
     report_all();
     total = errors + u_mdio_a.errors + u_mdio_b.errors;
     for (int d = 0; d < 2; d++) total += scoreboard[d].errors + line[d].errors;
