@@ -298,6 +298,81 @@ both instances over MDIO throughout the traffic (about one sample per data
 sub-block) and every sample must lie between 1 and the depth (32 and 64
 entries).
 
+Startup scenarios
+~~~~~~~~~~~~~~~~~
+
+With ``+auto`` the two receivers sample their channels at a random start
+phase, with their own frequency words and PGA gain words and with the offset
+between the two transmit clocks (see Structure). ``+scenario`` then takes
+over the case after the reset release and the identifier check. The
+testbench sets ``LINK_CTRL.AUTO_START`` only if it reads 0 after reset, and
+loads no coefficient set. It starts each sampling instant 256 symbols behind
+the newest DAC word, so a receiver that has not yet caught the offset never
+samples ahead of the line, and every scenario fails if the channel counted a
+late sample. A watcher reads ``LINK_STATUS`` of each end every 1/32 block.
+Block counts are taken from the release of the end's ``rst_rx_n_i`` to the
+first read that shows the state or bit, in blocks of A's transmit clock.
+
+The timing error of a receiver is the fractional part of the channel model's
+sampling instant (``qph_chan_instant``) minus the zero of the pilot-aided
+detector, taken every 97th sample. The zero is the point where the pulse
+response one symbol before and one symbol after are equal, near the lag that
+the receiver reports in ``EQ_ADAPT_STATUS.LAG`` (or the largest tap of the
+channel table when the detector has no zero there). The figure is the rms of
+this error over whole blocks, which the acquisition document uses for
+``loop_full``. The FFE main tap is the largest live tap
+(``EQ_LIVE_FFE_TAP``), read at the start and at the end of every tracking
+block.
+
+.. list-table:: Scenarios
+   :header-rows: 1
+
+   * - ``+scenario``
+     - Stimulus
+     - Pass
+   * - ``acquire``
+     - both ends from reset
+     - both in Data within 16 blocks of their reset, link up, then over
+       ``+track_blocks`` (4) blocks an rms timing error of at most 0.02 symbol
+       at each receiver, the same FFE main tap, and no relink
+   * - ``apart``
+     - B leaves reset ``+apart_blocks`` after A
+     - both in Data within 16 blocks of their own reset, no relink and no
+       link drop
+   * - ``partner_reset``
+     - the four reset inputs of B in mid-frame, nothing written afterwards
+     - both ends back in Data with the link up, frames in order, intact or
+       marked bad inside the loss window
+   * - ``silence``
+     - the line from B to A carries zeros for ``+silence_blocks`` (6)
+     - A relinks and its link is down at the end of the silence, both ends
+       back in Data once the line returns, and no frame is made up from the
+       silence
+   * - ``fallback``
+     - both channels change to ``+change_profile`` or ``+change_snr`` under
+       traffic
+     - a completed fallback at each end, no relink, no link drop, no frame
+       lost, and frames marked bad only from the change until one block after
+       the fallback completed
+   * - ``exchange``
+     - a steady channel with ``QUALITY_THRESHOLD`` at 255
+     - at least one fallback at each end, no relink, every frame intact
+   * - ``throughput``
+     - back-to-back frames once the link is up
+     - no relink, every frame intact
+   * - ``ppm_step``
+     - B's transmit clock steps to ``+step_ppm`` under traffic, and both
+       channels take the new offset
+     - no relink, no link drop, every frame intact
+
+A change from 15 m to 50 m moves the main cursor one tap later. The channel
+moves its sampling instant by the same amount (``qph_chan_shift``), so the
+change is one of the response and not of the fiber delay, which a link meets
+only at startup. ``+no_align`` leaves the delay in. At the shortened size a
+block holds 28 codewords, so its link-quality figure can never fall below 199.
+The fallback cases at that size therefore write ``QUALITY_THRESHOLD`` 250
+(``+quality_threshold``).
+
 Cases
 ~~~~~
 

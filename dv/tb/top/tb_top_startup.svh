@@ -101,7 +101,14 @@
   task automatic watch_link(int inst);
     logic [15:0] value;
     logic [15:0] last = 16'hFFFF;
+    logic [15:0] timing;
+    logic [15:0] last_timing = 16'hFFFF;
     while (watching) begin
+      sx_read(inst, EXT_TIM_STATUS, timing);
+      if (timing != last_timing)
+        $display("[startup] %0t: %s TIM_STATUS 0x%04h (lock %0d, gear %0d, decision-directed %0d), %0.2f blocks",
+                 $realtime, inst_name(inst), timing, timing[0], timing[2:1], timing[3], blocks_since(inst, $realtime));
+      last_timing = timing;
       sx_read(inst, EXT_LINK_STATUS, value);
       link_status[inst] = value;
       if (value != last) begin
@@ -303,11 +310,13 @@
       $display("[startup] note: %s LINK_CTRL reads 0x%04h after reset, AUTO_START is set over MDIO", inst_name(inst),
                value);
       sx_write(inst, EXT_LINK_CTRL, value | 16'h0001);
+      sx_read(inst, EXT_LINK_CTRL, value);
+      if (!value[0]) fail($sformatf("%s LINK_CTRL reads 0x%04h after AUTO_START was written", inst_name(inst), value));
     end
   endtask
 
   task automatic release_b();
-    #(apart_blocks * block_time);
+    #(release_time[0] + apart_blocks * block_time - $realtime);
     rst_mgmt_n[1] = 1'b1;
     #(3 * CLIENT_PERIOD_PS);
     rst_tx_n[1] = 1'b1;
