@@ -55,6 +55,7 @@ package tb_top_pkg;
     bit thp_known[16];
 
     qph_frame_scoreboard scoreboard;
+    tb_top_line partner;
 
     // Block alignment
     int word[];
@@ -317,6 +318,7 @@ package tb_top_pkg;
         last_state = 0;
         prev_valid = 1'b0;
         stream_valid = 1'b0;
+        data_started = 1'b0;
         return;
       end
       blocks_header++;
@@ -367,6 +369,16 @@ package tb_top_pkg;
         else $display("%0t: line %s: restarted with set %0d", $realtime, name, fields[3]);
       end
 
+      // The partner precodes with the set that this end offers
+      if (fields[24] != 0 && partner != null) begin
+        int taps[16];
+        for (int i = 0; i < 16; i++) taps[i] = fields[7+i];
+        if (!partner.thp_known[fields[6]] || partner.thp_taps[fields[6]] != taps) begin
+          partner.set_thp(fields[6], taps);
+          $display("%0t: line %s: offers THP set %0d to the partner", $realtime, name, fields[6]);
+        end
+      end
+
       if (fields[0] != last_state || fields[3] != last_tx_set)
         $display("%0t: line %s: block %0d state %0d, THP set %0d, countdown %0d", $realtime, name, block_seq,
                  fields[0], fields[3], fields[5]);
@@ -375,6 +387,7 @@ package tb_top_pkg;
 
       if (fields[0] != int'(LS_DATA)) begin
         if (has_data) error($sformatf("block %0d in state %0d carries data", block_seq, fields[0]));
+        data_started = 1'b0;
         prev_fields = fields;
         prev_valid = 1'b1;
         stream_valid = 1'b0;
