@@ -433,16 +433,16 @@ as 1.
      - ``rb``
      - ``LENGTH`` (S2 sub-blocks)
    * - 0
-     - 4
-     - 4
-     - 13
+     - 6
+     - 3
+     - 6
    * - 1
      - 4
-     - 6
+     - 3
      - 13
    * - 2
      - 5
-     - 7
+     - 4
      - 13
    * - 3
      - 6
@@ -452,58 +452,34 @@ as 1.
 Choosing the gears
 ~~~~~~~~~~~~~~~~~~
 
-The FFE taps whose samples hold only past symbols and the feedback taps
-cancel the same post-cursor ISI. Along that direction the training error
-changes only through the noise that those FFE taps pass, so its LMS time
-constant is a few hundred blocks or more at any stable step. Training never
-corrects it, and the split between FFE and feedback filter is the one that
-the first S2 sub-blocks after the restart leave behind. The MMSE design puts
-the post-cursor ISI into the feedback filter. If the FFE adapts as fast as the
-feedback filter at the start, it takes up a large part of that ISI itself, and
-the offer comes out too small (``b1`` of 0.81 instead of 1.11 on the 50 m
-channel). The FFE then pays for it with noise enhancement, and the slicer SNR
-of the trained set lies about 0.5 dB below the design. More training blocks,
-smaller steps in gear 3, another ``TRAIN_LEAD`` or the table lag in place of
-the estimate do not change this.
+The feedback taps lead in the first gears. Gear 0 runs a slow FFE with a fast
+feedback filter, gear 1 runs both fast, and the steps then decrease. The
+reason is that the FFE taps whose samples hold only past symbols and the
+feedback taps cancel the same post-cursor ISI. Along that direction the
+training error changes only through the noise that those FFE taps pass, so its
+LMS time constant is a few hundred blocks or more at any stable step. Training
+never corrects it, and the split between FFE and feedback filter is the one
+that the first S2 sub-blocks after the restart leave behind. The MMSE design
+puts the post-cursor ISI into the feedback filter.
 
-The training positions themselves are not at fault. The least-squares solution
-over the 1,677 training positions of a block, with their guard zeros and S2
-sequences, lies within 0.01 dB of the MMSE design on both channels, and the
-gap is the same in the floating-point mode of the model.
+If the FFE adapts as fast as the feedback filter at the start (``rc`` and
+``rb`` of 4 and 4, 4 and 6, 5 and 7, then 6 and 8), it takes up a large part of
+that ISI itself. The offer then comes out too small (``b1`` of 0.81 instead of
+1.11 on the 50 m channel), the FFE pays for it with noise enhancement, and the
+slicer SNR of the trained set lies about 0.5 dB below the design. More
+training blocks, smaller steps in gear 3, another ``TRAIN_LEAD`` or the table
+lag in place of the estimate do not change this. The training positions
+themselves are not at fault. The least-squares solution over the 1,677
+training positions of a block, with their guard zeros and S2 sequences, lies
+within 0.01 dB of the MMSE design on both channels, and the gap is the same in
+the floating-point mode of the model.
 
-You should therefore let the feedback taps lead in the first gears: a slow
-FFE and a fast feedback filter in gear 0, both fast in gear 1, and the usual
-decrease after that. ``FB_SHIFT`` must not be set below 3, because the
-feedback loop diverges at 2 with the update delay of 10 positions. This
-limit was found at the default pilot amplitude (144), and the effective
-feedback step grows with the square of the pilot amplitude. The following set
-brings the trained sets to within 0.1 to 0.3 dB of the design over channel
-seeds 1 to 3, at the price of one more block to convergence. The reset values of the registers are still
-the gears of the previous table.
-
-.. list-table:: Gears with the feedback taps leading
-   :header-rows: 1
-
-   * - Gear
-     - ``rc``
-     - ``rb``
-     - ``LENGTH`` (S2 sub-blocks)
-   * - 0
-     - 6
-     - 3
-     - 6
-   * - 1
-     - 4
-     - 3
-     - 13
-   * - 2
-     - 5
-     - 4
-     - 13
-   * - 3
-     - 6
-     - 8
-     - kept
+With the default gears the trained sets come within 0.1 to 0.3 dB of the
+design over channel seeds 1 to 3, and convergence takes one block more than
+with equal steps. ``FB_SHIFT`` must not be set below 3, because the feedback
+loop diverges at 2 with the update delay of 10 positions. This limit was found
+at the default pilot amplitude (144), and the effective feedback step grows
+with the square of the pilot amplitude.
 
 .. list-table:: Trained sets at 25.01 dB (floating-point model, channel seed 3)
    :header-rows: 1
@@ -519,12 +495,12 @@ the gears of the previous table.
      - 226.0
      -
    * - 15 m
-     - trained, reset gears
+     - trained, equal steps at the start
      - 24.49 dB
      - 257.7
      - 3
    * - 15 m
-     - trained, feedback leading
+     - trained, default gears
      - 24.91 dB
      - 236.7
      - 4
@@ -534,12 +510,12 @@ the gears of the previous table.
      - 226.6
      -
    * - 50 m
-     - trained, reset gears
+     - trained, equal steps at the start
      - 24.54 dB
      - 252.9
      - 4
    * - 50 m
-     - trained, feedback leading
+     - trained, default gears
      - 24.84 dB
      - 238.6
      - 5
@@ -961,12 +937,8 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
      - training, then Data and fallback with one cycle in 16 without a sample
        inside data sub-blocks
    * - ``converge_15m``, ``converge_50m``
-     - full-size blocks at 25.01 dB, converged within 4 blocks of the restart
-   * - ``converge_fb_first_15m``, ``converge_fb_first_50m``
-     - as above with the gears of the feedback-leading table, converged within
-       4 blocks (15 m) and 5 blocks (50 m)
-   * - ``tracking_fb_first_50m``, ``fallback_fb_first_15m``
-     - as ``tracking_50m`` and ``fallback_15m`` with those gears
+     - full-size blocks at 25.01 dB, converged within 4 blocks (15 m) and
+       5 blocks (50 m) of the restart
    * - ``training_mid_50m``, ``tracking_mid_50m``, ``fallback_mid_15m``,
        ``gaps_mid_15m``
      - as the cases without ``mid``, with the first restart acting on position
@@ -990,7 +962,5 @@ adaptation does not use. The timing part of design review row 3 (the
 decision-directed timing loop walking the main tap) needs the timing loop and
 is covered at the top level, not here.
 
-The adaptation cases drive the reset values of the adaptation registers
-unless they say otherwise. ``+gears=fb_first`` loads the gears of the
-feedback-leading table instead, and ``+converge_blocks`` sets the number of
-full blocks that ``converge`` allows (4 unless given).
+``+converge_blocks`` sets the number of full blocks that ``converge`` allows
+(4 unless given).

@@ -1192,21 +1192,21 @@ because both kinds of commit use the framer's single pending switch.
      - 3:0
      - ``FFE_SHIFT``
      - rw
-     - 0x4
+     - 0x6
      - FFE step of gear 0 is ``2^-(14 + FFE_SHIFT)``
    * -
      -
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x4
+     - 0x3
      - Feedback step of gear 0 is ``2^-(8 + FB_SHIFT)``
    * -
      -
      - 15:8
      - ``LENGTH``
      - rw
-     - 0x0D
+     - 0x06
      - S2 sub-blocks in gear 0 (0 counts as 1)
    * - 0x0402
      - ``EQ_GEAR1``
@@ -1220,7 +1220,7 @@ because both kinds of commit use the framer's single pending switch.
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x6
+     - 0x3
      -
    * -
      -
@@ -1241,7 +1241,7 @@ because both kinds of commit use the framer's single pending switch.
      - 7:4
      - ``FB_SHIFT``
      - rw
-     - 0x7
+     - 0x4
      -
    * -
      -

@@ -108,9 +108,9 @@ struct qph_eq_adapt {
 };
 
 void qph_eq_adapt_default_cfg(qph_eq_adapt_cfg_t *cfg) {
-  static const int ffe_shift[QPH_EQ_NUM_GEARS] = {4, 4, 5, 6};
-  static const int fb_shift[QPH_EQ_NUM_GEARS] = {4, 6, 7, 8};
-  static const int length[QPH_EQ_NUM_GEARS] = {13, 13, 13, 0};
+  static const int ffe_shift[QPH_EQ_NUM_GEARS] = {6, 4, 5, 6};
+  static const int fb_shift[QPH_EQ_NUM_GEARS] = {3, 3, 4, 8};
+  static const int length[QPH_EQ_NUM_GEARS] = {6, 13, 13, 0};
 
   memset(cfg, 0, sizeof(*cfg));
   cfg->train_lead = 6;

@@ -80,9 +80,9 @@ package qph_eq_pkg;
       track_shift: 4'd8,
       gears: '{
           '{length: 8'd0, fb_shift: 4'd8, ffe_shift: 4'd6},
-          '{length: 8'd13, fb_shift: 4'd7, ffe_shift: 4'd5},
-          '{length: 8'd13, fb_shift: 4'd6, ffe_shift: 4'd4},
-          '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd4}
+          '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd5},
+          '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd4},
+          '{length: 8'd6, fb_shift: 4'd3, ffe_shift: 4'd6}
       },
       est_shift: 4'd3,
       train_lead: 4'd6,

@@ -1350,7 +1350,6 @@ module tb_eq;
 
   initial begin
     string test;
-    string gear_set;
     int blocks;
     bit mild;
     if (!$value$plusargs("test=%s", test)) test = "ffe_delays";
@@ -1360,19 +1359,9 @@ module tb_eq;
     if (!$value$plusargs("profile=%s", profile_name)) profile_name = "15m";
     if (!$value$plusargs("restart_pos=%d", restart_position)) restart_position = 0;
     if (!$value$plusargs("converge_blocks=%d", converge_limit)) converge_limit = 4;
-    if (!$value$plusargs("gears=%s", gear_set)) gear_set = "reset";
     mild = tap_mode == "mild";
-
-    // Select the gear set
-    if (gear_set == "fb_first") begin
-      drv_adapt.gears[0] = '{length: 8'd6, fb_shift: 4'd3, ffe_shift: 4'd6};
-      drv_adapt.gears[1] = '{length: 8'd13, fb_shift: 4'd3, ffe_shift: 4'd4};
-      drv_adapt.gears[2] = '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd5};
-    end else if (gear_set != "reset") begin
-      fail($sformatf("unknown gear set %s", gear_set));
-    end
-    $display("tb_eq: test %s, taps %s, gears %s, block of %0d symbols, latency %0d", test,
-             tap_mode, gear_set, BLK_LEN, EQ_LAT);
+    $display("tb_eq: test %s, taps %s, block of %0d symbols, latency %0d", test, tap_mode, BLK_LEN,
+             EQ_LAT);
     if (eq_ref_selftest() != 1) begin
       $display("ERROR: reference S1 generator differs from the specification");
       $display("TEST FAILED");
