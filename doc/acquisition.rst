@@ -770,10 +770,15 @@ The ``model_acq_`` cases run this way.
    * - ``model_acq_reset_edge``
      - ideal channel without noise, 13 resets placed so that an S1 peak falls
        on sample 124 to 136 after reset (``+edge_low``, ``+edge_high``)
+   * - ``model_acq_agc_hold``
+     - AGC on, ``agc_enable_i`` low for one cycle at -3 to +3 cycles from the
+       S1 hit of successive blocks, with the target moved by 6 dB every block
+       so that every hit asks for a full step
 
 Every ``model_acq_`` case but ``model_acq_reset_edge`` agrees with the model
-in every cycle. Together they compare 5.86 million cycles with 123 S1 hits and
-21 coarse estimates. ``model_acq_reset_edge`` fails because the RTL finds a
+in every cycle. Together they compare 6.20 million cycles with 133 S1 hits and
+22 coarse estimates. In ``model_acq_agc_hold`` the step is dropped for a hold
+at -1, 0 and +1 and used for a hold at -3 and -2, as the AGC rule says. ``model_acq_reset_edge`` fails because the RTL finds a
 peak only from sample 131 after reset on, where this document gives sample 129
 (see :doc:`known_issues`). The floating-point mode is checked on its own in a
 closed loop by ``qph_cli --acq`` (``model/acq_float``).

@@ -174,6 +174,7 @@ module tb_acq_bench
 
   // EVENTS, by transmit block
   longint      hit_blocks          [$                 ];
+  longint      hit_samples         [$                 ];
   longint      miss_blocks         [$                 ];
   longint      lost_blocks         [$                 ];
   longint      detect_blocks       [$                 ];
@@ -277,6 +278,7 @@ module tb_acq_bench
   longint      agc_due;
   int          agc_expected;
   longint      agc_checks;
+  bit          agc_rule_check;
 
   // C model of the loop, fed the unit's own inputs
   bit          cmodel_on;
@@ -499,6 +501,7 @@ module tb_acq_bench
     tags_stale = 1'b0;
     valid_seen = 1'b0;
     hit_blocks.delete();
+    hit_samples.delete();
     miss_blocks.delete();
     lost_blocks.delete();
     detect_blocks.delete();
@@ -605,6 +608,7 @@ module tb_acq_bench
       if (!lock && prev_lock) timing_unlock_blocks.push_back(blk);
       if (s1_hit) begin
         hit_blocks.push_back(blk);
+        hit_samples.push_back(out_index);
         hit_cycle = cycle;
       end
       if (s1_miss) miss_blocks.push_back(blk);
@@ -641,7 +645,7 @@ module tb_acq_bench
             "pga_gain_o %0d, AGC reference %0d", pga_gain, agc_expected));
       agc_checks++;
     end
-    if (s1_hit && agc_enable) begin
+    if (s1_hit && agc_enable && agc_rule_check) begin
       agc_expected = agc_reference(int'(pga_gain), window_energy(out_index));
       agc_due = cycle + 2;
     end
@@ -2086,6 +2090,55 @@ module tb_acq_bench
     end
   endtask
 
+  // AGC on, with agc_enable_i low for one cycle at offsets -3 to +3 from the
+  // S1 hit of successive blocks; the gain word is checked by the C model only
+  task automatic test_agc_hold();
+    int first_pos;
+    int low;
+    int high;
+    longint peak_sample;
+    first_pos = first_pos_pick();
+    low = -3;
+    high = 3;
+    agc_enable = 1'b1;
+    agc_rule_check = 1'b0;
+    gain_reg = gain_t'(100);
+    agc_target = agc_target_t'(80);
+    $display("agc_hold: AGC from gain word %0d, target %0d, one cycle of hold near each S1 hit",
+             gain_reg, agc_target);
+    begin_run(urand(), 0.0, first_pos);
+    while (!locked) tick();
+    peak_sample = -1;
+    while (peak_sample < 0) begin
+      tick();
+      if (s1_hit) peak_sample = driven - 1 - ACQ_LAT;
+    end
+    for (int offset = low; offset <= high; offset++) begin
+      int gain_before;
+      peak_sample += BLOCK_LEN;
+
+      // Alternate the target by 6 dB so that every hit asks for a full step
+      agc_target = agc_target_t'(offset % 2 == 0 ? 80 : 40);
+
+      // Inputs set after the tick that shows s1_hit_o belong to its cycle
+      run_to(peak_sample + ACQ_LAT + 1 + offset);
+      gain_before = int'(pga_gain);
+      agc_enable = 1'b0;
+      tick();
+      agc_enable = 1'b1;
+      run(6);
+      $display("  hold at offset %0d from the S1 hit, target %0d: gain word %0d before, %0d after",
+               offset, agc_target, gain_before, pga_gain);
+      check(s1_hit_cycle_seen(peak_sample), "S1 hit not where expected");
+    end
+    run(BLOCK_LEN);
+  endtask
+
+  function automatic bit s1_hit_cycle_seen(longint sample);
+    foreach (hit_samples[i]) if (hit_samples[i] == sample) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Loop registers: one gear unless a case asks for more
   function automatic void init_cfg();
     int value;
@@ -2196,6 +2249,7 @@ module tb_acq_bench
       errors = 0;
       agc_due = -1;
       agc_checks = 0;
+      agc_rule_check = 1'b1;
       lock_falls = 0;
       lost_pulses = 0;
       gear_seen = 0;
@@ -2261,6 +2315,7 @@ module tb_acq_bench
         "reset":   test_reset();
         "confirm_miss": test_confirm_miss();
         "reset_edge": test_reset_edge();
+        "agc_hold": test_agc_hold();
         default:   fail($sformatf("unknown test %s", test_name));
       endcase
 

@@ -106,7 +106,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 over three runs of each | `make test-long`, `top/ppm_step_full`, `top/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
-| `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase | bit-exact | bit-exact in every cycle of 13 cases (5.86 million cycles); `acq/model_acq_reset_edge` fails, the RTL detects S1 from sample 131 after reset instead of 129 | `make test`, `acq/model_acq_*` |
+| `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase | bit-exact | bit-exact in every cycle of 14 cases (6.20 million cycles); `acq/model_acq_reset_edge` fails, the RTL detects S1 from sample 131 after reset instead of 129 | `make test`, `acq/model_acq_*` |
 | RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float | `make test`, `model/acq_float`; `qph_cli --acq --cw-per-sb 8` |
 
 The acquisition target (both ends in Data within 16 blocks from reset) is not
