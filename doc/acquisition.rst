@@ -756,8 +756,8 @@ The ``model_acq_`` cases run this way.
    * - ``model_acq_acquire``
      - 4 sampling phases on 50 m from random stream positions
    * - ``model_acq_coarse_full``
-     - coarse estimate at -100 ppm at ``CW_PER_SB`` = 8, loop held, so every
-       later S1 is missed
+     - coarse estimate at -100 ppm at ``CW_PER_SB`` = 8 with the loop held,
+       so the S1 drifts away in track and is missed
    * - ``model_acq_loss``, ``model_acq_late``, ``model_acq_early``
      - S1 removed for 3 blocks, every S1 one sample late and one sample early
    * - ``model_acq_restart``, ``model_acq_reset``
@@ -778,10 +778,11 @@ The ``model_acq_`` cases run this way.
 Every ``model_acq_`` case but ``model_acq_reset_edge`` agrees with the model
 in every cycle. Together they compare 6.20 million cycles with 133 S1 hits and
 22 coarse estimates. In ``model_acq_agc_hold`` the step is dropped for a hold
-at -1, 0 and +1 and used for a hold at -3 and -2, as the AGC rule says. ``model_acq_reset_edge`` fails because the RTL finds a
-peak only from sample 131 after reset on, where this document gives sample 129
-(see :doc:`known_issues`). The floating-point mode is checked on its own in a
-closed loop by ``qph_cli --acq`` (``model/acq_float``).
+at -1, 0 and +1 and used for a hold at -3 and -2, as the AGC rule says.
+``model_acq_reset_edge`` fails because the RTL finds a peak only from sample
+131 after reset on, where this document gives sample 129 (see
+:doc:`known_issues`). The floating-point mode is checked on its own in a closed
+loop by ``qph_cli --acq`` (``model/acq_float``).
 
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1

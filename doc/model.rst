@@ -729,8 +729,8 @@ It also fails when the two modes disagree by more than these tolerances:
 
 The results below were measured with ``make model`` followed by
 ``build/model/qph_cli --acq`` (``CW_PER_SB`` = 1, the ``acq_float`` case) and
-``build/model/qph_cli --acq --cw-per-sb 8``. Timing error is in symbols,
-measured over blocks 8 to 15.
+``build/model/qph_cli --acq --cw-per-sb 8``. The rms timing error is in
+symbols over the last 8 blocks of the run, and includes the mean.
 
 .. list-table:: Closed-loop acquisition, fixed and floating point
    :header-rows: 1
