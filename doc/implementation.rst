@@ -149,12 +149,20 @@ the netlist. It is not part of the checks run on every change.
        netlist (``+define+QPH_GATE_A``) and instance B from the RTL
 
 Every flop and every macro word starts unknown in Icarus, and the clocks start
-unknown for the first picosecond. All four resets are asserted from time zero
-for 40 client cycles and released together. The data outputs (``dac_o``,
+unknown for the first 2 ps. All four resets are asserted from time zero for 40
+client cycles and released together. The data outputs (``dac_o``,
 ``pga_gain_o``, ``pll_freq_o``, ``mdio_o``, ``gmii_rxd_o``) are counted and
 reported but do not decide the result. The Verilator run starts from random
 flop values, as every testbench does. The case runs without its time limit
 from ``dv/tb/top/cases.txt``.
+
+The cell models of the platform have no delays, so a flop and the logic it
+drives change in the time step of the clock edge. The testbench therefore gives
+every clock an even half period (1,538, 1,560 and 4,000 ps) and samples the
+outputs 1 ps after each falling rx edge, when no clock moves. Note that
+``$isunknown`` of a concatenation can return true in Icarus 13 although every
+bit is known, so the testbench looks for unknown bits with a reduction XOR
+compared against ``x``. Do not go back to ``$isunknown`` there.
 
 Constraints
 -----------

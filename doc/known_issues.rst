@@ -175,14 +175,10 @@ Layout and gate-level coverage
        it finished, and the other units, among them every submodule of
        ``qph_eq`` and ``qph_bch_dec`` and the hard-bit buffer of
        ``qph_bch_dec``, have not been laid out.
-   * - Gate-level reset from unknown state
-     - ``make gates`` fails. In 1 of 3,999 samples a control output of the
-       synthesized GMII top was reported unknown, although the values printed
-       in the same step were known, and the data outputs were reported unknown
-       in every sample although all were known at the end. The cause is not
-       found, so it counts as a failure.
    * - Top-level case on the netlist
-     - Not run, because ``make gates`` stops at the failed reset check.
+     - Not run to the end. The reset check of ``make gates`` passes, but the
+       Verilator model with the netlist and the case take longer than the
+       runs made so far allowed.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

@@ -4,24 +4,26 @@
 
 module tb_gate_reset;
 
-  localparam int unsigned TX_PERIOD = 3077;
-  localparam int unsigned RX_PERIOD = 3119;
-  localparam int unsigned CLIENT_PERIOD = 8000;
+  localparam int unsigned TX_HALF_PERIOD = 1538;
+  localparam int unsigned RX_HALF_PERIOD = 1560;
+  localparam int unsigned CLIENT_HALF_PERIOD = 4000;
+  localparam int unsigned CLOCK_START = 2;
   localparam int unsigned RESET_CYCLES = 40;
   localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned RUN_CYCLES = 4000;
   localparam int unsigned DAC_W = 9;
   localparam int unsigned GAIN_W = 8;
   localparam int unsigned FREQ_W = 24;
+  localparam int unsigned DATA_W = DAC_W + GAIN_W + FREQ_W + 1 + 8;
 
   logic clk_tx;
   logic clk_rx;
   logic clk_client;
   logic rst_n;
-  logic checking;
   int unsigned control_unknown;
   int unsigned data_unknown;
   int unsigned samples;
+  time data_unknown_time;
 
   logic [DAC_W-1:0] dac;
   logic [GAIN_W-1:0] pga_gain;
@@ -31,6 +33,8 @@ module tb_gate_reset;
   logic [7:0] gmii_rxd;
   logic gmii_rx_dv;
   logic gmii_rx_er;
+  logic [2:0] control;
+  logic [DATA_W-1:0] data;
 
   qph_gmii_top u_dut (
       .clk_tx_i      (clk_tx),
@@ -62,54 +66,72 @@ module tb_gate_reset;
     clk_tx = 1'bx;
     clk_rx = 1'bx;
     clk_client = 1'bx;
-    #1;
+    #(CLOCK_START);
     clk_tx = 1'b0;
     clk_rx = 1'b0;
     clk_client = 1'b0;
     fork
-      forever #(TX_PERIOD / 2) clk_tx = ~clk_tx;
-      forever #(RX_PERIOD / 2) clk_rx = ~clk_rx;
-      forever #(CLIENT_PERIOD / 2) clk_client = ~clk_client;
+      forever #(TX_HALF_PERIOD) clk_tx = ~clk_tx;
+      forever #(RX_HALF_PERIOD) clk_rx = ~clk_rx;
+      forever #(CLIENT_HALF_PERIOD) clk_client = ~clk_client;
     join_none
   end
 
-  // Check the outputs between rising edges of the rx clock
-  always @(negedge clk_rx) begin
-    if (checking) begin
-      samples = samples + 1;
-      if ($isunknown({mdio_oe, gmii_rx_dv, gmii_rx_er})) begin
-        if (control_unknown == 0) begin
-          $display("gate: control output unknown at %0t ps: mdio_oe %b rx_dv %b rx_er %b", $time,
-                   mdio_oe, gmii_rx_dv, gmii_rx_er);
-        end
-        control_unknown = control_unknown + 1;
+  // Gather the outputs to check
+  assign control = {mdio_oe, gmii_rx_dv, gmii_rx_er};
+  assign data = {dac, pga_gain, pll_freq, mdio, gmii_rxd};
+
+  // Unknown bits are found with a reduction XOR, because Icarus 13 can return
+  // true from $isunknown of a concatenation whose bits are all known
+  task automatic check_outputs();
+    samples = samples + 1;
+    if ((^control) === 1'bx) begin
+      if (control_unknown == 0) begin
+        $display("gate: control output unknown at %0t ps: mdio_oe %b rx_dv %b rx_er %b", $time,
+                 mdio_oe, gmii_rx_dv, gmii_rx_er);
       end
-      if ($isunknown({dac, pga_gain, pll_freq, mdio, gmii_rxd})) begin
-        data_unknown = data_unknown + 1;
-      end
+      control_unknown = control_unknown + 1;
     end
-  end
+    if ((^data) === 1'bx) begin
+      data_unknown = data_unknown + 1;
+      data_unknown_time = $time;
+    end
+    if (samples % 1000 == 0) begin
+      $display("gate: %0d samples, %0d with a control output unknown", samples, control_unknown);
+      $fflush();
+    end
+  endtask
 
   // Hold every reset from the start, release them together and watch the outputs
   initial begin
     rst_n = 1'b0;
-    checking = 1'b0;
     control_unknown = 0;
     data_unknown = 0;
+    data_unknown_time = 0;
     samples = 0;
     $display("gate: resets asserted for %0d client cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk_client);
     rst_n = 1'b1;
     $display("gate: resets released at %0t ps", $time);
+    $fflush();
     repeat (SETTLE_CYCLES) @(posedge clk_client);
-    checking = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk_rx);
-    checking = 1'b0;
+
+    // Sample 1 ps after each falling rx edge. The cells have no delays and
+    // every clock edge falls on an even picosecond, so no flop moves then.
+    repeat (RUN_CYCLES) begin
+      @(negedge clk_rx);
+      #1;
+      check_outputs();
+    end
+
     $display("gate: %0d samples, control outputs unknown in %0d, data outputs unknown in %0d",
              samples, control_unknown, data_unknown);
+    if (data_unknown > 0) begin
+      $display("gate: data outputs last unknown at %0t ps", data_unknown_time);
+    end
     $display("gate: dac %h pga_gain %h pll_freq %h mdio %b gmii_rxd %h", dac, pga_gain, pll_freq,
              mdio, gmii_rxd);
-    if (control_unknown == 0 && samples > 0) $display("gate: PASS");
+    if (control_unknown == 0 && samples == RUN_CYCLES) $display("gate: PASS");
     else $display("gate: FAIL");
     $finish;
   end
