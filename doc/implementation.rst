@@ -105,11 +105,12 @@ constraints, and the tops are never laid out whole:
      - Cells after synthesis
      - Laid out as
    * - ``qph_gmii_top``, ``qph_axis_top``
-     - about 170,000
+     - 294,343 (``qph_gmii_top`` at ``CW_PER_SB = 1``)
      - its units, each with ``make pnr PNR_TOP=<unit>``
    * - ``qph_eq``
-     - 44,952
-     - ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``
+     - 104,977
+     - ``qph_eq_coef``, ``qph_eq_train``, ``qph_eq_ffe``, ``qph_eq_fbf``,
+       ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``
    * - ``qph_bch_dec``
      - 40,133
      - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the

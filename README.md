@@ -74,10 +74,10 @@ the Python packages it needs (galois) and runs `make lint`, `make elab`,
 
 `make synth` synthesizes one top or unit with the OpenROAD flow on ASAP7 and
 times it at the slow corner. `make pnr PNR_TOP=<unit>` lays out one unit and
-checks it at the slow (WC) and fast (BC) corners. Both tops are about 170,000
-cells, far past the 40,000 cells that one layout can take here, so the design
-is laid out unit by unit from one configuration (`syn/config.mk`) and one
-constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
+checks it at the slow (WC) and fast (BC) corners. The GMII top is 294,343
+cells at the shortened size, far past the 40,000 cells that one layout can
+take here, so the design is laid out unit by unit from one configuration
+(`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
 laid out by their submodules for the same reason. `make gates` synthesizes
 `qph_gmii_top` at the shortened size, runs its netlist from unknown state
 through reset in Icarus and runs one top-level case on it in Verilator. None of
