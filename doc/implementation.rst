@@ -453,6 +453,10 @@ been measured again.
      - 83 (two ``fakeregfile_128x64``)
      - 558.0
      - clk 2,182.0
+   * - ``qph_axis_tx_adapter``
+     - 1,760
+     - 241.8
+     - clk 1,764.7
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,
