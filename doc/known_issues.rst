@@ -176,9 +176,11 @@ Layout and gate-level coverage
        ``qph_eq`` and ``qph_bch_dec`` and the hard-bit buffer of
        ``qph_bch_dec``, have not been laid out.
    * - Top-level case on the netlist
-     - Not run to the end. The reset check of ``make gates`` passes, but the
-       Verilator model with the netlist and the case take longer than the
-       runs made so far allowed.
+     - Not run yet. The reset check of ``make gates`` passes, but the
+       Verilator model of the top-level testbench with the flattened netlist
+       of 294,343 cells grew past 9.7 GB within 8 minutes of verilation and
+       was stopped before it was built. Run ``make gates`` when that much
+       memory is free.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

@@ -101,7 +101,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_msd1` with six `fakeram7_128x64` macros, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,997 cells, 0 DRC, 0 unrouted nets, setup +1,964.7 / +2,225.2 ps, hold +37.0 / +20.8 ps | `make pnr PNR_TOP=qph_msd1` |
 | Layout of `qph_axis_rx_adapter` with two register-file macros, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,520 cells, 0 DRC, 0 unrouted nets, setup +2,130.7 / +2,303.5 ps, hold +24.7 / +2.9 ps | `make pnr PNR_TOP=qph_axis_rx_adapter` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
-| One top-level case on the synthesized netlist | passes | not run | `make gates` |
+| One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 331 and 308 frames intact with B's client clock stepping, 344 and 336 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 38 to 42 of 64 over three runs of each | `make test-long`, `top/ppm_step_full`, `top/ppm_step_full_a` |
