@@ -514,30 +514,30 @@ with the load on the machine.
      - 50 min
      - 2.7 GB
      - pass
-
-The run below was started and stopped before it finished, because the machine
-was shared and every step ran two to three times slower than on an idle
-machine. It has no result.
-
-.. list-table:: Layout not finished
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - State
    * - ``qph_pcs_tx``
-     - 18,161
-     - global routing took 40 min, stopped in detailed routing after 1 h 15 min
-       to free the slot for the units with macros
+     - 17,370
+     - 0
+     - 0
+     - clk_tx 1,576.3 / 1,728.7, clk_client 4,530.1 / 4,682.5
+     - clk_tx 64.2 / 28.4, clk_client 64.4 / 30.9
+     - 2 h 5 min
+     - 5.9 GB
+     - pass
+
+The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
+to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
+in the pointer synchronizers of its FIFO.
 
 No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
-``qph_acq``, ``qph_eq`` (``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_coef``),
-``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
+``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
+``qph_axis_tx_adapter``, ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
 ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
 ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
+In ``qph_pcs_tx`` they were 2,277.2 and 51.3 ps at WC and 2,370.5 and 102.5 ps
+at BC.
 In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 29.8 ps at WC and 2,339.6 and 88.4 ps at BC, in ``qph_msd1`` 2,450.5 and
 52.1 ps at WC and 2,477.5 and 85.8 ps at BC, and in ``qph_axis_rx_adapter``
@@ -547,9 +547,9 @@ In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized ``qph_gmii_top`` with ``CW_PER_SB = 1`` to 201,698
-cells and 31,664.2 um2, with 6 ``fakeram7_128x64`` and 3 ``fakeram7_256x32``
-macros. The synthesis took 1 h 24 min on the shared machine.
+``make gates`` synthesized ``qph_gmii_top`` with ``CW_PER_SB = 1`` to 294,343
+cells and 44,413.2 um2, with 6 ``fakeram7_128x64`` and 3 ``fakeram7_256x32``
+macros. The synthesis took 45 min on the shared machine.
 
 .. list-table:: Gate-level checks, ``make gates``
    :header-rows: 1
@@ -559,14 +559,13 @@ macros. The synthesis took 1 h 24 min on the shared machine.
      - Result
    * - reset from unknown state in Icarus
      - every control output known after reset
-     - fail: in 1 of 3,999 samples a control output was reported unknown
-       (at 445,875 ps, the first rx cycles checked), although the values
-       printed in the same step were 0. The data outputs were reported unknown
-       in every sample, yet all were known when the run ended. The cause is
-       not found yet, so the check counts as failed.
+     - pass: control and data outputs known in all 4,000 samples. A copy of
+       the testbench that forces ``gmii_rx_dv_o`` to ``x`` for 20 ns fails
+       with 6 unknown samples.
    * - ``top/b2b_short`` with instance A from the netlist
      - the case passes
-     - not run, because the script stops at the failed reset check
+     - not run, because the Verilator model with the netlist grew past
+       9.7 GB during verilation and was stopped
 
 THP loop
 ~~~~~~~~

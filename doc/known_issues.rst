@@ -169,12 +169,13 @@ Layout and gate-level coverage
    * - Item
      - State
    * - Units laid out
-     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``
-       and ``qph_axis_rx_adapter``, the last two with their macros (see
-       :doc:`implementation`). The layout of ``qph_pcs_tx`` was stopped before
-       it finished, and the other units, among them every submodule of
-       ``qph_eq`` and ``qph_bch_dec`` and the hard-bit buffer of
-       ``qph_bch_dec``, have not been laid out.
+     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``,
+       ``qph_axis_rx_adapter`` and ``qph_pcs_tx``, with the macros of
+       ``qph_msd1`` and ``qph_axis_rx_adapter`` in place (see
+       :doc:`implementation`). The other units, among them
+       ``qph_axis_tx_adapter``, every submodule of ``qph_eq`` and
+       ``qph_bch_dec`` and the hard-bit buffer of ``qph_bch_dec``, have not
+       been laid out.
    * - Top-level case on the netlist
      - Not run yet. The reset check of ``make gates`` passes, but the
        Verilator model of the top-level testbench with the flattened netlist
