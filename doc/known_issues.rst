@@ -164,20 +164,19 @@ Layout and gate-level coverage
    * - Item
      - State
    * - Units laid out
-     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``
-       and ``qph_axis_rx_adapter``, the last two with their macros (see
-       :doc:`implementation`). The layout of ``qph_pcs_tx`` was stopped before
-       it finished, and the other units, among them every submodule of
-       ``qph_eq`` and ``qph_bch_dec`` and the hard-bit buffer of
-       ``qph_bch_dec``, have not been laid out.
-   * - Gate-level reset from unknown state
-     - ``make gates`` fails. In 1 of 3,999 samples a control output of the
-       synthesized GMII top was reported unknown, although the values printed
-       in the same step were known, and the data outputs were reported unknown
-       in every sample although all were known at the end. The cause is not
-       found, so it counts as a failure.
+     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``,
+       ``qph_axis_rx_adapter`` and ``qph_pcs_tx``, with the macros of
+       ``qph_msd1`` and ``qph_axis_rx_adapter`` in place (see
+       :doc:`implementation`). The other units, among them
+       ``qph_axis_tx_adapter``, every submodule of ``qph_eq`` and
+       ``qph_bch_dec`` and the hard-bit buffer of ``qph_bch_dec``, have not
+       been laid out.
    * - Top-level case on the netlist
-     - Not run, because ``make gates`` stops at the failed reset check.
+     - Not run yet. The reset check of ``make gates`` passes, but the
+       Verilator model of the top-level testbench with the flattened netlist
+       of 294,343 cells grew past 9.7 GB within 8 minutes of verilation and
+       was stopped before it was built. Run ``make gates`` when that much
+       memory is free.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

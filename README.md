@@ -75,10 +75,10 @@ the Python packages it needs (galois) and runs `make lint`, `make elab`,
 
 `make synth` synthesizes one top or unit with the OpenROAD flow on ASAP7 and
 times it at the slow corner. `make pnr PNR_TOP=<unit>` lays out one unit and
-checks it at the slow (WC) and fast (BC) corners. Both tops are about 170,000
-cells, far past the 40,000 cells that one layout can take here, so the design
-is laid out unit by unit from one configuration (`syn/config.mk`) and one
-constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
+checks it at the slow (WC) and fast (BC) corners. The GMII top is 294,343
+cells at the shortened size, far past the 40,000 cells that one layout can
+take here, so the design is laid out unit by unit from one configuration
+(`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
 laid out by their submodules for the same reason. `make gates` synthesizes
 `qph_gmii_top` at the shortened size, runs its netlist from unknown state
 through reset in Icarus and runs one top-level case on it in Verilator. None of
@@ -101,8 +101,9 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_timing`, routed and timed at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 6,351 cells, 0 DRC, 0 unrouted nets, setup +1,164.7 / +1,874.7 ps, hold +18.7 / +36.8 ps | `make pnr PNR_TOP=qph_timing` |
 | Layout of `qph_msd1` with six `fakeram7_128x64` macros, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,997 cells, 0 DRC, 0 unrouted nets, setup +1,964.7 / +2,225.2 ps, hold +37.0 / +20.8 ps | `make pnr PNR_TOP=qph_msd1` |
 | Layout of `qph_axis_rx_adapter` with two register-file macros, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,520 cells, 0 DRC, 0 unrouted nets, setup +2,130.7 / +2,303.5 ps, hold +24.7 / +2.9 ps | `make pnr PNR_TOP=qph_axis_rx_adapter` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | fails, one sample of 3,999 reported unknown (see `doc/known_issues.rst`) | `make gates` |
-| One top-level case on the synthesized netlist | passes | not run | `make gates` |
+| Layout of `qph_pcs_tx`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 17,370 cells, 0 DRC, 0 unrouted nets, setup clk_tx +1,576.3 / +1,728.7 ps, clk_client +4,530.1 / +4,682.5 ps, hold clk_tx +64.2 / +28.4 ps, clk_client +64.4 / +30.9 ps | `make pnr PNR_TOP=qph_pcs_tx` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
+| One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
