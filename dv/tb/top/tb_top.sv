@@ -73,6 +73,7 @@ module tb_top;
   int startup_blocks = 16;
   real start_phase[2];
   real pga_error_db[2];
+  int lead = 64;
   realtime reset_release;
   realtime data_time[2];
 
@@ -381,29 +382,42 @@ module tb_top;
     if (!ack) fail($sformatf("%s gave no answer to a read of register 0x%02h", inst_name(inst), register));
   endtask
 
+  // Keep the address and data accesses of one indirect access together,
+  // because the progress report and the case read the same instance at once
+  semaphore ext_lock[2];
+  initial for (int i = 0; i < 2; i++) ext_lock[i] = new(1);
+
   task automatic ext_write(int inst, logic [15:0] addr, logic [15:0] data);
+    ext_lock[inst].get();
     c22_write(inst, C22_IND_ADDR, addr);
     c22_write(inst, C22_IND_DATA, data);
+    ext_lock[inst].put();
   endtask
 
   task automatic ext_read(int inst, logic [15:0] addr, output logic [15:0] data);
+    ext_lock[inst].get();
     c22_write(inst, C22_IND_ADDR, addr);
     c22_read(inst, C22_IND_DATA, data);
+    ext_lock[inst].put();
   endtask
 
   task automatic ext_write_burst(int inst, logic [15:0] addr, logic [15:0] words[$]);
+    ext_lock[inst].get();
     c22_write(inst, C22_IND_ADDR, addr);
     foreach (words[i]) c22_write(inst, C22_IND_DATA_INC, words[i]);
+    ext_lock[inst].put();
   endtask
 
   task automatic ext_read_burst(int inst, logic [15:0] addr, int count, output logic [15:0] words[$]);
     logic [15:0] data;
     words = {};
+    ext_lock[inst].get();
     c22_write(inst, C22_IND_ADDR, addr);
     for (int i = 0; i < count; i++) begin
       c22_read(inst, C22_IND_DATA_INC, data);
       words.push_back(data);
     end
+    ext_lock[inst].put();
   endtask
 
   function automatic logic [15:0] mode_word(bit force_data);
@@ -432,18 +446,31 @@ module tb_top;
     gain = coef_gain[c] * $pow(10.0, pga_error_db[c] / 20.0);
     $display("[tb] channel %s: %0.3f ppm, start phase %0.4f symbol, ADC gain %0.2f dB off its design", inst_name(c),
              ppm, start_phase[c], pga_error_db[c]);
-    return qph_chan_create_raw(profile, gain, qph_chan_noise_sigma(profile, snr_db), seed, start_phase[c], ppm);
+    // Start the sampling instant behind the newest DAC word, because it drifts
+    // by up to 22.6 symbols a full block until the loop has the frequency
+    return qph_chan_create_raw(profile, gain, qph_chan_noise_sigma(profile, snr_db), seed,
+                               start_phase[c] - real'(lead), ppm);
   endfunction
 
   // The reset gains of the timing loop suit full-size blocks. Shortened blocks
   // have their pilots seven times closer, so they take the gains of the
   // acquisition document for that size.
   task automatic start_machine(int inst);
+    logic [15:0] control;
     if (cw_per_sb == 1) begin
       logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
       ext_write_burst(inst, EXT_TIM_GEAR0, gains);
     end
-    ext_write(inst, EXT_LINK_CTRL, 16'h0003);
+
+    // Write the registers given as +regN and +valN
+    for (int k = 1; k <= 4; k++) begin
+      int address;
+      int value;
+      if ($value$plusargs($sformatf("reg%0d=%%h", k), address) && $value$plusargs($sformatf("val%0d=%%h", k), value))
+        ext_write(inst, 16'(address), 16'(value));
+    end
+    ext_read(inst, EXT_LINK_CTRL, control);
+    if (control != 16'h0003) fail($sformatf("%s LINK_CTRL reads 0x%04h after reset", inst_name(inst), control));
   endtask
 
   // Poll both ends from the reset release until both are in Data and the link is up
@@ -458,8 +485,23 @@ module tb_top;
         ext_read(0, EXT_LINK_STATUS, status[0]);
         ext_read(1, EXT_LINK_STATUS, status[1]);
       join
-      if (status != last) $display("[tb] %0t: block %0.2f, link status A 0x%04h B 0x%04h", $realtime,
-                                   ($realtime - reset_release) / block_time, status[0], status[1]);
+      if (status != last) begin
+        logic [15:0] monitor[2];
+        logic [15:0] timing[2];
+        fork
+          begin
+            ext_read(0, EXT_LINK_MONITOR, monitor[0]);
+            ext_read(0, EXT_TIM_STATUS, timing[0]);
+          end
+          begin
+            ext_read(1, EXT_LINK_MONITOR, monitor[1]);
+            ext_read(1, EXT_TIM_STATUS, timing[1]);
+          end
+        join
+        $display("[tb] %0t: block %0.2f, link status A 0x%04h B 0x%04h, timing lock A %0d B %0d, last relink cause A %0d B %0d",
+                 $realtime, ($realtime - reset_release) / block_time, status[0], status[1], timing[0][0], timing[1][0],
+                 monitor[0][10:8], monitor[1][10:8]);
+      end
       last = status;
       for (int i = 0; i < 2; i++)
         if (data_time[i] < 0.0 && status[i][2:0] == 3'(LS_DATA)) data_time[i] = $realtime;
@@ -514,6 +556,8 @@ module tb_top;
     logic [15:0] status;
     int in = 1 - inst;
 
+    // Stop the startup machine, which runs from reset, before forcing anything
+    ext_write(inst, EXT_LINK_CTRL, 16'h0002);
     ext_write(inst, EXT_MODE, mode_word(1'b0));
     if (acq_threshold >= 0) ext_write(inst, EXT_ACQ_THRESHOLD, 16'(acq_threshold));
 
@@ -1151,6 +1195,7 @@ module tb_top;
       real cycles_taken;
       if (!frame.delivered || !frame.on_line || frame.rx_time <= 0) continue;
       cycles_taken = (frame.rx_time - frame.line_time) / tx_half[d] / 2.0 - real'(cursor[d] + 1);
+      if (auto_start) cycles_taken -= real'(lead);
       sum += cycles_taken;
       latency_count[d]++;
       if (cycles_taken > latency_max[d]) latency_max[d] = cycles_taken;
@@ -1169,7 +1214,8 @@ module tb_top;
       if (line[d] != null) line[d].report();
       if (chan[d] != 0) begin
         qph_chan_stats(chan[d], stats);
-        $display("channel %s: %0d words, %0d ADC samples clipped", d == 0 ? "A to B" : "B to A", stats[1], stats[3]);
+        $display("channel %s: %0d words, %0d ADC samples clipped, %0d late", d == 0 ? "A to B" : "B to A", stats[1],
+                 stats[3], stats[2]);
       end
     end
   endfunction
@@ -1180,8 +1226,35 @@ module tb_top;
       $display("[tb] %0t: block %0d of A, frames A to B %0d sent %0d intact, B to A %0d sent %0d intact", $realtime,
                line[0].block_seq, scoreboard[0].started_count(), scoreboard[0].intact, scoreboard[1].started_count(),
                scoreboard[1].intact);
+      if (auto_start) begin
+        logic [15:0] adapt[2];
+        logic [15:0] power[2];
+        for (int i = 0; i < 2; i++) show_receiver(i);
+        fork
+          begin
+            ext_read(0, EXT_EQ_ADAPT_STATUS, adapt[0]);
+            ext_read(0, EXT_EQ_ERR_POWER, power[0]);
+          end
+          begin
+            ext_read(1, EXT_EQ_ADAPT_STATUS, adapt[1]);
+            ext_read(1, EXT_EQ_ERR_POWER, power[1]);
+          end
+        join
+        $display("[tb] equalizer status A 0x%04h B 0x%04h, error power A %0d B %0d", adapt[0], adapt[1], power[0],
+                 power[1]);
+      end
     end
   endtask
+
+  // Frequency and gain words of a receiver, and how far its sampling instant has moved
+  function automatic void show_receiver(int inst);
+    int stats[4];
+    real moved;
+    qph_chan_stats(chan[1-inst], stats);
+    moved = qph_chan_instant(chan[1-inst]) - real'(stats[0] - 1) + real'(lead) - start_phase[1-inst];
+    $display("[tb] receiver %s: frequency word %0.3f ppm, gain word %0d, sampling instant moved %0.3f symbol",
+             inst_name(inst), real'($signed(pll_freq[inst])) * 1.0e6 / 4294967296.0, pga_gain[inst], moved);
+  endfunction
 
   //--------------------------------------------------------------------------
   // Case
@@ -1233,6 +1306,7 @@ module tb_top;
     void'($value$plusargs("client_step_inst=%d", client_step_inst));
     auto_start = $test$plusargs("auto");
     void'($value$plusargs("startup_blocks=%d", startup_blocks));
+    void'($value$plusargs("lead=%d", lead));
     start_phase = '{-1.0, -1.0};
     pga_error_db = '{100.0, 100.0};
     void'($value$plusargs("phase_a=%f", start_phase[0]));
@@ -1481,6 +1555,11 @@ module tb_top;
                          line[i].cross_phs, line[i].cross_s2));
     end
     if (mdio_clash != 0) fail($sformatf("station and PHY drove MDIO together in %0d cycles", mdio_clash));
+    for (int d = 0; d < 2; d++) begin
+      int stats[4];
+      qph_chan_stats(chan[d], stats);
+      if (stats[2] != 0) fail($sformatf("%0d samples of channel %0d taken ahead of the newest DAC word", stats[2], d));
+    end
 
     report_all();
     total_errors = errors + u_mdio_a.errors + u_mdio_b.errors;
