@@ -112,7 +112,9 @@ below a neighbour, so it counts as a miss exactly like a missing S1. Each miss
 pulses ``s1_miss_o``. A value of 0 in ``s1_miss_limit_i`` acts as 1. After a
 late shift of one sample the search finds the same S1 one cycle after the
 loss and block timing is back one block later. ``restart_i`` returns to search
-at once without a pulse on ``s1_lost_o``.
+at once without a pulse on ``s1_lost_o``. In ``qph_core`` the startup machine
+pulses ``restart_i`` with every relink, so the timing loop opens and closes
+again on a fresh pair of S1 with a new coarse frequency estimate.
 
 Coarse phase
 ------------
@@ -247,7 +249,7 @@ whatever ``b1`` is. Away from that phase the mean follows the pre-cursor minus
 the post-cursor that the sampling offset adds, with the sign of the
 pilot-aided detector. The FFE and the loop must not trade phase, so the
 equalizer keeps its main tap anchored in Data, and the detector zero stays
-where the equalizer was trained, which is the pilot-aided detector zero.
+where the equalizer was trained, which is where the pilot-aided loop settles.
 
 A pair ``(n-1, n)`` is used when both FFE outputs arrived with ``ffe_valid``,
 both tags are of kind data in the same data sub-block and the symbol index of
@@ -298,6 +300,23 @@ The sums are exact before saturation, ``sat32`` saturates to
 [-2^31, 2^31 - 1], and the second line uses the integrator after the first.
 A unit error (the main cursor) is worth ``2^(24 - KP)`` steps of the frequency
 word at once and ``2^(24 - KI)`` steps for good.
+
+An error from S1 is used only while ``PILOT_S1`` is set. With the bit clear,
+which is its reset value, the loop and the lock detector see S2 errors alone.
+One S1 a block is 14 times as far from the next pilot as the S2 pilots are
+from each other, so gains that suit S2 make a loop on S1 alone unstable at full
+size. While the partner sends S1 only, the loop keeps the coarse frequency of
+its closing.
+
+The loop and the lock detector take a pilot-aided error as ``t - TED_OFFSET``,
+limited to 8191 in magnitude, so the loop settles where the detector reads
+``TED_OFFSET`` instead of at its zero. The detector zero lies about 0.3 symbol
+after the pulse maximum on both fiber channels, where the MMSE of the 16-tap
+equalizer is 2.6 dB (15 m) and 2.3 dB (50 m) worse than at the maximum and the
+training at the top level settled near an error power of 800, far above the
+convergence threshold. The reset value of -1638 (-0.40) reads about 0.3 symbol
+before the zero on both channels (``ted_15m``, ``ted_50m``), which puts the
+sampling instant within about 0.02 symbol of the pulse maximum.
 
 The shifts ``KP`` and ``KI`` depend on the source of the error:
 
@@ -357,12 +376,14 @@ sets ``I`` and ``F`` in the same cycle, which takes priority.
      - 1
      - 8
      - 9
-     - one error a block, timing lock about 11 blocks after block timing
+     - ``PILOT_S1`` set, one error a block, timing lock about 11 blocks after
+       block timing
    * - S1 only
      - 8
      - 11
      - 12
-     - one error a block, timing lock about 11 blocks after block timing
+     - ``PILOT_S1`` set, one error a block, timing lock about 11 blocks after
+       block timing
 
 The decision-directed errors come every ``2^DD_LENGTH`` data symbol pairs
 whatever the block size. With ``DD_LENGTH`` = 8 and ``DD_SHIFT`` = 10,
@@ -393,7 +414,7 @@ moved. An opening of the loop ends the pulse at once.
 Lock detector
 -------------
 
-The lock detector watches the magnitude of every pilot-aided error that
+The lock detector watches the magnitude of every pilot-aided error in use that
 arrives while the loop is closed, whether or not the loop takes it, and never
 the decision-directed errors or an error during the phase pulse. It keeps an average ``A`` with 2 fractional
 bits, set by the first error after the loop closes and then updated::
@@ -434,8 +455,10 @@ Loop registers
 --------------
 
 The loop settings are registers in the extended map (see the interface
-specification, section *Timing loop registers*). Their reset values keep the
-loop as it ran with fixed settings, and the phase load off.
+specification, section *Timing loop registers*). Their reset values are the
+full-size gains of the table above, with S1 errors unused and the phase load
+off. For shortened blocks you should load the gains of that size before the
+loop closes.
 
 .. list-table:: Names used above
    :header-rows: 1
@@ -445,22 +468,25 @@ loop as it ran with fixed settings, and the phase load off.
      - Reset
    * - ``KP_g``, ``KI_g``
      - ``TIM_GEAR0`` to ``TIM_GEAR2``, ``KP`` and ``KI``
-     - 8, 16
+     - 8, 13
    * - ``GEAR0_LENGTH``, ``GEAR1_LENGTH``
      - ``TIM_GEAR_LENGTH``
      - 0, 0
    * - ``DD_KP``, ``DD_KI``
      - ``TIM_DD_GAIN``
-     - 8, 16
-   * - ``DD_LENGTH``, ``DD_SHIFT``, ``PILOT_IN_DATA``
+     - 6, 13
+   * - ``DD_LENGTH``, ``DD_SHIFT``, ``PILOT_S1``, ``PILOT_IN_DATA``
      - ``TIM_DD``
-     - 8, 10, 1
+     - 8, 10, 0, 1
+   * - ``TED_OFFSET``
+     - ``TIM_TED_OFFSET``
+     - -1638
    * - ``LOCK_THRESH``
      - ``TIM_LOCK_THRESH``
-     - 256
+     - 409
    * - ``UNLOCK_THRESH``
      - ``TIM_UNLOCK_THRESH``
-     - 1024
+     - 1228
    * - ``LOCK_COUNT``, ``UNLOCK_COUNT``
      - ``TIM_LOCK_COUNT``
      - 8, 1

@@ -809,7 +809,7 @@ sample that the rate adaptation took.
      - ``LOCKED``
      - ro
      - 0
-     - Timing locked
+     - Block timing confirmed by ``qph_acq`` (the timing lock is ``TIM_STATUS.LOCK``)
    * -
      -
      - 5
@@ -1064,8 +1064,9 @@ detector and phase load of the timing loop, whose arithmetic the document
 *Acquisition and timing recovery* gives. They are used in the rx domain and
 reach it as one word, a few cycles after a write, so the loop never sees part
 of an update. The word is sent again whenever the rx domain leaves reset. At
-reset the loop runs one gear with ``KP`` = 8 and ``KI`` = 16, pilot-aided
-errors steer it in Data too, and the coarse phase is not loaded. ``LOOP_HOLD`` and the held
+reset the loop runs one gear with ``KP`` = 8 and ``KI`` = 13 on S2 errors
+only, settles at a pilot-aided error of ``TIM_TED_OFFSET``, pilot-aided errors
+steer it in Data too, and the coarse phase is not loaded. ``LOOP_HOLD`` and the held
 frequency word stay in ``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
 
 ``TIM_STATUS`` and the two frequency word registers come from one snapshot of
@@ -1088,7 +1089,7 @@ three always belong together and are at most about 1 µs old.
      - 0
      - ``AUTO_START``
      - rw
-     - 0
+     - 1
      - Runs the startup machine from S1-only on its own. While 0 the state follows ``MODE.FORCE_DATA``
    * -
      -
@@ -1116,7 +1117,7 @@ three always belong together and are at most about 1 µs old.
      - 7:0
      - ``VALUE``
      - rw
-     - 0x08
+     - 0x10
      - Receive blocks in Data without link up before a relink (0 never)
    * - 0x0548
      - ``RELINK_COUNT``
@@ -1314,7 +1315,7 @@ because both kinds of commit use the framer's single pending switch.
      - 12:8
      - ``KI``
      - rw
-     - 16
+     - 13
      - Integral shift of gear 0
    * - 0x0501
      - ``TIM_GEAR1``
@@ -1328,7 +1329,7 @@ because both kinds of commit use the framer's single pending switch.
      - 12:8
      - ``KI``
      - rw
-     - 16
+     - 13
      - Integral shift of gear 1
    * - 0x0502
      - ``TIM_GEAR2``
@@ -1342,7 +1343,7 @@ because both kinds of commit use the framer's single pending switch.
      - 12:8
      - ``KI``
      - rw
-     - 16
+     - 13
      - Integral shift of gear 2
    * - 0x0503
      - ``TIM_GEAR_LENGTH``
@@ -1363,14 +1364,14 @@ because both kinds of commit use the framer's single pending switch.
      - 4:0
      - ``KP``
      - rw
-     - 8
+     - 6
      - Proportional shift for decision-directed errors
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 16
+     - 13
      - Integral shift for decision-directed errors
    * - 0x0505
      - ``TIM_DD``
@@ -1388,6 +1389,13 @@ because both kinds of commit use the framer's single pending switch.
      - Right shift of the pair sum
    * -
      -
+     - 14
+     - ``PILOT_S1``
+     - rw
+     - 0
+     - S1 errors steer the loop and reach the lock detector. S2 errors always do
+   * -
+     -
      - 15
      - ``PILOT_IN_DATA``
      - rw
@@ -1398,14 +1406,14 @@ because both kinds of commit use the framer's single pending switch.
      - 12:0
      - ``VALUE``
      - rw
-     - 256
+     - 409
      - Lock level of the filtered pilot-aided error, 1/4096
    * - 0x0507
      - ``TIM_UNLOCK_THRESH``
      - 12:0
      - ``VALUE``
      - rw
-     - 1024
+     - 1228
      - Unlock level of the filtered pilot-aided error, 1/4096
    * - 0x0508
      - ``TIM_LOCK_COUNT``
@@ -1648,6 +1656,13 @@ directions at once.
      - ro
      - 0x0
      - Bits 23:16 of the frequency word
+   * - 0x050D
+     - ``TIM_TED_OFFSET``
+     - 13:0
+     - ``VALUE``
+     - rw
+     - 0x399A
+     - Pilot-aided error at which the loop settles, signed, 1/4096 (-1638)
 
 Coefficient commits
 -------------------

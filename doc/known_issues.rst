@@ -16,28 +16,44 @@ Features not built or not joined up
    * - Feature
      - State
    * - Autonomous startup
-     - The startup machine, the THP offer exchange, fallback, relink and the
-       link-quality monitor are built in ``qph_link`` and tested against the
-       specification in the link testbench, which stands in for the equalizer,
-       the timing loop and the decoder. In ``qph_core`` the machine now drives
-       the mode and restart of ``qph_eq`` and the decision-directed enable of
-       ``qph_timing``, and it takes the equalizer report and the loss-of-lock
-       pulse. ``LINK_CTRL.AUTO_START`` is still 0 after reset, the top-level
-       cases force Data over MDIO, and no top-level case runs the machine on its
-       own. A relink does not restart ``qph_acq`` (its ``restart_i`` is tied
-       low in ``qph_core``).
+     - ``LINK_CTRL.AUTO_START`` is 1 after reset and the machine drives the
+       equalizer, the timing loop and, on every relink, ``qph_acq``. The
+       ideal-sampling cases clear the bit before they force Data. Two ``+auto``
+       runs have been made with the final loop settings, both at the shortened
+       size on 15 m at 25.01 dB with B 100 ppm fast (seed 11). The second, with
+       ``DATA_TIMEOUT`` at its new reset value of 16, had block timing at 1.2
+       blocks after reset, timing lock at about 5, Offer at 7.3 (A) and 8.5
+       (B), Data at 10.3 (A) and 9.3 (B), and the link up at both ends at
+       16.7, after which one block of traffic passed with every frame intact.
+       The first, with the old value of 8, lost B on the Data timeout at 16.4,
+       because the 64 codewords of ``LINK_UP_RUN`` take 2.3 shortened blocks
+       after the partner's THP switch. No run has been made on 50 m or at the
+       full size, and no ``+auto`` case is in the suite yet.
    * - Acquisition and tracking targets at the top level
-     - Not measured. The two-instance runs use ideal sampling with the timing
-       loop held. The channel model of the top-level testbench does not yet
-       drive the sampling phase of each receiver from its PLL frequency word,
-       and no top-level case closes the AGC. The unit testbench of ``qph_acq``
-       and ``qph_timing`` closes the loop on the channel model (see
-       :doc:`acquisition`).
+     - Not measured at the full size, where the targets apply. At the
+       shortened size both ends reached Data within 10.3 blocks and the link
+       was up at 16.7 blocks. The RMS timing error after lock has no result.
+   * - Block timing lost inside a codeword
+     - ``a_first_while_open`` of ``qph_bch_dec`` fires when block timing ends
+       while ``qph_msd1`` has a codeword open, because the next codeword then
+       starts before the open one was completed. It stopped the first of the
+       shortened runs above in A at 18.9 blocks, two blocks after B's relink,
+       which is where A is expected to relink on the partner reset and restart
+       ``qph_acq``. With ``+auto`` at ``CW_PER_SB`` = 8 it fires about 480
+       cycles after the second S1 that a receiver sees, on 15 m and 50 m. No
+       fix is made yet. The decoder stream needs a rule for a codeword cut by
+       the loss of block timing.
+   * - Timing loop rules in the model
+     - ``TIM_DD.PILOT_S1`` and ``TIM_TED_OFFSET`` are not in the C model of the
+       loop. The ``acq`` bench runs with S1 errors on and no offset, which the
+       model follows, so the reset values of both are exercised only at the
+       top level.
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
-       the model. No top-level case trains, because no case runs the startup
-       machine on its own.
+       the model. At the top level only the ``+auto`` runs train. One of them
+       reached Data and carried traffic on trained sets (see *Autonomous
+       startup*).
    * - Timing loop model
      - The C model covers the loop (both detectors, gears, PI loop, phase pulse,
        lock detector) and ``acq/model_*`` compare it with the RTL every cycle.

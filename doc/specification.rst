@@ -662,12 +662,14 @@ handshake. The framer owns the switch countdown.
      - Leaves when
    * - S1-only
      - S1 in every block, zeros elsewhere
-     - AGC, S1 search, coarse frequency, timing pull-in
-     - its own timing locks
+     - AGC, S1 search, coarse frequency
+     - its block timing is confirmed
    * - Train
      - S1, S2 and headers, zero data sub-blocks
-     - trains the FFE and the feedback filter on S2, decodes headers
-     - its own equalizer has converged and the partner's headers are good
+     - locks the timing loop on S2, trains the FFE and the feedback filter on
+       S2, decodes headers
+     - its own timing is locked, its equalizer has converged and the
+       partner's headers are good
    * - Offer
      - as Train, with the THP set offered in the header
      - waits for the partner's offer
@@ -680,20 +682,24 @@ handshake. The framer owns the switch countdown.
 Startup machine
 ~~~~~~~~~~~~~~~
 
-The machine runs on its own while ``LINK_CTRL.AUTO_START`` is set. Setting the
-bit restarts it from S1-only (this is not counted as a relink). While the bit is
+The machine runs on its own while ``LINK_CTRL.AUTO_START`` is set, which it is
+after reset, so two ends start up without software. Setting the bit restarts
+the machine from S1-only (this is not counted as a relink). While the bit is
 clear, the state is Data when ``MODE.FORCE_DATA`` is set and S1-only
 otherwise, the equalizer mode is Fixed, no offer is sent and nothing is loaded.
-The bit is clear after reset because the adaptive equalizer and the closed
-timing loop that the machine drives are not part of this release (see the
-known issues).
+For ideal-sampling operation with loaded sets you must clear the bit before you
+set ``MODE.FORCE_DATA``.
 
 The machine moves at most one state a cycle:
 
-* S1-only to Train when timing lock and block timing are both present.
-  ``train_restart`` is pulsed for one cycle as the machine moves to Train.
+* S1-only to Train when block timing is present. ``train_restart`` is pulsed
+  for one cycle as the machine moves to Train, and again in the cycle after
+  timing lock rises in Train. The timing loop locks on the partner's S2
+  pilots, which the partner sends only once it has left S1-only itself, so
+  waiting for timing lock in S1-only would hold both ends there.
 * Train to Offer when the equalizer reports both ``converged`` and
-  ``offer_valid`` and the last header message from the partner was good. The
+  ``offer_valid``, timing lock is high and the last header message from the
+  partner was good. The
   offered taps are taken from the report and numbered one above the partner's
   live set (``tx_set`` of its headers, modulo 16).
 * Offer to Data in the cycle after the machine loads the partner's offer.
@@ -826,7 +832,8 @@ takes the code of the first one in this order:
    * - Code
      - Trigger
    * - 1
-     - timing lock is low, or the timing loop pulses loss of lock
+     - timing lock is low in Offer or Data, or the timing loop pulses loss of
+       lock
    * - 2
      - block timing is lost, which ``qph_acq`` reports after ``RELINK.S1_MISS``
        blocks without S1
@@ -837,8 +844,12 @@ takes the code of the first one in this order:
    * - 5
      - the timeout of the current state (see Startup machine)
 
-Every relink increments ``RELINK_COUNT``. S1 is sent in every state, so neither
-side waits for the other to relock.
+Every relink increments ``RELINK_COUNT`` and restarts ``qph_acq``, which
+returns to search in the next cycle. Block timing therefore falls, the timing
+loop opens with its lock cleared and keeps its frequency word. The loop closes
+again at the next confirming S1 and adds the coarse frequency estimate of that
+S1. S1 is sent in
+every state, so neither side waits for the other to relock.
 
 Coefficient sets under management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

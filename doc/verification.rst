@@ -127,6 +127,23 @@ their own offsets in ppm.
 Startup
 ~~~~~~~
 
+With ``+auto`` the ends start up on their own. Each receiver then samples its
+channel with its own ``pll_freq_o`` and ``pga_gain_o``. The channel is opened
+with the offset of the transmitter against the receiver's own reference (the
+ratio of the two transmit clocks), a start phase drawn from the seed
+(``+phase_a``, ``+phase_b``), a PGA error drawn within 6 dB (``+pga_error_a``,
+``+pga_error_b``, in dB) and ``+lead`` symbols (64) behind the newest DAC word,
+so that the drift before the loop has the frequency stays inside the channel
+history. The simulated receive clock remains the partner's transmit clock,
+which is where a locked PLL sits. The host writes nothing but, at the shortened
+size, the loop gains of that size (see :doc:`acquisition`). It polls
+``LINK_STATUS`` from the release of the resets and prints, for each end, the
+blocks to Data and to link up. The run fails if both ends are not up within
+``+startup_blocks`` blocks (16) or if the channel ever sampled ahead of the
+newest DAC word. Read-back of loaded sets is replaced by a check that both ends
+are still in Data with the link up. Without ``+auto`` the testbench clears
+``LINK_CTRL.AUTO_START`` on each end and proceeds as below.
+
 The testbench designs the sets of each direction with the model's MMSE-DFE
 design for the channel profile and SNR of the case (``qph_chan_coef``). Each
 instance gets, through ``IND_ADDR`` and ``IND_DATA_INC``:

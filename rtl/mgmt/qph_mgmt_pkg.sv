@@ -90,11 +90,11 @@ package qph_mgmt_pkg;
       acq_threshold: 8'd64,
       agc_target: 8'd64,
       main_lag: 4'd2,
-      auto_start: 1'b0,
+      auto_start: 1'b1,
       fallback_enable: 1'b1,
       train_timeout: 8'd16,
       offer_timeout: 8'd8,
-      data_timeout: 8'd8
+      data_timeout: 8'd16
   };
 
   localparam settings_t SETTINGS_RESET = '{

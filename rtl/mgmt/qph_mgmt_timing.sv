@@ -22,7 +22,7 @@ module qph_mgmt_timing
     input  timing_status_t status_i
 );
 
-  localparam logic [15:0] LAST_ADDR = EXT_TIM_FREQ_HI;
+  localparam logic [15:0] LAST_ADDR = EXT_TIM_TED_OFFSET;
 
   timing_cfg_t cfg_q;
   timing_status_t status;
@@ -62,8 +62,10 @@ module qph_mgmt_timing
         EXT_TIM_DD: begin
           cfg_q.dd_length     <= req_i.wdata[3:0];
           cfg_q.dd_shift      <= req_i.wdata[12:8];
+          cfg_q.pilot_s1      <= req_i.wdata[14];
           cfg_q.pilot_in_data <= req_i.wdata[15];
         end
+        EXT_TIM_TED_OFFSET:    cfg_q.ted_offset <= req_i.wdata[TIM_TED_W-1:0];
         EXT_TIM_LOCK_THRESH:   cfg_q.lock_thresh <= req_i.wdata[TIM_THRESH_W-1:0];
         EXT_TIM_UNLOCK_THRESH: cfg_q.unlock_thresh <= req_i.wdata[TIM_THRESH_W-1:0];
         EXT_TIM_LOCK_COUNT: begin
@@ -95,7 +97,10 @@ module qph_mgmt_timing
           EXT_TIM_GEAR2: rdata_q <= {3'd0, cfg_q.gear[2].ki, 3'd0, cfg_q.gear[2].kp};
           EXT_TIM_GEAR_LENGTH: rdata_q <= cfg_q.gear_length;
           EXT_TIM_DD_GAIN: rdata_q <= {3'd0, cfg_q.dd_gain.ki, 3'd0, cfg_q.dd_gain.kp};
-          EXT_TIM_DD: rdata_q <= {cfg_q.pilot_in_data, 2'd0, cfg_q.dd_shift, 4'd0, cfg_q.dd_length};
+          EXT_TIM_DD:
+          rdata_q <= {
+            cfg_q.pilot_in_data, cfg_q.pilot_s1, 1'd0, cfg_q.dd_shift, 4'd0, cfg_q.dd_length
+          };
           EXT_TIM_LOCK_THRESH: rdata_q[TIM_THRESH_W-1:0] <= cfg_q.lock_thresh;
           EXT_TIM_UNLOCK_THRESH: rdata_q[TIM_THRESH_W-1:0] <= cfg_q.unlock_thresh;
           EXT_TIM_LOCK_COUNT: rdata_q <= {cfg_q.unlock_count, cfg_q.lock_count};
@@ -107,6 +112,7 @@ module qph_mgmt_timing
           EXT_TIM_STATUS: rdata_q[3:0] <= {status.dd, status.gear, status.lock};
           EXT_TIM_FREQ_LO: rdata_q <= status.freq_word[15:0];
           EXT_TIM_FREQ_HI: rdata_q[7:0] <= status.freq_word[FREQ_W-1:16];
+          EXT_TIM_TED_OFFSET: rdata_q[TIM_TED_W-1:0] <= cfg_q.ted_offset;
           default: ;
         endcase
       end

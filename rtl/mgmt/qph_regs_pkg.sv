@@ -145,5 +145,6 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TIM_STATUS = 16'h050A;
   localparam logic [15:0] EXT_TIM_FREQ_LO = 16'h050B;
   localparam logic [15:0] EXT_TIM_FREQ_HI = 16'h050C;
+  localparam logic [15:0] EXT_TIM_TED_OFFSET = 16'h050D;
 
 endpackage

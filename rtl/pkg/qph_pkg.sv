@@ -228,6 +228,7 @@ package qph_pkg;
   localparam int unsigned TIM_DD_LENGTH_W = 4;
   localparam int unsigned TIM_LOAD_LENGTH_W = 4;
   localparam int unsigned TIM_OFFSET_W = 6;
+  localparam int unsigned TIM_TED_W = 14;
   localparam int unsigned TIM_GEAR_W = 2;
 
   typedef struct packed {
@@ -242,6 +243,8 @@ package qph_pkg;
     logic [TIM_DD_LENGTH_W-1:0] dd_length;
     logic [TIM_SHIFT_W-1:0] dd_shift;
     logic pilot_in_data;
+    logic pilot_s1;
+    logic signed [TIM_TED_W-1:0] ted_offset;
     logic [TIM_THRESH_W-1:0] lock_thresh;
     logic [TIM_THRESH_W-1:0] unlock_thresh;
     logic [TIM_COUNT_W-1:0] lock_count;
@@ -251,17 +254,20 @@ package qph_pkg;
     logic signed [TIM_OFFSET_W-1:0] phase_offset;
   } timing_cfg_t;
 
-  localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd16};
+  localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd13};
+  localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd6, ki: 5'd13};
 
   localparam timing_cfg_t TIMING_CFG_RESET = '{
       gear: {TIM_GEARS{LOOP_GAIN_RESET}},
       gear_length: '0,
-      dd_gain: LOOP_GAIN_RESET,
+      dd_gain: DD_GAIN_RESET,
       dd_length: 4'd8,
       dd_shift: 5'd10,
       pilot_in_data: 1'b1,
-      lock_thresh: 13'd256,
-      unlock_thresh: 13'd1024,
+      pilot_s1: 1'b0,
+      ted_offset: -14'sd1638,
+      lock_thresh: 13'd409,
+      unlock_thresh: 13'd1228,
       lock_count: 8'd8,
       unlock_count: 8'd1,
       phase_load_enable: 1'b0,

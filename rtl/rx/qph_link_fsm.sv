@@ -36,6 +36,7 @@ module qph_link_fsm (
     output qph_pkg::eq_mode_e eq_mode_o,
     output logic              train_restart_o,
     output logic              dd_enable_o,
+    output logic              acq_restart_o,
 
     // Header offer and THP load for the transmitter
     output logic                    offer_valid_o,
@@ -68,6 +69,8 @@ module qph_link_fsm (
   logic [7:0] limit;
   logic timeout;
   logic train_start;
+  logic timing_lock_q;
+  logic lock_rise;
 
   // Offer and load
   logic offer_ready;
@@ -98,10 +101,11 @@ module qph_link_fsm (
   // Restart from S1-only when the machine is switched on
   assign start = auto_start_i && !auto_q;
 
-  // Pick the first relink trigger that holds
+  // Pick the first relink trigger that holds. Train is entered before timing
+  // lock, so there only a loss of lock counts.
   always_comb begin
     cause = RELINK_NONE;
-    if (!timing_lock_i || lock_lost_i) begin
+    if ((!timing_lock_i && state_q != LS_TRAIN) || lock_lost_i) begin
       cause = RELINK_TIMING;
     end else if (!locked_i) begin
       cause = RELINK_S1;
@@ -145,10 +149,10 @@ module qph_link_fsm (
     end else begin
       case (state_q)
         LS_S1_ONLY: begin
-          if (timing_lock_i && locked_i) state_d = LS_TRAIN;
+          if (locked_i) state_d = LS_TRAIN;
         end
         LS_TRAIN: begin
-          if (offer_ready && hdr_good_i) state_d = LS_OFFER;
+          if (offer_ready && hdr_good_i && timing_lock_i) state_d = LS_OFFER;
         end
         LS_OFFER: begin
           if (load) state_d = LS_DATA;
@@ -158,16 +162,21 @@ module qph_link_fsm (
     end
   end
 
-  assign train_start = auto_start_i && state_q != LS_TRAIN && state_d == LS_TRAIN;
+  // Train again once timing locks, because the partner's S2 pilots are what
+  // lock the loop and training before that adapts on a moving phase
+  assign lock_rise   = timing_lock_i && !timing_lock_q;
+  assign train_start = auto_start_i && state_d == LS_TRAIN && (state_q != LS_TRAIN || lock_rise);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= LS_S1_ONLY;
-      auto_q   <= 1'b0;
-      blocks_q <= '0;
+      state_q       <= LS_S1_ONLY;
+      auto_q        <= 1'b0;
+      blocks_q      <= '0;
+      timing_lock_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      auto_q  <= auto_start_i;
+      state_q       <= state_d;
+      auto_q        <= auto_start_i;
+      timing_lock_q <= timing_lock_i;
       if (state_d != state_q || (state_q == LS_DATA && link_up_i)) begin
         blocks_q <= '0;
       end else if (blk_start_i && blocks_q != '1) begin
@@ -290,6 +299,7 @@ module qph_link_fsm (
 
   assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
   assign dd_enable_o = state_q == LS_DATA;
+  assign acq_restart_o = relink;
 
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
   assign offer_set_o = offer_set_q;

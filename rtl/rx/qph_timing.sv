@@ -62,16 +62,22 @@ module qph_timing
   typedef logic [PULSE_W-1:0] pulse_t;
   typedef logic signed [LOAD_PHASE_W-1:0] load_phase_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic signed [TED_W:0] shifted_t;
 
   localparam wide_t INTEG_MAX = wide_t'({1'b0, {(INTEG_W - 1) {1'b1}}});
   localparam wide_t INTEG_MIN = -INTEG_MAX - 1;
   localparam wide_t FREQ_MAX = wide_t'({1'b0, {(FREQ_W - 1) {1'b1}}});
   localparam wide_t FREQ_MIN = -FREQ_MAX - 1;
   localparam gear_t LAST_GEAR = gear_t'(TIM_GEARS - 1);
+  localparam shifted_t ERROR_MAX = shifted_t'(2 ** (TED_W - 1) - 1);
 
   // Detectors
   logic pilot_valid;
   ted_t pilot;
+  logic pilot_s2;
+  logic pilot_used;
+  shifted_t shifted;
+  ted_t pilot_error;
   logic dd_valid;
   ted_t dd;
 
@@ -169,8 +175,21 @@ module qph_timing
       .smp_tag_i  (smp_tag_i),
       .lag_i      (main_lag_i),
       .ted_valid_o(pilot_valid),
-      .ted_o      (pilot)
+      .ted_o      (pilot),
+      .ted_s2_o   (pilot_s2)
   );
+
+  // Drop S1 errors unless they are enabled. One S1 a block is 14 times as far
+  // apart as the S2 pilots, so gains set for S2 make an S1-only loop unstable
+  // at full size.
+  assign pilot_used = pilot_valid && (pilot_s2 || cfg_i.pilot_s1);
+
+  // Settle where the pilot-aided error equals TED_OFFSET. The detector zero
+  // lies about 0.3 symbol after the pulse maximum on both fiber channels, where
+  // the equalizer does 2 to 3 dB worse than at the maximum.
+  assign shifted = shifted_t'(pilot) - shifted_t'(cfg_i.ted_offset);
+  assign pilot_error = shifted > ERROR_MAX ? ted_t'(ERROR_MAX) :
+      (shifted < -ERROR_MAX ? ted_t'(-ERROR_MAX) : ted_t'(shifted));
 
   qph_timing_dd u_dd (
       .clk_i      (clk_i),
@@ -224,12 +243,12 @@ module qph_timing
   // before the phase moved.
   assign usable = closed && !load && pulse_q == '0;
 
-  assign pilot_take = usable && pilot_valid && (!dd_enable_i || cfg_i.pilot_in_data);
+  assign pilot_take = usable && pilot_used && (!dd_enable_i || cfg_i.pilot_in_data);
   assign dd_ready = dd_valid || dd_wait_q;
   assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd;
   assign take = pilot_take || (usable && dd_ready);
   assign take_dd = !pilot_take;
-  assign take_value = pilot_take ? pilot : dd_ready_value;
+  assign take_value = pilot_take ? pilot_error : dd_ready_value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +358,7 @@ module qph_timing
 
   // Filter the pilot error magnitude for the lock detector, from the first
   // error after the loop closes
-  assign magnitude = pilot[TED_W-1] ? ted_mag_t'(-pilot) : ted_mag_t'(pilot);
+  assign magnitude = pilot_error[TED_W-1] ? ted_mag_t'(-pilot_error) : ted_mag_t'(pilot_error);
   assign avg_diff  = avg_diff_t'({magnitude, {FILTER_SHIFT{1'b0}}}) - avg_diff_t'(avg_q);
   assign avg_whole = ted_mag_t'(avg_q >> FILTER_SHIFT);
 
@@ -359,8 +378,8 @@ module qph_timing
       above_q  <= '0;
       lock_q   <= 1'b0;
     end else begin
-      check_q <= pilot_valid && usable;
-      if (pilot_valid && usable) begin
+      check_q <= pilot_used && usable;
+      if (pilot_used && usable) begin
         primed_q <= 1'b1;
         if (!primed_q) avg_q <= {magnitude, {FILTER_SHIFT{1'b0}}};
         else avg_q <= avg_t'(avg_diff_t'(avg_q) + (avg_diff >>> FILTER_SHIFT));

@@ -13,7 +13,8 @@ module qph_timing_ted
     input  rx_tag_t   smp_tag_i,
     input  lag_t      lag_i,
     output logic      ted_valid_o,
-    output ted_t      ted_o
+    output ted_t      ted_o,
+    output logic      ted_s2_o
 );
 
   localparam int unsigned SYM_W = $bits(smp_tag_i.sym);
@@ -86,6 +87,7 @@ module qph_timing_ted
   logic take;
   logic out_valid_q;
   ted_t ted_q;
+  logic ted_s2_q;
 
   function automatic energy_t square(adc_word_t sample);
     logic signed [SQUARE_W:0] wide;
@@ -201,11 +203,13 @@ module qph_timing_ted
       steps_q     <= '0;
       out_valid_q <= 1'b0;
       ted_q       <= '0;
+      ted_s2_q    <= 1'b0;
     end else begin
       out_valid_q <= 1'b0;
       if (start) begin
-        busy_q  <= 1'b1;
-        steps_q <= STEP_COUNT_W'(QUOT_W);
+        busy_q   <= 1'b1;
+        steps_q  <= STEP_COUNT_W'(QUOT_W);
+        ted_s2_q <= s2_q;
       end else if (busy_q) begin
         steps_q <= steps_q - 1'b1;
         if (steps_q == STEP_COUNT_W'(1)) begin
@@ -233,6 +237,7 @@ module qph_timing_ted
 
   assign ted_valid_o = out_valid_q;
   assign ted_o       = ted_q;
+  assign ted_s2_o    = ted_s2_q;
 
   `QPH_ASSERT_NEVER(a_pilot_while_busy, clk_i, rst_ni, judged_q && busy_q)
   `QPH_ASSERT_NEVER(a_ted_range, clk_i, rst_ni, ted_valid_o && ted_o == ted_t'(1 << (TED_W - 1)))

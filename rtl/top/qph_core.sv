@@ -173,6 +173,7 @@ module qph_core
   eq_mode_e eq_mode;
   logic eq_train_restart;
   logic timing_dd_enable;
+  logic acq_restart;
   link_tx_t link_tx;
   logic link_fallback;
   logic [7:0] link_quality;
@@ -384,7 +385,7 @@ module qph_core
       .clk_i              (clk_rx_i),
       .rst_ni             (rst_rx_n),
       .adc_i              (adc_i),
-      .restart_i          (1'b0),
+      .restart_i          (acq_restart),
       .thresh_i           (rx_cfg.acq_threshold),
       .main_lag_i         (main_lag),
       .s1_miss_limit_i    (rx_cfg.s1_miss_limit),
@@ -573,10 +574,6 @@ module qph_core
   // Link controller
   assign cw_released = dec_valid && dec_first;
 
-  // Equalizer report and loss-of-lock pulse for the startup machine. qph_eq and
-  // qph_timing do not have these ports yet, so the machine sees an equalizer
-  // that never converges and takes loss of lock from the lock level alone.
-
   qph_link #(
       .CW_PER_SB(CW_PER_SB)
   ) u_link (
@@ -596,6 +593,7 @@ module qph_core
       .train_restart_o      (eq_train_restart),
       .eq_report_i          (eq_report),
       .dd_enable_o          (timing_dd_enable),
+      .acq_restart_o        (acq_restart),
       .force_data_i         (rx_cfg.force_data),
       .auto_start_i         (rx_cfg.auto_start),
       .fallback_enable_i    (rx_cfg.fallback_enable),

@@ -1929,6 +1929,10 @@ module tb_acq_bench
     cfg.unlock_thresh = 13'(3 * TED_ONE / 10);
     cfg.lock_count = 8'd8;
     cfg.unlock_count = 8'd1;
+
+    // Take S1 errors and settle at the detector zero, as the models of the loop do
+    cfg.pilot_s1 = 1'b1;
+    cfg.ted_offset = '0;
     if ($value$plusargs("kp_shift=%d", value))
       for (int g = 0; g < 3; g++) cfg.gear[g].kp = 5'(value);
     if ($value$plusargs("ki_shift=%d", value))

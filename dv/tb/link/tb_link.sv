@@ -129,6 +129,7 @@ module tb_link;
   eq_mode_e eq_mode;
   logic train_restart;
   logic dd_enable;
+  logic acq_restart;
   logic cw_valid;
   logic cw_fail;
   logic [4:0] cw_corrected;
@@ -159,6 +160,7 @@ module tb_link;
       .train_restart_o      (train_restart),
       .eq_report_i          (eq_report),
       .dd_enable_o          (dd_enable),
+      .acq_restart_o        (acq_restart),
       .force_data_i         (force_data),
       .auto_start_i         (auto_start),
       .fallback_enable_i    (fallback_enable),
@@ -246,11 +248,15 @@ module tb_link;
   logic line_valid[Lead];
 
   int dut_restarts = 0;
+  int dut_acq_restarts = 0;
 
   `include "tb_link_machine.svh"
 
   // Count training restarts where the link samples them
   always @(posedge clk) if (rx_rst_n && train_restart) dut_restarts++;
+
+  // Count acquisition restarts, one for every relink
+  always @(posedge clk) if (rx_rst_n && acq_restart) dut_acq_restarts++;
 
   task automatic fail(string msg);
     errors++;

@@ -58,6 +58,8 @@ int x_relinks;
 int x_fallbacks;
 relink_cause_e x_cause;
 int x_restarts;
+bit x_relinked;
+bit x_lock_before;
 int x_count_blocks;
 int x_state_restarted;
 int x_fallback_restarted;
@@ -171,6 +173,7 @@ task automatic relink(relink_cause_e cause);
   if (cause == RELINK_TIMEOUT) timeout_states[x_state] = 1'b1;
   x_cause = cause;
   x_relinks++;
+  x_relinked = 1'b1;
   enter(LS_S1_ONLY);
 endtask
 
@@ -180,14 +183,20 @@ task automatic model_levels();
     enter(force_data ? LS_DATA : LS_S1_ONLY);
     return;
   end
-  if (!timing_lock) relink(RELINK_TIMING);
+  // Train is entered on block timing alone, so timing lock low counts there only as a loss
+  if ((!timing_lock && x_state != LS_TRAIN) || lock_lost) relink(RELINK_TIMING);
   else if (!locked) relink(RELINK_S1);
   else if (x_hdr_run >= hdr_limit()) relink(RELINK_HEADER);
-  if (x_state == LS_S1_ONLY && timing_lock && locked) enter(LS_TRAIN);
-  if (x_state == LS_TRAIN && offer_ready() && x_hdr_good) begin
+
+  // A relink holds the machine in S1-only for the cycle
+  if (x_state == LS_S1_ONLY && locked && !x_relinked) begin
+    enter(LS_TRAIN);
+  end else if (x_state == LS_TRAIN && offer_ready() && x_hdr_good && timing_lock) begin
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
     x_offer_taps = eq_report.offer_taps;
     enter(LS_OFFER);
+  end else if (x_state == LS_TRAIN && timing_lock && !x_lock_before) begin
+    restart_equalizer();
   end
   if (x_fallback == FB_TRAIN && offer_ready()) begin
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
@@ -344,6 +353,8 @@ task automatic check_machine(int b, string where);
     fail($sformatf("block %0d %0s: load %0d seq %0d set %0d, expected %0d %0d %0d", b, where,
                    link_tx.load_valid, link_tx.load_seq, link_tx.load_set, x_loaded, x_load_seq,
                    x_load_set));
+  if (dut_acq_restarts != x_relinks)
+    fail($sformatf("block %0d %0s: %0d acquisition restarts, expected %0d", b, where, dut_acq_restarts, x_relinks));
   if (int'(dut_relinks) != x_relinks || (x_relinks > 0 && dut_cause != x_cause))
     fail($sformatf("block %0d %0s: %0d relinks cause %0d, expected %0d cause %0d", b, where,
                    dut_relinks, dut_cause, x_relinks, x_cause));
@@ -513,6 +524,7 @@ task automatic machine_cycle(int lb, int lp);
   int num;
   m_cycle++;
   cur_block = lb;
+  x_relinked = 1'b0;
   if (m_cycle == 1) begin
     rep_ready_block = s_report_block;
     link_drops = 0;
@@ -521,7 +533,7 @@ task automatic machine_cycle(int lb, int lp);
 
   // Timing lock: absent in block 0 and for 400 cycles where the script drops it
   timing_lock = lb > 0 && !(s_lock[lb] == 0 && lp >= MidPos && lp < MidPos + 400);
-  lock_lost = s_lock[lb] == 0 && lp == MidPos;
+  lock_lost = lb > 0 && s_lock[lb] == 0 && lp == MidPos;
 
   // Equalizer: report an offer some blocks after each restart
   if (s_report_block >= 0 && !eq_report.converged &&
@@ -565,6 +577,7 @@ task automatic machine_cycle(int lb, int lp);
 
   model_levels();
   model_count_blocks();
+  x_lock_before = timing_lock;
 
   if (last_link_up && !link_up) link_drops++;
   last_link_up = link_up;
