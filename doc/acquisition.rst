@@ -101,7 +101,8 @@ in small sub-blocks.
      - ``s1_miss_limit_i`` consecutive misses: back to search,
        ``locked_o`` and ``smp_valid_o`` fall and ``s1_lost_o`` pulses
 
-The confirm window is ``floor(L / 4096) + 8`` samples on either side of the
+The first peak inside the confirm window is taken. The confirm window is
+``floor(L / 4096) + 8`` samples on either side of the
 expected peak, where ``L`` is the block length: 15 samples for
 ``CW_PER_SB`` = 1 and 63 for ``CW_PER_SB`` = 8, which covers 250 ppm. Note
 that the tag is reloaded at the confirming peak, so it can jump by up to the
@@ -112,7 +113,8 @@ below a neighbour, so it counts as a miss exactly like a missing S1. Each miss
 pulses ``s1_miss_o``. A value of 0 in ``s1_miss_limit_i`` acts as 1. After a
 late shift of one sample the search finds the same S1 one cycle after the
 loss and block timing is back one block later. ``restart_i`` returns to search
-at once without a pulse on ``s1_lost_o``. In ``qph_core`` the startup machine
+at once without a pulse on ``s1_lost_o``, and a peak in the next cycle is
+already taken. In ``qph_core`` the startup machine
 pulses ``restart_i`` with every relink, so the timing loop opens and closes
 again on a fresh pair of S1 with a new coarse frequency estimate.
 
@@ -186,7 +188,10 @@ of an S1 hit lands 2 cycles after ``s1_hit_o``. While ``AGC_HOLD`` is set the
 gain word follows the register ``GAIN`` one cycle later. When ``AGC_HOLD`` is
 cleared the loop starts from ``GAIN``, and a step is used only if
 ``AGC_HOLD`` was clear at the unit in the cycle before ``s1_hit_o`` and in the
-two cycles after that one. In reset the gain word is 128.
+two cycles after that one. In reset the gain word is 128. The gain word loads
+``GAIN`` whenever ``AGC_HOLD`` was set in either of the two cycles before, a
+reset cycle counting as set, so it reads ``GAIN`` from the second cycle after
+reset and one cycle after ``AGC_HOLD`` is set.
 
 Pilot-aided timing error detector
 ---------------------------------
@@ -681,6 +686,10 @@ after reset.
      - 11
    * - the output sample tagged S1 symbol ``143 + main_lag_i``
      - ``s1_hit_o``, ``s1_miss_o``, ``s1_lost_o``
+     - 0
+   * - the peak sample at ``smp_o`` (with ``s1_hit_o`` or ``smp_valid_o``
+       rising)
+     - ``peak_o``
      - 0
    * - ``s1_hit_o`` of the confirming S1
      - ``locked_o``, ``coarse_freq_valid_o``
