@@ -109,16 +109,16 @@
         $display("[startup] %0t: %s TIM_STATUS 0x%04h (lock %0d, gear %0d, decision-directed %0d), %0.2f blocks",
                  $realtime, inst_name(inst), timing, timing[0], timing[2:1], timing[3], blocks_since(inst, $realtime));
       last_timing = timing;
+      if (timing[0] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
       sx_read(inst, EXT_LINK_STATUS, value);
       link_status[inst] = value;
       if (value != last) begin
-        $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, locked %0d, partner %0d), %0.2f blocks",
+        $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, LOCKED %0d, partner %0d), %0.2f blocks",
                  $realtime, inst_name(inst), value, value[2:0], value[3], value[4], value[10:8],
                  blocks_since(inst, $realtime));
         state_changes[inst]++;
         if (last != 16'hFFFF && last[3] && !value[3]) link_drops[inst]++;
       end
-      if (value[4] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
       if (value[2:0] == 3'(LS_DATA) && data_seen[inst] < 0.0) data_seen[inst] = $realtime;
       if (value[3] && up_seen[inst] < 0.0) up_seen[inst] = $realtime;
       last = value;
@@ -209,7 +209,7 @@
     real offset = instant - ted_zero[c];
     real error = offset - $floor(offset + 0.5);
     int rx = 1 - c;
-    if (link_status[rx][4]) begin
+    if (lock_seen[rx] >= 0.0) begin
       locked_sq[rx] += error * error;
       locked_count[rx]++;
     end
