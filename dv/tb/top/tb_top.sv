@@ -411,7 +411,6 @@ module tb_top;
   endfunction
 
   `include "tb_top_test_modes.svh"
-  `include "tb_top_startup.svh"
 
   //--------------------------------------------------------------------------
   // Channel with free-running sampling, for the startup cases
@@ -1183,6 +1182,8 @@ module tb_top;
                scoreboard[1].intact);
     end
   endtask
+
+  `include "tb_top_startup.svh"
 
   //--------------------------------------------------------------------------
   // Case

@@ -85,6 +85,7 @@
   int link_drops[2];
   int state_changes[2];
   bit watching;
+  int watchers_running;
 
   for (genvar i = 0; i < 2; i++) begin : g_release
     always @(posedge rst_rx_n[i]) release_time[i] = $realtime;
@@ -103,6 +104,7 @@
     logic [15:0] last = 16'hFFFF;
     logic [15:0] timing;
     logic [15:0] last_timing = 16'hFFFF;
+    watchers_running++;
     while (watching) begin
       sx_read(inst, EXT_TIM_STATUS, timing);
       if (timing != last_timing)
@@ -124,6 +126,7 @@
       last = value;
       #(block_time / 32);
     end
+    watchers_running--;
   endtask
 
   task automatic wait_both_up(output bit up, input real blocks_allowed);
@@ -369,6 +372,7 @@
   // Traffic and final accounting
   //--------------------------------------------------------------------------
   task automatic start_traffic();
+    take_relink_base();
     for (int d = 0; d < 2; d++) scoreboard[d].checking_from = $realtime;
     traffic_on = 1'b1;
     traffic_start = $realtime;
@@ -399,7 +403,7 @@
     int cause;
     int fallbacks;
     watching = 1'b0;
-    #(block_time / 16);
+    wait (watchers_running == 0);
     for (int i = 0; i < 2; i++) begin
       read_relinks(i, relinks, cause);
       read_word(i, EXT_FALLBACK_COUNT, fallbacks);
@@ -435,11 +439,21 @@
     $finish;
   endtask
 
+  int relink_base[2];
+
+  // Relinks counted since the base was taken, 0 for a run from reset
   task automatic expect_no_relink(int inst, string during);
     int relinks;
     int cause;
     read_relinks(inst, relinks, cause);
-    if (relinks != 0) fail($sformatf("%s relinked %0d times %s (last cause %0d)", inst_name(inst), relinks, during, cause));
+    if (relinks != relink_base[inst])
+      fail($sformatf("%s relinked %0d times %s (last cause %0d)", inst_name(inst), relinks - relink_base[inst], during,
+                     cause));
+  endtask
+
+  task automatic take_relink_base();
+    int cause;
+    for (int i = 0; i < 2; i++) read_relinks(i, relink_base[i], cause);
   endtask
 
   //--------------------------------------------------------------------------
@@ -528,7 +542,7 @@
     read_relinks(0, relinks, cause);
     $display("[startup] %0t: A after %0.1f silent blocks: LINK_STATUS 0x%04h, %0d relinks (last cause %0d)", $realtime,
              silence_blocks, link_status[0], relinks, cause);
-    if (relinks == 0) fail("A did not relink while its partner's line was silent");
+    if (relinks == relink_base[0]) fail("A did not relink while its partner's line was silent");
     if (link_status[0][3]) fail("link of A still up at the end of the silence");
     qph_chan_mute(chan[1], 0);
     $display("[startup] %0t: line from B to A back", $realtime);
@@ -667,8 +681,8 @@
     #(event_at * block_time);
     while (!tx_en[1] || !tx_en[0]) @(posedge clk_client[1]);
     tx_half[1] = TX_PERIOD_PS / (1.0 + step_ppm * 1.0e-6) / 2.0;
-    qph_chan_set_ppm(chan[0], tx_ppm[0] - step_ppm);
-    qph_chan_set_ppm(chan[1], step_ppm - tx_ppm[0]);
+    qph_chan_set_ppm(chan[0], ((1.0 + tx_ppm[0] * 1.0e-6) / (1.0 + step_ppm * 1.0e-6) - 1.0) * 1.0e6);
+    qph_chan_set_ppm(chan[1], ((1.0 + step_ppm * 1.0e-6) / (1.0 + tx_ppm[0] * 1.0e-6) - 1.0) * 1.0e6);
     $display("[startup] %0t: tx clock of B steps from %0.1f to %0.1f ppm", $realtime, tx_ppm[1], step_ppm);
     tx_ppm[1] = step_ppm;
     #(traffic_blocks * block_time);
