@@ -205,4 +205,26 @@ Layout and gate-level coverage
 Failing tests
 -------------
 
-No listed case fails on the design as it stands.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cases
+     - Reason
+   * - ``top/apart_4``, ``top/apart_8``, ``top/auto_partner_reset``,
+       ``top/line_silence``, ``top/fallback_channel``, ``top/fallback_snr``,
+       ``top/thp_exchange``, ``top/ppm_step_auto``
+     - With the startup machine running on its own at the shortened size, both
+       ends find S1 and close the timing loop about one block after their
+       reset, but ``TIM_STATUS.LOCK`` never rises, so both stay in S1-only and
+       none of these cases reaches its stimulus.
+       ``LINK_STATUS.LOCKED`` reads 1 meanwhile, although the interface
+       specification describes it as the timing lock.
+   * - ``top/acq_15m_1`` to ``top/acq_15m_4``, ``top/acq_50m_1`` to
+       ``top/acq_50m_4``, ``top/fallback_channel_full``,
+       ``top/throughput_auto_15m``, ``top/throughput_auto_50m``
+     - At full size the assertion ``a_first_while_open`` of ``qph_bch_dec``
+       fires in A or in B about one block after reset (between 696.57 and
+       696.64 µs in every run) and
+       stops the simulation, so the acquisition, tracking and throughput targets
+       are not measured with the loops closed.
