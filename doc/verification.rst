@@ -306,10 +306,11 @@ phase, with their own frequency words and PGA gain words and with the offset
 between the two transmit clocks (see Structure). ``+scenario`` then takes
 over the case after the reset release and the identifier check. The
 testbench sets ``LINK_CTRL.AUTO_START`` only if it reads 0 after reset, and
-loads no coefficient set. It starts each sampling instant 256 symbols behind
-the newest DAC word, so a receiver that has not yet caught the offset never
-samples ahead of the line, and every scenario fails if the channel counted a
-late sample. A watcher reads ``LINK_STATUS`` of each end every 1/32 block.
+loads no coefficient set. At the shortened size it writes the loop gains of
+the acquisition document for that size (``KP`` 5, ``KI`` 10). The cases start
+each sampling instant 256 symbols behind the newest DAC word (``+lead=256``),
+so a receiver that has not yet caught the offset never samples ahead of the
+line, and every scenario fails if the channel counted a late sample. A watcher reads ``LINK_STATUS`` of each end every 1/32 block.
 Block counts are taken from the release of the end's ``rst_rx_n_i`` to the
 first read that shows the state or bit, in blocks of A's transmit clock.
 

@@ -36,45 +36,6 @@
   end
 
   //--------------------------------------------------------------------------
-  // Register access shared by the watchers and the scenario steps
-  //--------------------------------------------------------------------------
-  semaphore station[2];
-
-  initial begin
-    station[0] = new(1);
-    station[1] = new(1);
-  end
-
-  // Start each sampling instant well behind the newest DAC word. A receiver whose
-  // loop has not yet caught the 100 ppm offset drifts 23 symbols a full block,
-  // and an instant ahead of the words pushed would read a line that is not there.
-  localparam real CHANNEL_LEAD = 256.0;
-
-  initial begin
-    wait (chan[0] != 0 && chan[1] != 0);
-    if (scenario != "" && auto_start)
-      for (int c = 0; c < 2; c++) qph_chan_shift(chan[c], -CHANNEL_LEAD);
-  end
-
-  task automatic sx_read(int inst, logic [15:0] addr, output logic [15:0] value);
-    station[inst].get(1);
-    ext_read(inst, addr, value);
-    station[inst].put(1);
-  endtask
-
-  task automatic sx_write(int inst, logic [15:0] addr, logic [15:0] value);
-    station[inst].get(1);
-    ext_write(inst, addr, value);
-    station[inst].put(1);
-  endtask
-
-  task automatic sx_read_burst(int inst, logic [15:0] addr, int count, output logic [15:0] words[$]);
-    station[inst].get(1);
-    ext_read_burst(inst, addr, count, words);
-    station[inst].put(1);
-  endtask
-
-  //--------------------------------------------------------------------------
   // Link state of each end as its registers report it
   //--------------------------------------------------------------------------
   realtime release_time[2];
@@ -106,13 +67,13 @@
     logic [15:0] last_timing = 16'hFFFF;
     watchers_running++;
     while (watching) begin
-      sx_read(inst, EXT_TIM_STATUS, timing);
+      ext_read(inst, EXT_TIM_STATUS, timing);
       if (timing != last_timing)
         $display("[startup] %0t: %s TIM_STATUS 0x%04h (lock %0d, gear %0d, decision-directed %0d), %0.2f blocks",
                  $realtime, inst_name(inst), timing, timing[0], timing[2:1], timing[3], blocks_since(inst, $realtime));
       last_timing = timing;
       if (timing[0] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
-      sx_read(inst, EXT_LINK_STATUS, value);
+      ext_read(inst, EXT_LINK_STATUS, value);
       link_status[inst] = value;
       if (value != last) begin
         $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, LOCKED %0d, partner %0d), %0.2f blocks",
@@ -143,7 +104,7 @@
 
   task automatic read_word(int inst, logic [15:0] addr, output int value);
     logic [15:0] word;
-    sx_read(inst, addr, word);
+    ext_read(inst, addr, word);
     value = int'(word);
   endtask
 
@@ -239,7 +200,7 @@
   // Index of the largest live FFE tap
   task automatic main_tap(int inst, output int index, output int value);
     logic [15:0] words[$];
-    sx_read_burst(inst, EXT_EQ_LIVE_FFE_TAP, 16, words);
+    ext_read_burst(inst, EXT_EQ_LIVE_FFE_TAP, 16, words);
     index = 0;
     value = 0;
     for (int k = 0; k < 16; k++) begin
@@ -306,14 +267,20 @@
   task automatic configure_auto(int inst);
     logic [15:0] value;
     int in = 1 - inst;
-    if (main_lag_write) sx_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
-    if (quality_threshold >= 0) sx_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
-    sx_read(inst, EXT_LINK_CTRL, value);
+    if (main_lag_write) ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
+    if (quality_threshold >= 0) ext_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
+
+    // Take the loop gains that the acquisition document gives for shortened blocks
+    if (cw_per_sb == 1) begin
+      logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
+      ext_write_burst(inst, EXT_TIM_GEAR0, gains);
+    end
+    ext_read(inst, EXT_LINK_CTRL, value);
     if (!value[0]) begin
       $display("[startup] note: %s LINK_CTRL reads 0x%04h after reset, AUTO_START is set over MDIO", inst_name(inst),
                value);
-      sx_write(inst, EXT_LINK_CTRL, value | 16'h0001);
-      sx_read(inst, EXT_LINK_CTRL, value);
+      ext_write(inst, EXT_LINK_CTRL, value | 16'h0001);
+      ext_read(inst, EXT_LINK_CTRL, value);
       if (!value[0]) fail($sformatf("%s LINK_CTRL reads 0x%04h after AUTO_START was written", inst_name(inst), value));
     end
   endtask
@@ -497,14 +464,14 @@
     #(($urandom % 997) * 1.0);
     assert_time = $realtime;
 
-    // Keep the station off B while its management interface is in reset
-    station[1].get(1);
+    // Keep every register access off B while its management interface is in reset
+    ext_lock[1].get(1);
     set_reset(1, "all", 1'b0);
     $display("[startup] %0t: every reset of B asserted", $realtime);
     #(reset_cycles * TX_PERIOD_PS);
     set_reset(1, "all", 1'b1);
     #(4 * CLIENT_PERIOD_PS);
-    station[1].put(1);
+    ext_lock[1].put(1);
     data_seen[1] = -1.0;
     up_seen[1] = -1.0;
     lock_seen[1] = -1.0;
