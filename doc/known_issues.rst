@@ -233,3 +233,20 @@ Failing tests
        when every sample that a decision reads was taken after reset, which is
        sample 129, and the model follows that. A peak on sample 129 or 130 is
        found one block later by the RTL.
+   * - ``top/apart_4``, ``top/apart_8``, ``top/auto_partner_reset``,
+       ``top/silence_b_to_a``, ``top/fallback_channel``, ``top/fallback_snr``,
+       ``top/thp_exchange``, ``top/ppm_step_auto``
+     - With the startup machine running on its own at the shortened size, both
+       ends find S1 and close the timing loop about one block after their
+       reset, but ``TIM_STATUS.LOCK`` never rises, so both stay in S1-only and
+       none of these cases reaches its stimulus.
+       ``LINK_STATUS.LOCKED`` reads 1 meanwhile, although the interface
+       specification describes it as the timing lock.
+   * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
+       ``acq_50m_4``, ``fallback_channel_full``,
+       ``throughput_auto_15m`` and ``throughput_auto_50m``
+     - At full size the assertion ``a_first_while_open`` of ``qph_bch_dec``
+       fires in A or in B about one block after reset (between 696.57 and
+       696.64 µs in every run) and
+       stops the simulation, so the acquisition, tracking and throughput targets
+       are not measured with the loops closed.

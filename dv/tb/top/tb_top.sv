@@ -572,7 +572,6 @@ module tb_top;
   endfunction
 
   `include "tb_top_test_modes.svh"
-  `include "tb_top_startup.svh"
 
   //--------------------------------------------------------------------------
   // Channel with free-running sampling, for the startup cases
@@ -1405,6 +1404,8 @@ module tb_top;
     $display("[tb] receiver %s: frequency word %0.3f ppm, gain word %0d, sampling instant moved %0.3f symbol",
              inst_name(inst), real'($signed(pll_freq[inst])) * 1.0e6 / 4294967296.0, pga_gain[inst], moved);
   endfunction
+
+  `include "tb_top_startup.svh"
 
   //--------------------------------------------------------------------------
   // Case

@@ -36,45 +36,6 @@
   end
 
   //--------------------------------------------------------------------------
-  // Register access shared by the watchers and the scenario steps
-  //--------------------------------------------------------------------------
-  semaphore station[2];
-
-  initial begin
-    station[0] = new(1);
-    station[1] = new(1);
-  end
-
-  // Start each sampling instant well behind the newest DAC word. A receiver whose
-  // loop has not yet caught the 100 ppm offset drifts 23 symbols a full block,
-  // and an instant ahead of the words pushed would read a line that is not there.
-  localparam real CHANNEL_LEAD = 256.0;
-
-  initial begin
-    wait (chan[0] != 0 && chan[1] != 0);
-    if (scenario != "" && auto_start)
-      for (int c = 0; c < 2; c++) qph_chan_shift(chan[c], -CHANNEL_LEAD);
-  end
-
-  task automatic sx_read(int inst, logic [15:0] addr, output logic [15:0] value);
-    station[inst].get(1);
-    ext_read(inst, addr, value);
-    station[inst].put(1);
-  endtask
-
-  task automatic sx_write(int inst, logic [15:0] addr, logic [15:0] value);
-    station[inst].get(1);
-    ext_write(inst, addr, value);
-    station[inst].put(1);
-  endtask
-
-  task automatic sx_read_burst(int inst, logic [15:0] addr, int count, output logic [15:0] words[$]);
-    station[inst].get(1);
-    ext_read_burst(inst, addr, count, words);
-    station[inst].put(1);
-  endtask
-
-  //--------------------------------------------------------------------------
   // Link state of each end as its registers report it
   //--------------------------------------------------------------------------
   realtime release_time[2];
@@ -85,6 +46,7 @@
   int link_drops[2];
   int state_changes[2];
   bit watching;
+  int watchers_running;
 
   for (genvar i = 0; i < 2; i++) begin : g_release
     always @(posedge rst_rx_n[i]) release_time[i] = $realtime;
@@ -103,27 +65,29 @@
     logic [15:0] last = 16'hFFFF;
     logic [15:0] timing;
     logic [15:0] last_timing = 16'hFFFF;
+    watchers_running++;
     while (watching) begin
-      sx_read(inst, EXT_TIM_STATUS, timing);
+      ext_read(inst, EXT_TIM_STATUS, timing);
       if (timing != last_timing)
         $display("[startup] %0t: %s TIM_STATUS 0x%04h (lock %0d, gear %0d, decision-directed %0d), %0.2f blocks",
                  $realtime, inst_name(inst), timing, timing[0], timing[2:1], timing[3], blocks_since(inst, $realtime));
       last_timing = timing;
-      sx_read(inst, EXT_LINK_STATUS, value);
+      if (timing[0] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
+      ext_read(inst, EXT_LINK_STATUS, value);
       link_status[inst] = value;
       if (value != last) begin
-        $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, locked %0d, partner %0d), %0.2f blocks",
+        $display("[startup] %0t: %s LINK_STATUS 0x%04h (state %0d, link up %0d, LOCKED %0d, partner %0d), %0.2f blocks",
                  $realtime, inst_name(inst), value, value[2:0], value[3], value[4], value[10:8],
                  blocks_since(inst, $realtime));
         state_changes[inst]++;
         if (last != 16'hFFFF && last[3] && !value[3]) link_drops[inst]++;
       end
-      if (value[4] && lock_seen[inst] < 0.0) lock_seen[inst] = $realtime;
       if (value[2:0] == 3'(LS_DATA) && data_seen[inst] < 0.0) data_seen[inst] = $realtime;
       if (value[3] && up_seen[inst] < 0.0) up_seen[inst] = $realtime;
       last = value;
       #(block_time / 32);
     end
+    watchers_running--;
   endtask
 
   task automatic wait_both_up(output bit up, input real blocks_allowed);
@@ -140,7 +104,7 @@
 
   task automatic read_word(int inst, logic [15:0] addr, output int value);
     logic [15:0] word;
-    sx_read(inst, addr, word);
+    ext_read(inst, addr, word);
     value = int'(word);
   endtask
 
@@ -209,7 +173,7 @@
     real offset = instant - ted_zero[c];
     real error = offset - $floor(offset + 0.5);
     int rx = 1 - c;
-    if (link_status[rx][4]) begin
+    if (lock_seen[rx] >= 0.0) begin
       locked_sq[rx] += error * error;
       locked_count[rx]++;
     end
@@ -236,7 +200,7 @@
   // Index of the largest live FFE tap
   task automatic main_tap(int inst, output int index, output int value);
     logic [15:0] words[$];
-    sx_read_burst(inst, EXT_EQ_LIVE_FFE_TAP, 16, words);
+    ext_read_burst(inst, EXT_EQ_LIVE_FFE_TAP, 16, words);
     index = 0;
     value = 0;
     for (int k = 0; k < 16; k++) begin
@@ -303,14 +267,20 @@
   task automatic configure_auto(int inst);
     logic [15:0] value;
     int in = 1 - inst;
-    if (main_lag_write) sx_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
-    if (quality_threshold >= 0) sx_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
-    sx_read(inst, EXT_LINK_CTRL, value);
+    if (main_lag_write) ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
+    if (quality_threshold >= 0) ext_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
+
+    // Take the loop gains that the acquisition document gives for shortened blocks
+    if (cw_per_sb == 1) begin
+      logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
+      ext_write_burst(inst, EXT_TIM_GEAR0, gains);
+    end
+    ext_read(inst, EXT_LINK_CTRL, value);
     if (!value[0]) begin
       $display("[startup] note: %s LINK_CTRL reads 0x%04h after reset, AUTO_START is set over MDIO", inst_name(inst),
                value);
-      sx_write(inst, EXT_LINK_CTRL, value | 16'h0001);
-      sx_read(inst, EXT_LINK_CTRL, value);
+      ext_write(inst, EXT_LINK_CTRL, value | 16'h0001);
+      ext_read(inst, EXT_LINK_CTRL, value);
       if (!value[0]) fail($sformatf("%s LINK_CTRL reads 0x%04h after AUTO_START was written", inst_name(inst), value));
     end
   endtask
@@ -369,6 +339,7 @@
   // Traffic and final accounting
   //--------------------------------------------------------------------------
   task automatic start_traffic();
+    take_relink_base();
     for (int d = 0; d < 2; d++) scoreboard[d].checking_from = $realtime;
     traffic_on = 1'b1;
     traffic_start = $realtime;
@@ -399,7 +370,7 @@
     int cause;
     int fallbacks;
     watching = 1'b0;
-    #(block_time / 16);
+    wait (watchers_running == 0);
     for (int i = 0; i < 2; i++) begin
       read_relinks(i, relinks, cause);
       read_word(i, EXT_FALLBACK_COUNT, fallbacks);
@@ -435,11 +406,21 @@
     $finish;
   endtask
 
+  int relink_base[2];
+
+  // Relinks counted since the base was taken, 0 for a run from reset
   task automatic expect_no_relink(int inst, string during);
     int relinks;
     int cause;
     read_relinks(inst, relinks, cause);
-    if (relinks != 0) fail($sformatf("%s relinked %0d times %s (last cause %0d)", inst_name(inst), relinks, during, cause));
+    if (relinks != relink_base[inst])
+      fail($sformatf("%s relinked %0d times %s (last cause %0d)", inst_name(inst), relinks - relink_base[inst], during,
+                     cause));
+  endtask
+
+  task automatic take_relink_base();
+    int cause;
+    for (int i = 0; i < 2; i++) read_relinks(i, relink_base[i], cause);
   endtask
 
   //--------------------------------------------------------------------------
@@ -483,14 +464,14 @@
     #(($urandom % 997) * 1.0);
     assert_time = $realtime;
 
-    // Keep the station off B while its management interface is in reset
-    station[1].get(1);
+    // Keep every register access off B while its management interface is in reset
+    ext_lock[1].get(1);
     set_reset(1, "all", 1'b0);
     $display("[startup] %0t: every reset of B asserted", $realtime);
     #(reset_cycles * TX_PERIOD_PS);
     set_reset(1, "all", 1'b1);
     #(4 * CLIENT_PERIOD_PS);
-    station[1].put(1);
+    ext_lock[1].put(1);
     data_seen[1] = -1.0;
     up_seen[1] = -1.0;
     lock_seen[1] = -1.0;
@@ -528,7 +509,7 @@
     read_relinks(0, relinks, cause);
     $display("[startup] %0t: A after %0.1f silent blocks: LINK_STATUS 0x%04h, %0d relinks (last cause %0d)", $realtime,
              silence_blocks, link_status[0], relinks, cause);
-    if (relinks == 0) fail("A did not relink while its partner's line was silent");
+    if (relinks == relink_base[0]) fail("A did not relink while its partner's line was silent");
     if (link_status[0][3]) fail("link of A still up at the end of the silence");
     qph_chan_mute(chan[1], 0);
     $display("[startup] %0t: line from B to A back", $realtime);
@@ -667,8 +648,8 @@
     #(event_at * block_time);
     while (!tx_en[1] || !tx_en[0]) @(posedge clk_client[1]);
     tx_half[1] = TX_PERIOD_PS / (1.0 + step_ppm * 1.0e-6) / 2.0;
-    qph_chan_set_ppm(chan[0], tx_ppm[0] - step_ppm);
-    qph_chan_set_ppm(chan[1], step_ppm - tx_ppm[0]);
+    qph_chan_set_ppm(chan[0], ((1.0 + tx_ppm[0] * 1.0e-6) / (1.0 + step_ppm * 1.0e-6) - 1.0) * 1.0e6);
+    qph_chan_set_ppm(chan[1], ((1.0 + step_ppm * 1.0e-6) / (1.0 + tx_ppm[0] * 1.0e-6) - 1.0) * 1.0e6);
     $display("[startup] %0t: tx clock of B steps from %0.1f to %0.1f ppm", $realtime, tx_ppm[1], step_ppm);
     tx_ppm[1] = step_ppm;
     #(traffic_blocks * block_time);
