@@ -21,7 +21,8 @@ module qph_axis_tx_bfm (
   qph_frame queue[$];
   qph_frame current;
   int index;
-  int idle_run = 1 << 20;
+  longint cycle;
+  longint line_end;
   int pause_left;
   int stall_run;
   bit hold;
@@ -70,7 +71,14 @@ module qph_axis_tx_bfm (
   always @(posedge clk_i) begin
     bit taken;
     int count;
-    taken = tvalid_o && tready_i;
+    taken = tvalid_o && tready_i && current != null;
+    cycle++;
+
+    // Estimate when the frame leaves the adapter, which paces the next packet as the GMII driver would
+    if (taken && index == PREAMBLE_LEN) begin
+      line_end = cycle > line_end + FRAME_GAP ? cycle : line_end + FRAME_GAP;
+      line_end += current.bytes.size();
+    end
 
     // Complete the beat taken at this edge
     if (taken) begin
@@ -82,7 +90,6 @@ module qph_axis_tx_bfm (
       if (tlast_o) begin
         current.end_time = $realtime;
         current = null;
-        idle_run = 0;
         frames_sent++;
       end
     end else if (tvalid_o) begin
@@ -94,11 +101,10 @@ module qph_axis_tx_bfm (
       current   = null;
       stall_run = 0;
       tvalid_o <= 1'b0;
-      if (idle_run < (1 << 20)) idle_run++;
     end else if (!(tvalid_o && !tready_i)) begin
       // Pick the next packet once the gap beyond the adapter's own 12 bytes has passed
       if (current == null && queue.size() > 0 &&
-          (start_at_next_edge || (!hold && idle_run >= queue[0].gap - FRAME_GAP))) begin
+          (start_at_next_edge || (!hold && cycle >= line_end + queue[0].gap - FRAME_GAP))) begin
         current = queue.pop_front();
         index = PREAMBLE_LEN;
         pause_left = 0;
@@ -124,7 +130,6 @@ module qph_axis_tx_bfm (
         tvalid_o <= 1'b0;
         tlast_o  <= 1'b0;
         tuser_o  <= 1'b0;
-        if (current == null && idle_run < (1 << 20)) idle_run++;
       end
     end
   end
