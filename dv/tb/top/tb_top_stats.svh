@@ -184,7 +184,9 @@
   end
 
 `ifdef QPH_VARIANT_B
-  // Hold tready low while the transmitter or the receiver is in reset and before the first link up
+  // Hold tready low while the transmitter or the receiver is in reset and before the first link up.
+  // The first client cycles after power-up are skipped, as the assertions are, because a
+  // flop whose reset has seen no edge yet keeps its random value.
   bit data_forced[2];
 
   for (genvar i = 0; i < 2; i++) begin : g_ready_check
@@ -197,7 +199,7 @@
       rx_low = rst_rx_n[i] ? 0 : rx_low + 1;
       client_low = rst_client_n[i] ? 0 : client_low + 1;
       if (configured[i]) data_forced[i] = 1'b1;
-      if (s_tready[i] && clocks_on) begin
+      if (s_tready[i] && $realtime > 10.0 * CLIENT_PERIOD_PS) begin
         if (tx_low > 4) fail($sformatf("s_axis_tready of %s high %0d cycles into its tx reset", inst_name(i), tx_low));
         if (rx_low > 4) fail($sformatf("s_axis_tready of %s high %0d cycles into its rx reset", inst_name(i), rx_low));
         if (client_low > 1)
