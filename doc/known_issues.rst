@@ -44,15 +44,15 @@ Features not built or not joined up
        The AGC, the coarse phase and the coarse frequency estimate are not in
        the model, and its floating-point mode has no pass or fail check.
    * - Variant B at the top level
-     - The AXI4-Stream adapters are tested in ``tb_axis`` only. No top-level
-       testbench connects two ``qph_axis_top`` instances, so the throughput
-       target is not measured for variant B, and no top-level case takes the
-       link down under AXI4-Stream traffic or drives the software reset there.
+     - ``tb_top_axis`` runs two ``qph_axis_top`` instances through the channel
+       model (see :doc:`verification`). No case links a variant A instance
+       with a variant B instance, and the variant B cases have no clock step
+       and no THP change.
    * - Client statistics at the top level
-     - The ``stats`` case of ``tb_mgmt`` compares every statistic with the
-       bench's own counts. No top-level case yet compares the client statistics
-       with the frame scoreboards, and the link-quality figure is read at the
-       top level only on a clean channel.
+     - Every top-level case with traffic compares the statistics snapshot with
+       the testbench's port records and scoreboards. The link-quality figure is
+       printed but not checked, and the PRBS statistics are checked only in
+       ``top/prbs_errors``.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
 
@@ -104,8 +104,8 @@ Limits of the design as built
        once the elastic buffer is up, so up to one sub-block of data is lost.
    * - Variant B line drop inside a packet
      - ``tready`` falls when the link goes down or the transmitter is reset, so a
-       packet that is open at that moment ends dry. The ``line_ready`` case of
-       ``tb_axis`` drops the line only between packets.
+       packet that is open at that moment ends dry. ``top_axis/reset_rx`` and
+       ``top_axis/reset_rx_a`` take the link down inside a packet.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
@@ -205,4 +205,19 @@ Layout and gate-level coverage
 Failing tests
 -------------
 
-No listed case fails on the design as it stands.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Failure
+   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
+     - The stream source of B shares the client reset and drops ``tvalid`` in
+       it, as an AXI4-Stream source must. ``a_s_valid_hold`` of the transmit
+       adapter fails two client cycles after ``rst_client_n_i`` falls, because
+       the adapter's reset arrives later than the input reset.
+   * - ``top_axis/reset_tx``, ``top_axis/reset_sw``
+     - With the random initial state of these seeds, ``a_state_legal`` of the
+       elastic buffer's link (``reset_tx``) and ``a_m_keep_legal`` of the
+       receive adapter (``reset_sw``) fail at power-up, three client edges into
+       the reset and before any traffic.

@@ -33,6 +33,8 @@ testbench from random initial state with assertions on, and
      - unit boundaries against the model
    * - ``top``
      - two instances of ``qph_gmii_top`` through the channel model
+   * - ``top_axis``
+     - two instances of ``qph_axis_top`` through the channel model
 
 Planned cases
 -------------
@@ -123,6 +125,53 @@ their own offsets in ppm.
    * - ``qph_mdio_bfm``
      - ``dv/tb/common_bfm/qph_mdio_bfm.sv``
      - Clause 22 station, one per instance
+   * - ``qph_axis_tx_bfm``, ``qph_axis_rx_bfm``
+     - ``dv/tb/common_bfm/qph_axis_bfm.sv``
+     - AXI4-Stream source and sink of variant B
+   * - client statistics check
+     - ``dv/tb/top/tb_top_stats.svh``
+     - port records, snapshot read and comparison at the end of a case
+
+Variant B
+~~~~~~~~~
+
+The testbench ``tb_top_axis`` in ``dv/tb/top_axis`` is the same source built
+with the define ``QPH_VARIANT_B``. Its file list takes the design from
+``rtl/qph_axis_top.f``, and the define selects the module name, the
+``qph_axis_top`` instances in ``tb_top_pair`` and the stream models in place of
+the GMII models. The stream models keep the instance names and the task
+interface of the GMII models (``push``, ``pending``, ``busy``, ``start_next``,
+``hold``, ``bytes_sent``, ``scoreboard``, ``enable``), so every scenario of
+``tb_top`` runs unchanged. You build and run it with::
+
+   make BUILD=build_top build_top/top_axis/Vtb
+   python3 dv/run_tests.py --build build_top --jobs 2 top_axis
+
+The source sends the frame bytes after the SFD, lane 0 first, with ``tkeep`` on
+the last beat and ``tuser`` on the beat that holds the byte that the GMII
+driver would send with ``tx_er``. After a beat it leaves ``tvalid`` low for 1
+to 7 cycles with a probability of ``+axis_gap_pct`` percent (10 by default,
+``+axis_gap_max`` sets the longest gap), which never lets the transmit adapter
+run dry. The wait before a packet is the frame's gap less the adapter's own
+12 bytes. The source shares the client reset of its instance. In reset it
+drops an open packet and keeps ``tvalid`` low, and it may raise ``tvalid`` at
+the first edge after the release. A packet that the port has not taken for 64
+cycles does not count as busy, so a reset scenario that waits for the end of a
+frame goes on while the beat stays offered.
+
+The sink drives ``tready`` high in ``+axis_ready_pct`` percent of the cycles (60
+by default). It checks the stream rules of the source port (``tvalid`` held and
+the payload stable until taken, ``tkeep`` contiguous and full except on the
+last beat, ``tuser`` only with ``tlast``), puts the preamble and SFD in front of
+each packet and hands it to the frame scoreboard as bad when ``tuser`` is set.
+It drops a partial packet in the client reset of its instance.
+
+For the scenarios ``tx_en`` stands for ``s_axis_tvalid`` and ``rx_dv`` for
+``m_axis_tvalid``. In every case ``s_axis_tready`` must be low from the fifth
+client cycle of a tx or rx reset of its instance, from the second cycle of a
+client reset and before the testbench forces Data for the first time. The first
+10 client periods after power-up are not checked, for the same reason as the
+assertions are held off.
 
 Startup
 ~~~~~~~
@@ -193,6 +242,58 @@ partner sent.
 
 Every case has a cycle watchdog on the transmit clock of A, prints its progress
 once per block, and ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+Client statistics
+~~~~~~~~~~~~~~~~~
+
+Every case that carries traffic ends with a check of the statistics snapshot
+of both instances. The testbench takes the snapshot with
+``STATS_CONTROL.SNAPSHOT`` after the traffic has drained and the counters have
+been read, checks that ``SEQ`` advanced by one, and reads 0x0220 to 0x023E in
+one burst. The expected values come from records that the testbench keeps at
+the ports, following the rules of the register map (Statistics):
+
+.. list-table:: Expected statistics
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Statistic
+     - Expected
+   * - ``STAT_TX_FRAMES``, ``STAT_TX_BYTES``, ``STAT_TX_BAD_FRAMES``
+     - Variant A: runs of ``tx_en`` on the GMII port, their cycles and those
+       with ``tx_er``. Variant B: packets taken on the sink, ``n + 8`` bytes
+       each, bad with ``tuser``. A dry end counts as a bad frame of 9 to
+       ``k + 9`` bytes, ``k`` being the bytes taken when it happened.
+   * - ``STAT_TX_DROPPED``
+     - ``FRAME_DROP``, and 0 in a case without a reset
+   * - ``STAT_RX_FRAMES``, ``STAT_RX_BYTES``, ``STAT_RX_BAD_FRAMES``
+     - Variant A: runs of ``rx_dv``, their cycles and those with ``rx_er``.
+       Variant B: packets delivered on the source, ``n + 8`` bytes, bad with
+       ``tuser``, plus one frame for each pulse of ``rx_packet_drop_o`` and
+       ``rx_frame_empty_o``. A cut packet may have been counted with more bytes
+       and without ``rx_er``.
+   * - ``STAT_RX_DROPPED``, ``STAT_TX_PACKET_DRY``, ``STAT_RX_PACKET_CUT``,
+       ``STAT_RX_FRAME_EMPTY``
+     - pulses of the status outputs (0 in variant A)
+   * - ``STAT_CW_CORRECTED``, ``STAT_CW_FAIL``
+     - between the readings of ``CW_CORRECTED`` and ``CW_FAIL`` before and
+       after the snapshot. ``STAT_CW_CORRECTED`` is 0 on the ideal channel and
+       above 0 with noise.
+   * - ``STAT_PRBS_ERRORS``, ``STAT_PRBS_BITS``
+     - 0
+   * - ``STAT_LINK_QUALITY``
+     - printed, not checked
+
+A frame that overlaps a client or management reset of its instance, widened by
+40 client cycles on each side, may be counted in part or not at all, and a
+frame before a management reset is not counted. After a software reset the
+loss window of the scoreboard takes the place of the reset. In a case without a
+reset the statistics must also equal the scoreboards' own counts: the frames,
+bytes and frames sent with an error by the driver, the frames that the line
+checker decoded from the DAC words, and the frames and bad frames that reached
+the scoreboard of the other direction. A frame received with ``rx_er`` that
+was not sent with an error requires a failed codeword or an elastic-buffer
+fault in the counters.
 
 Resets under traffic
 ~~~~~~~~~~~~~~~~~~~~
@@ -448,6 +549,36 @@ test-long`` and are left out of ``make test``, because each simulates two
 instances for several full blocks: ``latency_full``, ``throughput_15m``,
 ``throughput_50m``, ``ppm_step_full`` and ``ppm_step_full_a``.
 
+The variant B cases in ``dv/tb/top_axis/cases.txt`` take the plusargs of the
+variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` are
+marked ``suite=long``.
+
+.. list-table:: Variant B cases
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Traffic and what it covers
+   * - ``ideal_random``
+     - random frames of 64 to 1,522 bytes on the ideal line, ``tuser`` on 3 % of
+       the packets, clocks apart
+   * - ``short_frames``
+     - 64-byte frames at 125 MHz client clocks on 15 m
+   * - ``small_packets``
+     - packets of 6 to 72 bytes (single beats and partial last beats), sinks
+       ready in 40 % of the cycles
+   * - ``tuser_random``
+     - ``tuser`` on 20 % of the packets both ways at 25.01 dB, beat gaps after
+       30 % of the beats and sinks ready in 30 % of the cycles
+   * - ``b2b_short``
+     - back-to-back 64 and 1,522-byte packets at the shortened size
+   * - ``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
+       ``reset_mgmt``, ``reset_sw``, ``partner_reset``
+     - the resets of the variant A cases in the middle of a packet, with a beat
+       offered in the first cycle after the reset ends
+   * - ``throughput_15m``, ``throughput_50m``
+     - the throughput target of variant A with beat gaps and backpressure
+
 Results
 ~~~~~~~
 
@@ -460,6 +591,62 @@ every reset case (``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
 ``reset_mgmt``, ``reset_sw``, ``partner_reset``) were run again and passed. The
 other cases were not run again after that change, which acts only after a
 codeword fails while the link is up.
+
+Variant B and the statistics check were run under ``dv/run_tests.py`` with one
+job each, on a shared 8-core machine. Every variant A case of ``make test`` was
+run again with the statistics check and passed, and so did ``throughput_15m``
+and ``throughput_50m``. Each of them read every statistic as expected, and in
+the cases without a reset every statistic equalled the scoreboards' counts.
+
+.. list-table:: Results of the variant B cases
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Case
+     - Result
+     - Figures
+   * - ``throughput_15m``
+     - pass
+     - 887 and 828 frames at 0.986 and 0.990 Gb/s offered, all intact,
+       latency 1,923 to 2,190 rx cycles, no dry end
+   * - ``throughput_50m``
+     - pass
+     - 840 and 847 frames at 0.989 and 0.988 Gb/s offered, all intact,
+       latency 1,917 to 2,196 rx cycles (run before the source was paced by
+       the line end of the previous frame)
+   * - ``ideal_random``
+     - pass
+     - 76 and 78 frames, the 3 sent with ``tuser`` delivered with ``tuser``
+   * - ``short_frames``
+     - pass
+     - 373 and 375 frames at 0.543 and 0.546 Gb/s offered, all intact
+   * - ``small_packets``
+     - pass
+     - 455 and 466 packets of 6 to 72 bytes, all intact
+   * - ``tuser_random``
+     - pass
+     - 59 and 54 frames, the 13 and 7 sent with ``tuser`` delivered with
+       ``tuser``, the rest intact at 25.01 dB
+   * - ``b2b_short``
+     - pass
+     - 57 and 59 frames at 0.909 and 0.911 Gb/s offered, all intact
+   * - ``reset_mgmt``
+     - pass
+     - one dry end at each end while the link was down, 25 and 28 frames
+       intact after the loss window
+   * - ``reset_rx``, ``reset_rx_a``
+     - pass
+     - the link went down inside a packet and the packet ended dry (one
+       ``STAT_TX_PACKET_DRY``), 27 and 36, 33 and 31 frames intact after the
+       window (run before the source was paced by the line end)
+   * - ``reset_client``, ``partner_reset``
+     - fail
+     - ``a_s_valid_hold`` two client cycles into the client reset of B (see
+       :doc:`known_issues`)
+   * - ``reset_tx``, ``reset_sw``
+     - fail
+     - an assertion at power-up, 33 to 36 ns, before any traffic (see
+       :doc:`known_issues`)
 
 .. list-table:: Wall-clock times of the top-level cases
    :header-rows: 1

@@ -88,6 +88,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Figure | Target | Measured | Where measured |
 |---|---|---|---|
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 847 and 857 frames, 50 m: 833 and 878 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top/throughput_15m`, `top/throughput_50m` |
+| Variant B: back-to-back 64 and 1,522-byte packets with beat gaps and backpressure, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 887 and 828 frames, 50 m: 840 and 847 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_axis/throughput_15m`, `top_axis/throughput_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles | `make test`, `bch_dec/full_rate_t28` |
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,854 to 2,135 rx cycles | `make test-long`, `top/latency_full`, `top/throughput_15m` |
@@ -129,8 +130,12 @@ The clock-step cases run at full size although they measure no target,
 because the shortened block needs the client clocks matched to its rate and
 would hide the client FIFO's rate adaptation.
 
+The variant B cases in `dv/tb/top_axis` use the same sizes as the variant A
+cases of the same name.
+
 The cases marked `suite=long` (`latency_full`, `throughput_15m`,
-`throughput_50m`, `ppm_step_full`, `ppm_step_full_a`) run only under
+`throughput_50m`, `ppm_step_full`, `ppm_step_full_a`, and
+`top_axis/throughput_15m` and `top_axis/throughput_50m`) run only under
 `make test-long`, because each simulates two instances for several full
 blocks and together they take about 22 minutes of CPU time. On this
 project's 8-core machine they took 6 minutes of wall time with six jobs.
