@@ -611,9 +611,8 @@ the cases without a reset every statistic equalled the scoreboards' counts.
        latency 1,923 to 2,190 rx cycles, no dry end
    * - ``throughput_50m``
      - pass
-     - 840 and 847 frames at 0.989 and 0.988 Gb/s offered, all intact,
-       latency 1,917 to 2,196 rx cycles (run before the source was paced by
-       the line end of the previous frame)
+     - 828 and 827 frames at 0.990 Gb/s offered each way, all intact,
+       latency 1,921 to 2,187 rx cycles, no dry end
    * - ``ideal_random``
      - pass
      - 76 and 78 frames, the 3 sent with ``tuser`` delivered with ``tuser``
@@ -634,11 +633,14 @@ the cases without a reset every statistic equalled the scoreboards' counts.
      - pass
      - one dry end at each end while the link was down, 25 and 28 frames
        intact after the loss window
-   * - ``reset_rx``, ``reset_rx_a``
+   * - ``reset_rx``
      - pass
-     - the link went down inside a packet and the packet ended dry (one
-       ``STAT_TX_PACKET_DRY``), 27 and 36, 33 and 31 frames intact after the
-       window (run before the source was paced by the line end)
+     - the link of B went down inside a packet, which ended dry (one
+       ``STAT_TX_PACKET_DRY``), 31 and 27 frames intact after the window
+   * - ``reset_rx_a``
+     - pass
+     - as ``reset_rx`` for A, 33 and 31 frames intact after the window (run
+       before the source was paced by the line end of the previous frame)
    * - ``reset_client``, ``partner_reset``
      - fail
      - ``a_s_valid_hold`` two client cycles into the client reset of B (see

@@ -88,7 +88,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Figure | Target | Measured | Where measured |
 |---|---|---|---|
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 847 and 857 frames, 50 m: 833 and 878 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top/throughput_15m`, `top/throughput_50m` |
-| Variant B: back-to-back 64 and 1,522-byte packets with beat gaps and backpressure, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 887 and 828 frames, 50 m: 840 and 847 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_axis/throughput_15m`, `top_axis/throughput_50m` |
+| Variant B: back-to-back 64 and 1,522-byte packets with beat gaps and backpressure, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 15 m: 887 and 828 frames, 50 m: 828 and 827 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_axis/throughput_15m`, `top_axis/throughput_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles | `make test`, `bch_dec/full_rate_t28` |
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,854 to 2,135 rx cycles | `make test-long`, `top/latency_full`, `top/throughput_15m` |
