@@ -211,11 +211,13 @@ Failing tests
 
    * - Case
      - Failure
-   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
+   * - ``top_axis/reset_client``
      - The stream source of B shares the client reset and drops ``tvalid`` in
        it, as an AXI4-Stream source must. ``a_s_valid_hold`` of the transmit
        adapter fails two client cycles after ``rst_client_n_i`` falls, because
-       the adapter's reset arrives later than the input reset.
+       the adapter's reset arrives later than the input reset. It fails only
+       when a beat is waiting for ``tready`` at the reset, which
+       ``top_axis/partner_reset`` also hit before the source pacing changed.
    * - ``top_axis/reset_tx``, ``top_axis/reset_sw``
      - With the random initial state of these seeds, ``a_state_legal`` of the
        elastic buffer's link (``reset_tx``) and ``a_m_keep_legal`` of the

@@ -639,9 +639,12 @@ the cases without a reset every statistic equalled the scoreboards' counts.
        ``STAT_TX_PACKET_DRY``), 31 and 27 frames intact after the window
    * - ``reset_rx_a``
      - pass
-     - as ``reset_rx`` for A, 33 and 31 frames intact after the window (run
-       before the source was paced by the line end of the previous frame)
-   * - ``reset_client``, ``partner_reset``
+     - as ``reset_rx`` for A, with a dry end at A
+   * - ``partner_reset``
+     - pass
+     - all resets of B in mid-packet, frames after the window intact (before
+       the source pacing changed it failed as ``reset_client`` does)
+   * - ``reset_client``
      - fail
      - ``a_s_valid_hold`` two client cycles into the client reset of B (see
        :doc:`known_issues`)
