@@ -919,6 +919,92 @@ from the rx snapshot. ``RELINK.S1_MISS``, ``RELINK.HDR_FAIL``, ``LINK_UP_RUN``
 and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
 
 .. list-table:: Startup machine registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0540
+     - ``LINK_CTRL``
+     - 0
+     - ``AUTO_START``
+     - rw
+     - 0x1
+     - Runs the startup machine from S1-only on its own. While 0 the state follows MODE.FORCE_DATA
+   * -
+     -
+     - 1
+     - ``FALLBACK_ENABLE``
+     - rw
+     - 0x1
+     - Lets a low link-quality figure start a fallback in Data
+   * - 0x0541
+     - ``TRAIN_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x10
+     - Receive blocks in Train before a relink (0 never)
+   * - 0x0542
+     - ``OFFER_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x08
+     - Receive blocks in Offer before a relink (0 never)
+   * - 0x0543
+     - ``DATA_TIMEOUT``
+     - 7:0
+     - ``VALUE``
+     - rw
+     - 0x10
+     - Receive blocks in Data without link up before a relink (0 never)
+   * - 0x0548
+     - ``RELINK_COUNT``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Relinks of the startup machine since the management reset (wraps)
+   * - 0x0549
+     - ``FALLBACK_COUNT``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Completed fallbacks since the management reset (wraps)
+   * - 0x054A
+     - ``LINK_MONITOR``
+     - 7:0
+     - ``QUALITY``
+     - ro
+     - 0x00
+     - Own link-quality figure of the last receive block (0 worst; 255 best)
+   * -
+     -
+     - 10:8
+     - ``CAUSE``
+     - ro
+     - 0x0
+     - Cause of the last relink (0 none; 1 timing lock; 2 S1 missing; 3 header failures; 4 partner reset; 5 timeout)
+   * -
+     -
+     - 11
+     - ``FALLBACK``
+     - ro
+     - 0x0
+     - A fallback is in progress
+
+While ``AUTO_START`` is set the machine commits the THP sets that it loads from
+the partner's offers, and these commits show in ``THP_COMMIT`` and
+``TX_STATUS`` like commits over MDIO. Do not commit THP sets over MDIO then,
+because both kinds of commit use the framer's single pending switch.
+
 Equalizer adaptation registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -933,6 +1019,241 @@ registers show the management set in ``EQ_MODE_FIXED`` and bank ``L``
 otherwise.
 
 .. list-table:: Equalizer adaptation registers
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0400
+     - ``EQ_ADAPT``
+     - 0
+     - ``FREEZE``
+     - rw
+     - 0x0
+     - Stops every coefficient update of the adaptation
+   * -
+     -
+     - 1
+     - ``EST_SELECT``
+     - rw
+     - 0x0
+     - Lag in use: 0 MAIN_LAG; 1 the channel estimate once one is valid
+   * -
+     -
+     - 7:4
+     - ``TRAIN_LEAD``
+     - rw
+     - 0x6
+     - Main-tap delay minus the lag in use in the adaptive modes
+   * -
+     -
+     - 11:8
+     - ``EST_SHIFT``
+     - rw
+     - 0x3
+     - First tap of the estimate: at least 2^-EST_SHIFT of the main cursor
+   * - 0x0401
+     - ``EQ_GEAR0``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x6
+     - FFE step of gear 0 is 2^-(14 + FFE_SHIFT)
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x3
+     - Feedback step of gear 0 is 2^-(8 + FB_SHIFT)
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x06
+     - S2 sub-blocks in gear 0 (0 counts as 1)
+   * - 0x0402
+     - ``EQ_GEAR1``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x4
+     - FFE step of gear 1
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x3
+     - Feedback step of gear 1
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x0D
+     - S2 sub-blocks in gear 1
+   * - 0x0403
+     - ``EQ_GEAR2``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x5
+     - FFE step of gear 2
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x4
+     - Feedback step of gear 2
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x0D
+     - S2 sub-blocks in gear 2
+   * - 0x0404
+     - ``EQ_GEAR3``
+     - 3:0
+     - ``FFE_SHIFT``
+     - rw
+     - 0x6
+     - FFE step of gear 3
+   * -
+     -
+     - 7:4
+     - ``FB_SHIFT``
+     - rw
+     - 0x8
+     - Feedback step of gear 3
+   * -
+     -
+     - 15:8
+     - ``LENGTH``
+     - rw
+     - 0x00
+     - Unused because gear 3 is kept
+   * - 0x0405
+     - ``EQ_TRACK``
+     - 3:0
+     - ``SHIFT``
+     - rw
+     - 0x8
+     - FFE step of decision-directed tracking is 2^-(14 + SHIFT)
+   * - 0x0406
+     - ``EQ_CONV_THRESHOLD``
+     - 15:0
+     - ``VALUE``
+     - rw
+     - 0x0150
+     - Block error power below which a block counts towards convergence
+   * - 0x0407
+     - ``EQ_CONV_RUN``
+     - 3:0
+     - ``VALUE``
+     - rw
+     - 0x2
+     - Blocks in a row below the threshold that set converged (0 counts as 1)
+   * - 0x0410
+     - ``EQ_ADAPT_STATUS``
+     - 1:0
+     - ``MODE``
+     - ro
+     - 0x0
+     - Adaptation mode (0 fixed; 1 train; 2 data; 3 fallback)
+   * -
+     -
+     - 3:2
+     - ``GEAR``
+     - ro
+     - 0x0
+     - Current gear
+   * -
+     -
+     - 4
+     - ``CONVERGED``
+     - ro
+     - 0x0
+     - Training has converged
+   * -
+     -
+     - 5
+     - ``OFFER_VALID``
+     - ro
+     - 0x0
+     - An offer is held
+   * -
+     -
+     - 6
+     - ``TRAINING``
+     - ro
+     - 0x0
+     - Training runs (Train or Fallback before the switch) also while FREEZE holds the updates
+   * -
+     -
+     - 7
+     - ``EST_VALID``
+     - ro
+     - 0x0
+     - A channel estimate has been published
+   * -
+     -
+     - 11:8
+     - ``EST_MAIN_LAG``
+     - ro
+     - 0x0
+     - Main-cursor lag of the last estimate
+   * -
+     -
+     - 15:12
+     - ``LAG``
+     - ro
+     - 0x0
+     - Lag in use
+   * - 0x0411
+     - ``EQ_ERR_POWER``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Error power of the last complete block
+   * - 0x0420 to 0x042F
+     - ``EQ_LIVE_FFE_TAP``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - FFE taps serving data (tap 0 at the lowest address)
+   * - 0x0430 to 0x043F
+     - ``EQ_LIVE_FB_TAP``
+     - 13:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Feedback taps serving headers (b1 at the lowest address)
+   * - 0x0440 to 0x044F
+     - ``EQ_EST_TAP``
+     - 15:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Channel estimate G_k >>> 4 (lag 0 at the lowest address)
+   * - 0x0450 to 0x045F
+     - ``EQ_OFFER_TAP``
+     - 13:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Offered feedback set (b1 at the lowest address)
+
 Statistics
 ~~~~~~~~~~
 
@@ -1056,6 +1377,52 @@ bytes accepted whole on the sink therefore adds 1 to ``STAT_TX_FRAMES`` and
 variant A.
 
 .. list-table:: Statistics control
+   :header-rows: 1
+   :widths: 12 20 6 20 6 8 40
+
+   * - Address
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0580
+     - ``STATS_CONTROL``
+     - 0
+     - ``SNAPSHOT``
+     - cmd
+     - 0x0
+     - Latches every statistics counter and figure at once
+   * -
+     -
+     - 15:8
+     - ``SEQ``
+     - ro
+     - 0x00
+     - Number of snapshots taken (wraps)
+   * - 0x0581
+     - ``PRBS_CONTROL``
+     - 0
+     - ``TX_ENABLE``
+     - rw
+     - 0x0
+     - Sends the payload PRBS in place of client data from the next block
+   * -
+     -
+     - 1
+     - ``RX_ENABLE``
+     - rw
+     - 0x0
+     - Checks the received payload against the PRBS
+   * -
+     -
+     - 8
+     - ``RX_LOCKED``
+     - ro
+     - 0x0
+     - The checker holds 31 received bits and checks every bit
+
 Timing loop registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1084,498 +1451,195 @@ three always belong together and are at most about 1 µs old.
      - Access
      - Reset
      - Meaning
-   * - 0x0540
-     - ``LINK_CTRL``
-     - 0
-     - ``AUTO_START``
-     - rw
-     - 1
-     - Runs the startup machine from S1-only on its own. While 0 the state follows ``MODE.FORCE_DATA``
-   * -
-     -
-     - 1
-     - ``FALLBACK_ENABLE``
-     - rw
-     - 1
-     - Lets a low link-quality figure start a fallback in Data
-   * - 0x0541
-     - ``TRAIN_TIMEOUT``
-     - 7:0
-     - ``VALUE``
-     - rw
-     - 0x10
-     - Receive blocks in Train before a relink (0 never)
-   * - 0x0542
-     - ``OFFER_TIMEOUT``
-     - 7:0
-     - ``VALUE``
-     - rw
-     - 0x08
-     - Receive blocks in Offer before a relink (0 never)
-   * - 0x0543
-     - ``DATA_TIMEOUT``
-     - 7:0
-     - ``VALUE``
-     - rw
-     - 0x10
-     - Receive blocks in Data without link up before a relink (0 never)
-   * - 0x0548
-     - ``RELINK_COUNT``
-     - 15:0
-     - ``VALUE``
-     - ro
-     - 0
-     - Relinks since the management reset, wrapping
-   * - 0x0549
-     - ``FALLBACK_COUNT``
-     - 15:0
-     - ``VALUE``
-     - ro
-     - 0
-     - Completed fallbacks since the management reset, wrapping
-   * - 0x054A
-     - ``LINK_MONITOR``
-     - 7:0
-     - ``QUALITY``
-     - ro
-     - 0
-     - Own link-quality figure of the last receive block (0 worst, 255 best)
-   * -
-     -
-     - 10:8
-     - ``CAUSE``
-     - ro
-     - 0
-     - Cause of the last relink (0 none; 1 timing lock; 2 S1 missing; 3 header failures; 4 partner reset; 5 timeout)
-   * -
-     -
-     - 11
-     - ``FALLBACK``
-     - ro
-     - 0
-     - A fallback is in progress
-
-While ``AUTO_START`` is set the machine commits the THP sets that it loads from
-the partner's offers, and these commits show in ``THP_COMMIT`` and
-``TX_STATUS`` like commits over MDIO. Do not commit THP sets over MDIO then,
-because both kinds of commit use the framer's single pending switch.
-     - Description
-   * - 0x0400
-     - ``EQ_ADAPT``
-     - 0
-     - ``FREEZE``
-     - rw
-     - 0
-     - Stops every coefficient update of the adaptation
-   * -
-     -
-     - 1
-     - ``EST_SELECT``
-     - rw
-     - 0
-     - Lag in use for acquisition, timing and the equalizer: 0 ``MAIN_LAG``, 1 the channel estimate once one is valid
-   * -
-     -
-     - 7:4
-     - ``TRAIN_LEAD``
-     - rw
-     - 0x6
-     - Main-tap delay minus the lag in use in the adaptive modes
-   * -
-     -
-     - 11:8
-     - ``EST_SHIFT``
-     - rw
-     - 0x3
-     - First tap of the estimate: at least ``2^-EST_SHIFT`` of the main cursor
-   * - 0x0401
-     - ``EQ_GEAR0``
-     - 3:0
-     - ``FFE_SHIFT``
-     - rw
-     - 0x6
-     - FFE step of gear 0 is ``2^-(14 + FFE_SHIFT)``
-   * -
-     -
-     - 7:4
-     - ``FB_SHIFT``
-     - rw
-     - 0x3
-     - Feedback step of gear 0 is ``2^-(8 + FB_SHIFT)``
-   * -
-     -
-     - 15:8
-     - ``LENGTH``
-     - rw
-     - 0x06
-     - S2 sub-blocks in gear 0 (0 counts as 1)
-   * - 0x0402
-     - ``EQ_GEAR1``
-     - 3:0
-     - ``FFE_SHIFT``
-     - rw
-     - 0x4
-     - As ``EQ_GEAR0`` for gear 1
-   * -
-     -
-     - 7:4
-     - ``FB_SHIFT``
-     - rw
-     - 0x3
-     -
-   * -
-     -
-     - 15:8
-     - ``LENGTH``
-     - rw
-     - 0x0D
-     -
-   * - 0x0403
-     - ``EQ_GEAR2``
-     - 3:0
-     - ``FFE_SHIFT``
-     - rw
-     - 0x5
-     - As ``EQ_GEAR0`` for gear 2
-   * -
-     -
-     - 7:4
-     - ``FB_SHIFT``
-     - rw
-     - 0x4
-     -
-   * -
-     -
-     - 15:8
-     - ``LENGTH``
-     - rw
-     - 0x0D
-     -
-   * - 0x0404
-     - ``EQ_GEAR3``
-     - 3:0
-     - ``FFE_SHIFT``
-     - rw
-     - 0x6
-     - As ``EQ_GEAR0`` for gear 3, which is kept (``LENGTH`` unused)
-   * -
-     -
-     - 7:4
-     - ``FB_SHIFT``
-     - rw
-     - 0x8
-     -
-   * -
-     -
-     - 15:8
-     - ``LENGTH``
-     - rw
-     - 0x00
-     -
-   * - 0x0405
-     - ``EQ_TRACK``
-     - 3:0
-     - ``SHIFT``
-     - rw
-     - 0x8
-     - FFE step of decision-directed tracking is ``2^-(14 + SHIFT)``
-   * - 0x0406
-     - ``EQ_CONV_THRESHOLD``
-     - 15:0
-     - ``VALUE``
-     - rw
-     - 0x0150
-     - Block error power below which a block counts towards convergence
-   * - 0x0407
-     - ``EQ_CONV_RUN``
-     - 3:0
-     - ``VALUE``
-     - rw
-     - 0x2
-     - Blocks in a row below the threshold that set converged (0 counts as 1)
-   * - 0x0410
-     - ``EQ_ADAPT_STATUS``
-     - 1:0
-     - ``MODE``
-     - ro
-     - 0
-     - Adaptation mode (0 fixed, 1 train, 2 data, 3 fallback)
-   * -
-     -
-     - 3:2
    * - 0x0500
      - ``TIM_GEAR0``
      - 4:0
      - ``KP``
      - rw
-     - 8
-     - Proportional shift of gear 0, a unit error is worth 2^(24 - KP) frequency steps
+     - 0x08
+     - Proportional shift of timing loop gear 0 (a unit error moves the frequency word by 2^(24 - KP))
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 13
-     - Integral shift of gear 0
+     - 0x0D
+     - Integral shift of timing loop gear 0
    * - 0x0501
      - ``TIM_GEAR1``
      - 4:0
      - ``KP``
      - rw
-     - 8
-     - Proportional shift of gear 1
+     - 0x08
+     - Proportional shift of timing loop gear 1
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 13
-     - Integral shift of gear 1
+     - 0x0D
+     - Integral shift of timing loop gear 1
    * - 0x0502
      - ``TIM_GEAR2``
      - 4:0
      - ``KP``
      - rw
-     - 8
-     - Proportional shift of gear 2
+     - 0x08
+     - Proportional shift of timing loop gear 2
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 13
-     - Integral shift of gear 2
+     - 0x0D
+     - Integral shift of timing loop gear 2
    * - 0x0503
      - ``TIM_GEAR_LENGTH``
      - 7:0
      - ``GEAR0``
      - rw
-     - 0
+     - 0x00
      - Pilot-aided errors taken in gear 0 (0 skips the gear)
    * -
      -
      - 15:8
      - ``GEAR1``
      - rw
-     - 0
+     - 0x00
      - Pilot-aided errors taken in gear 1 (0 skips the gear)
    * - 0x0504
      - ``TIM_DD_GAIN``
      - 4:0
      - ``KP``
      - rw
-     - 6
-     - Proportional shift for decision-directed errors
+     - 0x06
+     - Proportional shift for decision-directed timing errors
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 13
-     - Integral shift for decision-directed errors
+     - 0x0D
+     - Integral shift for decision-directed timing errors
    * - 0x0505
      - ``TIM_DD``
      - 3:0
      - ``LENGTH``
      - rw
-     - 8
-     - 2^LENGTH symbol pairs per decision-directed error (below 4 acts as 4)
+     - 0x8
+     - 2^LENGTH symbol pairs per decision-directed timing error (below 4 acts as 4)
    * -
      -
      - 12:8
      - ``SHIFT``
      - rw
-     - 10
-     - Right shift of the pair sum
+     - 0x0A
+     - Right shift of the decision-directed pair sum
    * -
      -
      - 14
      - ``PILOT_S1``
      - rw
-     - 0
-     - S1 errors steer the loop and reach the lock detector. S2 errors always do
+     - 0x0
+     - S1 timing errors steer the loop and reach the lock detector (S2 errors always do)
    * -
      -
      - 15
      - ``PILOT_IN_DATA``
      - rw
-     - 1
-     - Pilot-aided errors steer the loop in Data too
+     - 0x1
+     - Pilot-aided timing errors steer the loop in Data too
    * - 0x0506
      - ``TIM_LOCK_THRESH``
      - 12:0
      - ``VALUE``
      - rw
-     - 409
-     - Lock level of the filtered pilot-aided error, 1/4096
+     - 0x0199
+     - Timing lock level of the filtered pilot-aided error (1/4096)
    * - 0x0507
      - ``TIM_UNLOCK_THRESH``
      - 12:0
      - ``VALUE``
      - rw
-     - 1228
-     - Unlock level of the filtered pilot-aided error, 1/4096
+     - 0x04CC
+     - Timing unlock level of the filtered pilot-aided error (1/4096)
    * - 0x0508
      - ``TIM_LOCK_COUNT``
      - 7:0
      - ``LOCK``
      - rw
-     - 8
-     - Consecutive errors below the lock level for lock (0 acts as 1)
+     - 0x08
+     - Consecutive errors below the lock level for timing lock (0 acts as 1)
    * -
      -
      - 15:8
      - ``UNLOCK``
      - rw
-     - 1
-     - Consecutive errors above the unlock level for loss of lock (0 acts as 1)
+     - 0x01
+     - Consecutive errors above the unlock level for loss of timing lock (0 acts as 1)
    * - 0x0509
      - ``TIM_PHASE_LOAD``
      - 5:0
      - ``OFFSET``
      - rw
-     - 9
-     - Detector zero after the pulse maximum, signed, 1/32 symbol
+     - 0x09
+     - Detector zero after the pulse maximum in 1/32 symbol (signed)
    * -
      -
      - 11:8
      - ``LENGTH``
      - rw
-     - 12
+     - 0xC
      - Phase pulse of 2^LENGTH cycles (below 10 acts as 10)
    * -
      -
      - 15
      - ``ENABLE``
      - rw
-     - 0
-     - Load the coarse phase when the loop closes
+     - 0x0
+     - Loads the coarse phase when the timing loop closes
    * - 0x050A
      - ``TIM_STATUS``
      - 0
      - ``LOCK``
      - ro
-     - 0
+     - 0x0
      - Timing lock
    * -
      -
      - 2:1
      - ``GEAR``
      - ro
-     - 0
-     - Current gear
+     - 0x0
+     - Current gear of the timing loop
    * -
      -
-     - 4
-     - ``CONVERGED``
-     - ro
-     - 0
-     - Training has converged
-   * -
-     -
-     - 5
-     - ``OFFER_VALID``
-     - ro
-     - 0
-     - An offer is held
-   * -
-     -
-     - 6
-     - ``TRAINING``
-     - ro
-     - 0
-     - Training runs (Train, or Fallback before the switch), also while ``FREEZE`` holds the updates
-   * -
-     -
-     - 7
-     - ``EST_VALID``
-     - ro
-     - 0
-     - A channel estimate has been published
-   * -
-     -
-     - 11:8
-     - ``EST_MAIN_LAG``
+     - 3
+     - ``DD``
      - ro
      - 0x0
-     - Main-cursor lag of the last estimate
-   * -
-     -
-     - 15:12
-     - ``LAG``
-     - ro
-     - 0x0
-     - Lag in use
-   * - 0x0411
-     - ``EQ_ERR_POWER``
+     - Decision-directed timing detector on
+   * - 0x050B
+     - ``TIM_FREQ_LO``
      - 15:0
      - ``VALUE``
      - ro
      - 0x0000
-     - Error power ``E`` of the last complete block
-   * - 0x0420
-     - ``EQ_LIVE_FFE_TAP``
-     - 15:0
+     - Bits 15:0 of the PLL frequency word
+   * - 0x050C
+     - ``TIM_FREQ_HI``
+     - 7:0
      - ``VALUE``
-     - ro
-     - 0x0000
-     - FFE taps serving data, 16 registers (tap 0 at the lowest address)
-   * - 0x0430
-     - ``EQ_LIVE_FB_TAP``
-     - 13:0
-     - ``VALUE``
-     - ro
-     - 0x0000
-     - Feedback taps serving headers, 16 registers (b1 at the lowest address)
-   * - 0x0440
-     - ``EQ_EST_TAP``
-     - 15:0
-     - ``VALUE``
-     - ro
-     - 0x0000
-     - Channel estimate ``G_k >>> 4``, 16 registers (lag 0 at the lowest address)
-   * - 0x0450
-     - ``EQ_OFFER_TAP``
-     - 13:0
-     - ``VALUE``
-     - ro
-     - 0x0000
-     - Offered feedback set, 16 registers (b1 at the lowest address)
-   * - 0x0580
-     - ``STATS_CONTROL``
-     - 0
-     - ``SNAPSHOT``
-     - cmd
-     - 0
-     - Latches every statistic and figure at once
-   * -
-     -
-     - 15:8
-     - ``SEQ``
      - ro
      - 0x00
-     - Number of snapshots taken, wrapping from 255 to 0
-   * - 0x0581
-     - ``PRBS_CONTROL``
-     - 0
-     - ``TX_ENABLE``
+     - Bits 23:16 of the PLL frequency word
+   * - 0x050D
+     - ``TIM_TED_OFFSET``
+     - 13:0
+     - ``VALUE``
      - rw
-     - 0
-     - Sends the payload PRBS in place of the PCS stream from the next block
-   * -
-     -
-     - 1
-     - ``RX_ENABLE``
-     - rw
-     - 0
-     - Checks the received payload against the PRBS
-   * -
-     -
-     - 8
-     - ``RX_LOCKED``
-     - ro
-     - 0
-     - The checker holds 31 received bits and checks every further bit
+     - 0x399A
+     - Pilot-aided error at which the loop settles (1/4096; signed)
 
 Test modes
 ~~~~~~~~~~
@@ -1637,32 +1701,6 @@ residual error after the level-1 decoder. While the partner sends PRBS, the
 receive PCS decodes it as noise, so the client port shows false carrier and the
 other receive counters move. Both instances of a link can run the test in both
 directions at once.
-     - 3
-     - ``DD``
-     - ro
-     - 0
-     - Decision-directed detector on
-   * - 0x050B
-     - ``TIM_FREQ_LO``
-     - 15:0
-     - ``VALUE``
-     - ro
-     - 0x0
-     - Bits 15:0 of the frequency word
-   * - 0x050C
-     - ``TIM_FREQ_HI``
-     - 7:0
-     - ``VALUE``
-     - ro
-     - 0x0
-     - Bits 23:16 of the frequency word
-   * - 0x050D
-     - ``TIM_TED_OFFSET``
-     - 13:0
-     - ``VALUE``
-     - rw
-     - 0x399A
-     - Pilot-aided error at which the loop settles, signed, 1/4096 (-1638)
 
 Coefficient commits
 -------------------
