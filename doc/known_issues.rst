@@ -54,11 +54,6 @@ Features not built or not joined up
        the model. At the top level only the ``+auto`` runs train. One of them
        reached Data and carried traffic on trained sets (see *Autonomous
        startup*).
-   * - Timing loop model
-     - The C model of the loop has no ``TIM_DD.PILOT_S1`` setting (it always
-       takes S1 errors) and no ``TIM_TED_OFFSET``. The ``acq/model_*`` cases
-       set ``PILOT_S1`` and leave the offset at 0, so the reset values of both
-       fields are exercised only at the top level.
    * - Variant B at the top level
      - ``tb_top_axis`` runs two ``qph_axis_top`` instances through the channel
        model (see :doc:`verification`). No case links a variant A instance
@@ -159,21 +154,23 @@ Missed targets
        No 2-core run has been made. The full-size cases already run under
        ``make test-long`` instead of ``make test``.
    * - Trained sets against the MMSE design
-     - The fixed-point loss against floating point with trained sets meets its
-       target (0.11 dB on 15 m and 0.17 dB on 50 m, see :doc:`model`), but the
-       trained sets leave the slicer about 0.5 dB below the MMSE design at the
-       same channel noise. On 50 m at 25.01 dB the training error power settles
-       near 260 against about 229 for the designed set on the same pilots, and
-       neither 20 blocks of training nor 8 blocks of tracking in Data bring it
-       down (``qph_cli --adapt --profile 50m --snr 25.01:25.01:1
-       --train-blocks 20 --track-blocks 8 --verbose``). The cause has not been
-       found. With trained sets the fixed-point runs had one failed codeword in
-       60,031 at 25.00 dB on 15 m, and with ``--seed 2`` one on 15 m and two on
-       50 m, so ``qph_cli --full --adapt`` reports a failure at the reference
-       operating point. In that mode ``qph_cli`` skips its check that the
-       measured slicer SNR lies within 0.3 dB of the target, because that check
-       calibrates the designed sets, and it scales the convergence threshold
-       with the SNR. The throughput target is measured with designed sets only.
+     - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
+       at the same channel noise (floating point at 25.01 dB: 24.91 dB on
+       15 m and 24.84 dB on 50 m against 25.01 and 25.00 dB for the designed
+       sets, ``qph_cli --adapt``). The gap was about 0.5 dB until the reset
+       gears let the feedback taps lead (:doc:`equalizer`, *Choosing the
+       gears*). The rest comes from slow modes of the LMS, in which FFE taps
+       that see only past symbols and the feedback taps cancel the same
+       post-cursor ISI. With the reset gears no codeword failed in 60,031 at
+       25.00 dB on either channel with seeds 1 and 2, in float and fixed point.
+       The throughput target at the top level is still measured with designed
+       sets only.
+   * - Equalizer convergence within 4 blocks
+     - On 50 m training takes 5 full-size blocks from the restart
+       (``eq/converge_50m``), and on 15 m it takes 4. The reset gears that
+       close most of the gap above cost one block against the earlier 3 and
+       4. The 4-block figure is the design review's estimate for the 16-block
+       acquisition budget, which is not yet measured at the top level.
 
 Layout and gate-level coverage
 ------------------------------

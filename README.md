@@ -4,7 +4,8 @@ Quince-PHY is a full-duplex 1 Gb/s transceiver DSP and PCS for plastic optical
 fiber, written as synthesizable SystemVerilog. It sends PAM16 at 325 MBd with a
 two-level coset code (a shortened BCH code with t = 28 on level 1),
 Tomlinson-Harashima precoding, and pilot-aided timing recovery and
-equalization. The client side is GMII at 125 MHz. The line follows the
+equalization. The client side is GMII (variant A) or 64-bit AXI4-Stream
+(variant B) at 125 MHz. The line follows the
 reference document *1000BASE-RH PHY system simulations* but is a link of its
 own and claims no interoperability with 1000BASE-RH.
 
@@ -95,7 +96,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,852 to 2,133 rx cycles | `make test-long`, `top_full/latency_full`, `top_full/throughput_15m` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, designed sets | at most 0.5 dB | 0.16 dB on 50 m, 0.07 dB on 15 m | `make model`, then `build/model/qph_cli --full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3, sets trained by the model's adaptation in each mode | at most 0.5 dB | 0.17 dB on 50 m, 0.11 dB on 15 m | `make model`, then `build/model/qph_cli --full --adapt --profile 15m --profile 50m --snr 23.5:25.0:0.25` |
-| Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 3 blocks, 50 m: 4 blocks, RTL bit-exact to the model | `make test`, `eq/converge_15m`, `eq/converge_50m` |
+| Equalizer training at 25.01 dB, full-size blocks, from the restart | converged within 4 blocks | 15 m: 4 blocks, 50 m: 5 blocks (missed, see `doc/known_issues.rst`), RTL bit-exact to the model | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Transmit chain against the model | bit-exact | bit-exact at every unit boundary and on every DAC word | `make test`, `txchain/*`, `top/*` |
 | Receive chain against the model | bit-exact | bit-exact at every unit boundary | `make test`, `rxchain/*` |
 | THP loop slack at the slow corner | no negative slack | +1,856 ps after synthesis, +1,481 ps after routing | `make synth SYNTH_TOP=qph_thp`, `make pnr` |
@@ -112,10 +113,15 @@ the three runs in CI. See `doc/implementation.rst`.
 | `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase | bit-exact | bit-exact in every cycle of 14 cases (6.20 million cycles); `acq/model_acq_reset_edge` fails, the RTL detects S1 from sample 131 after reset instead of 129 | `make test`, `acq/model_acq_*` |
 | RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float | `make test`, `model/acq_float`; `qph_cli --acq --cw-per-sb 8` |
 
-The acquisition target (both ends in Data within 16 blocks from reset) is not
-measured yet, because the startup machine does not yet run with an adaptive
-equalizer and a closed timing loop. See
-`doc/known_issues.rst` for everything that is not built or not met.
+The acquisition and tracking targets (both ends in Data within 16 blocks from
+reset, RMS timing error after lock at most 2%) are not yet measured at the top
+level. The startup machine now runs on its own from reset with both timing
+loops and both AGCs closed through the channel model, and at the shortened size
+on 15 m at 25.01 dB (partners 100 ppm apart) both ends reached Data after 10.3
+and 9.3 blocks and carried traffic intact on trained sets, with the link up
+after 16.7 blocks. At full size an assertion of the decoder stops every run
+about one block after reset. See `doc/known_issues.rst` for everything that is
+not built or not met.
 
 ## Test sizes and run time
 
