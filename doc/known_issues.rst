@@ -18,17 +18,15 @@ Features not built or not joined up
    * - Autonomous startup
      - ``LINK_CTRL.AUTO_START`` is 1 after reset and the machine drives the
        equalizer, the timing loop and, on every relink, ``qph_acq``. The
-       ideal-sampling cases clear the bit before they force Data. Two ``+auto``
-       runs have been made with the final loop settings, both at the shortened
-       size on 15 m at 25.01 dB with B 100 ppm fast (seed 11). The second, with
-       ``DATA_TIMEOUT`` at its new reset value of 16, had block timing at 1.2
-       blocks after reset, timing lock at about 5, Offer at 7.3 (A) and 8.5
-       (B), Data at 10.3 (A) and 9.3 (B), and the link up at both ends at
-       16.7, after which one block of traffic passed with every frame intact.
-       The first, with the old value of 8, lost B on the Data timeout at 16.4,
-       because the 64 codewords of ``LINK_UP_RUN`` take 2.3 shortened blocks
-       after the partner's THP switch. No run has been made on 50 m or at the
-       full size, and no ``+auto`` case is in the suite yet.
+       ideal-sampling cases clear the bit before they force Data. The ``+auto``
+       cases of ``dv/tb/top`` start both ends from reset with the loops closed
+       through the channel model. At the shortened size ``top/thp_exchange``
+       passes (both ends in Data 9.1 and 9.0 blocks after reset, link up at
+       15.4), and ``top/apart_4`` reaches Data at both ends but fails on a
+       testbench read (see *Failing tests*). The other ``+auto`` cases fail as
+       listed below. At the shortened size the testbench writes that size's
+       loop gains (``KP`` 5, ``KI`` 10), so those runs are not free of
+       software.
    * - Acquisition and tracking targets at the top level
      - Not measured at the full size, where the targets apply. At the
        shortened size both ends reached Data within 10.3 blocks and the link
@@ -230,21 +228,33 @@ Failing tests
        when every sample that a decision reads was taken after reset, which is
        sample 129, and the model follows that. A peak on sample 129 or 130 is
        found one block later by the RTL.
-   * - ``top/apart_4``, ``top/apart_8``, ``top/auto_partner_reset``,
-       ``top/silence_b_to_a``, ``top/fallback_channel``, ``top/fallback_snr``,
-       ``top/thp_exchange``, ``top/ppm_step_auto``
-     - With the startup machine running on its own at the shortened size, both
-       ends find S1 and close the timing loop about one block after their
-       reset, but ``TIM_STATUS.LOCK`` never rises, so both stay in S1-only and
-       none of these cases reaches its stimulus.
-       ``LINK_STATUS.LOCKED`` reads 1 meanwhile, although the interface
-       specification describes it as the timing lock.
+   * - ``top/apart_4``, ``top/apart_8``
+     - The startup watcher of the testbench reads B over MDIO while B is still
+       held in reset, and B gives no answer, as a port behind a reset must.
+       The startup itself completes: in ``apart_4`` A reached Data 13.2 blocks
+       after its reset and B 9.2 blocks after its own.
+   * - ``top/silence_b_to_a``, ``top/auto_partner_reset``,
+       ``top/ppm_step_auto``
+     - ``a_first_while_open`` of ``qph_bch_dec`` fires when block timing is
+       lost while a codeword is open (see *Block timing lost inside a
+       codeword* above).
+   * - ``top/fallback_snr``
+     - After the SNR drop the fallback loses 78 frames from A to B and 13
+       from B to A and marks others bad.
+   * - ``top/fallback_channel``
+     - ``a_state_legal`` of the link of the client FIFO fires at the first
+       clock edge after the testbench turns assertions on, before any reset is
+       released. It depends on the seed (the random initial state), like
+       ``top_axis/reset_tx`` and ``top_axis/reset_sw`` below. The cause is not
+       found. Either a reset does not reach the link's state before that edge
+       or the testbench turns the assertions on too early.
    * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
        ``acq_50m_4``, ``fallback_channel_full``,
        ``throughput_auto_15m`` and ``throughput_auto_50m``
      - At full size the assertion ``a_first_while_open`` of ``qph_bch_dec``
-       fires in A or in B about one block after reset (between 696.57 and
-       696.64 µs in every run) and
+       fired in A or in B about one block after reset (between 696.57 and
+       696.64 µs in every run) on the design before the last change of the
+       startup machine. These cases have not been run since. The assertion
        stops the simulation, so the acquisition, tracking and throughput targets
        are not measured with the loops closed.
    * - ``top_axis/reset_client``

@@ -115,13 +115,14 @@ the three runs in CI. See `doc/implementation.rst`.
 
 The acquisition and tracking targets (both ends in Data within 16 blocks from
 reset, RMS timing error after lock at most 2%) are not yet measured at the top
-level. The startup machine now runs on its own from reset with both timing
-loops and both AGCs closed through the channel model, and at the shortened size
-on 15 m at 25.01 dB (partners 100 ppm apart) both ends reached Data after 10.3
-and 9.3 blocks and carried traffic intact on trained sets, with the link up
-after 16.7 blocks. At full size an assertion of the decoder stops every run
-about one block after reset. See `doc/known_issues.rst` for everything that is
-not built or not met.
+level, where they apply at full size. The startup machine runs on its own from
+reset with both timing loops and both AGCs closed through the channel model.
+At the shortened size on 15 m, partners 100 ppm apart, `top/thp_exchange`
+(26 dB) has both ends in Data 9.1 and 9.0 blocks after reset and the link up at
+15.4 blocks, then carries traffic through a fallback with a THP exchange, and
+every frame arrives intact or marked bad. At full size an assertion of the
+decoder stopped every run about one block after reset. See
+`doc/known_issues.rst` for everything that is not built or not met.
 
 ## Test sizes and run time
 
