@@ -156,7 +156,10 @@ Verilator build and 254 cases with eight jobs), and the cases alone took
 67 minutes of CPU time. A 2-core machine has not been measured. From those
 figures `make test` with two jobs would take about an hour there, well over
 the 30 minutes that CI is meant to fit in, so the per-landing run needs a
-faster build or a smaller suite (see `doc/known_issues.rst`). `make mutants`
+faster build or a smaller suite (see `doc/known_issues.rst`). Those figures
+were taken when one model held both block sizes of the top-level testbench.
+`make test` now builds only the shortened models of both variants, and no run
+of the whole suite has been timed since. `make mutants`
 builds one model of the unit testbench for each of the 30 rows in
 `dv/mutants/mutants.csv` and runs the row's case on it.
 
