@@ -245,7 +245,7 @@ Failing tests
      - ``a_state_legal`` of the link of the client FIFO fires at the first
        clock edge after the testbench turns assertions on, before any reset is
        released. It depends on the seed (the random initial state), like
-       ``top_axis/reset_tx`` and ``top_axis/reset_sw`` below. The cause is not
+       ``top_axis/reset_client`` and ``top_axis/reset_sw`` below. The cause is not
        found. Either a reset does not reach the link's state before that edge
        or the testbench turns the assertions on too early.
    * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
@@ -257,15 +257,23 @@ Failing tests
        startup machine. These cases have not been run since. The assertion
        stops the simulation, so the acquisition, tracking and throughput targets
        are not measured with the loops closed.
-   * - ``top_axis/reset_client``
+   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
      - The stream source of B shares the client reset and drops ``tvalid`` in
        it, as an AXI4-Stream source must. ``a_s_valid_hold`` of the transmit
        adapter fails two client cycles after ``rst_client_n_i`` falls, because
        the adapter's reset arrives later than the input reset. It fails only
-       when a beat is waiting for ``tready`` at the reset, which
-       ``top_axis/partner_reset`` also hit before the source pacing changed.
-   * - ``top_axis/reset_tx``, ``top_axis/reset_sw``
-     - With the random initial state of these seeds, ``a_state_legal`` of the
-       elastic buffer's link (``reset_tx``) and ``a_m_keep_legal`` of the
-       receive adapter (``reset_sw``) fail at power-up, three client edges into
-       the reset and before any traffic.
+       when a beat is waiting for ``tready`` at the reset. On the merged design
+       ``partner_reset`` fails this way, and ``reset_client`` fails earlier on
+       the power-up assertion of ``top/fallback_channel``.
+   * - ``top_axis/reset_sw``
+     - ``a_m_keep_legal`` of the receive adapter fails at power-up, three
+       client edges into the reset and before any traffic, with the random
+       initial state of this seed (see ``top/fallback_channel``).
+       ``top_axis/reset_tx`` failed the same way on the variant B branch and
+       passes on the merged design.
+   * - ``top_axis/tuser_random``
+     - On the merged design a frame from B to A (249 bytes) is lost at
+       1.40 ms, and at the end ``STAT_RX_BYTES`` and ``STAT_RX_BAD_FRAMES`` of
+       A differ from the scoreboard's counts. The case passed on the variant B
+       branch before the changes of the startup machine were merged. The cause
+       has not been investigated.

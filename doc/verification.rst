@@ -693,6 +693,16 @@ run again with the statistics check and passed, and so did ``throughput_15m``
 and ``throughput_50m``. Each of them read every statistic as expected, and in
 the cases without a reset every statistic equalled the scoreboards' counts.
 
+The table gives the results on the variant B branch, before the changes of
+the startup machine were merged. On the merged design the variant B cases of
+``make test`` were run again with six jobs: ``ideal_random``,
+``short_frames``, ``small_packets``, ``b2b_short``, ``reset_rx``,
+``reset_rx_a``, ``reset_mgmt`` and ``reset_tx`` pass, and ``tuser_random``,
+``partner_reset``, ``reset_client`` and ``reset_sw`` fail (see
+:doc:`known_issues`). The full-size cases were not run on the merged design.
+On the merged design the variant A cases of ``make test`` that existed before
+the startup cases were also run again and passed.
+
 .. list-table:: Results of the variant B cases
    :header-rows: 1
    :widths: 25 15 60
