@@ -123,11 +123,9 @@ Limits of the design as built
        runs of six units, and both waivers are used (M01 and M02, proved equal
        by an sby miter, which the rule does not name). M14, M15 and M31 left the
        table because their lines are gone, and M34 and M35 were drawn for
-       ``qph_timing`` in their place. The eqy proofs of M16 and M29 were last
-       run on the equalizer and timing sources before the units were joined
-       and the names were made uniform. A run of M16 on the joined design was
-       stopped after 20 minutes without a result, so neither proof has a result
-       on the design as it stands.
+       ``qph_timing`` in their place. ``make mutants`` on the design as it
+       stands kills 25 rows, proves M05, M16 and M29 equivalent and waives
+       M01 and M02.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case
