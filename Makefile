@@ -54,8 +54,10 @@ elab:
 	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
 	done
 
-# Verilator models, one per testbench, rebuilt when a folder of their list changes
-TB_DIRS = $(sort $(dir $(shell grep -h '^dv/tb/' dv/tb/$(1)/files.f)))
+# Verilator models, one per testbench, rebuilt when a folder of their list, or
+# of a testbench list that it includes, changes
+TB_LISTS = dv/tb/$(1)/files.f $(shell sed -n 's|^-f \(dv/tb/.*\)|\1|p' dv/tb/$(1)/files.f)
+TB_DIRS = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/tb/[^ ]*\)|\2|p' $(call TB_LISTS,$(1)))))
 
 .SECONDEXPANSION:
 $(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call TB_DIRS,$$*))) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
@@ -76,10 +78,6 @@ $(BUILD)/%/vectors.done: dv/tb/%/gen_vectors.py
 	@python3 $< --out $(BUILD)/$* > $(BUILD)/$*/vectors.log 2>&1 \
 	  || { tail -20 $(BUILD)/$*/vectors.log; exit 1; }
 	@touch $@
-
-# The full-size models are built from the top-level testbench's sources
-$(BUILD)/top_full/Vtb: $(wildcard dv/tb/top/*)
-$(BUILD)/top_axis_full/Vtb: $(wildcard dv/tb/top/* dv/tb/top_axis/*)
 
 # Testbenches with cases in each suite, so that a suite builds only its models
 suite_tbs = $(shell for tb in $(TBS); do \
