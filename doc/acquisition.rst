@@ -58,8 +58,10 @@ gain, and a window that overlaps S1 only partly, or holds only guard zeros and
 noise, stays far below it. A candidate is a peak when its correlation is
 larger than that of the two samples before it and at least that of the two
 samples after it, so the earliest sample wins a tie. The energy and the
-history of the correlator are never cleared. Detection starts 140 samples
-after reset, when every sample that a decision reads was taken after reset.
+history of the correlator are never cleared. Counting the first sample taken
+after reset as sample 0, a sample can be a peak from sample 129 on, because the
+five windows of its decision then hold only samples taken after reset. That
+sample leaves the unit 140 cycles after sample 0.
 
 Through the fiber the correlation traces the channel response, so the peak
 lies on the main cursor. On the 15 m channel the normalized correlation at

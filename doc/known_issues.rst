@@ -219,13 +219,6 @@ Failing tests
 
    * - Case
      - Reason
-   * - ``acq/model_acq_reset_edge``
-     - ``qph_acq`` finds an S1 peak only from sample 131 after reset on,
-       counting the first sample taken after reset as sample 0. The
-       acquisition specification starts detection 140 samples after reset,
-       when every sample that a decision reads was taken after reset, which is
-       sample 129, and the model follows that. A peak on sample 129 or 130 is
-       found one block later by the RTL.
    * - ``top/apart_4``, ``top/apart_8``
      - The startup watcher of the testbench reads B over MDIO while B is still
        held in reset, and B gives no answer, as a port behind a reset must.

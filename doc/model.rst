@@ -192,10 +192,6 @@ the phase load take integer words.
 
 Where the specification leaves a point open, the model reads it as follows.
 
-* Counting the first sample taken after reset as sample 0, a sample can be a
-  peak from sample 129 on, which leaves 140 cycles after sample 0. That is the
-  first sample for which every sample that the decision reads was taken after
-  reset.
 * In confirm the first peak inside the window is taken. When the window
   (``L - W`` to ``L + W`` samples after the first peak) has passed without a
   peak, ``smp_valid_o`` is low from the next sample on, and the search starts

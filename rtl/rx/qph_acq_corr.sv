@@ -38,9 +38,12 @@ module qph_acq_corr
   // History slot of the sample whose peak decision is in peak_q
   localparam int unsigned SMP_TAP = 9;
 
-  // Decide only once every sample of the five windows was taken after reset,
-  // because the history is never cleared
-  localparam logic [FILL_W-1:0] FILL_READY = FILL_W'(PILOT_LEN + 12);
+  // The centre candidate is decided when fill_q reads its sample index plus
+  // DECIDE_LAG, and the earliest window of the five starts PILOT_LEN + 1
+  // samples before it. Decide only once that window starts at sample 0,
+  // because the history is never cleared.
+  localparam int unsigned DECIDE_LAG = 9;
+  localparam logic [FILL_W-1:0] FILL_READY = FILL_W'(PILOT_LEN + 1 + DECIDE_LAG);
 
   typedef logic signed [GROUP4_W-1:0] group4_t;
   typedef logic signed [GROUP16_W-1:0] group16_t;

@@ -24,6 +24,9 @@ module tb_acq_bench
   localparam int LEAD = 64;
   localparam int ACF_SPAN = int'(PILOT_LEN) - 1;
 
+  // First sample after reset whose five correlation windows hold no older sample
+  localparam int FIRST_PEAK = int'(PILOT_LEN) + 1;
+
   // Acquisition ports
   logic              rst_n;
   adc_word_t         adc;
@@ -2086,7 +2089,8 @@ module tb_acq_bench
                detected == target ? "found in the same block" :
                detected == target + BLOCK_LEN ? "found one block later" :
                $sformatf("found at sample %0d", detected - target));
-      check(detected == target || detected == target + BLOCK_LEN, "S1 not found where expected");
+      check(detected == (k >= FIRST_PEAK ? target : target + BLOCK_LEN), $sformatf(
+            "S1 peak %0d samples after the reset, detection starts at %0d", k, FIRST_PEAK));
     end
   endtask
 
