@@ -69,16 +69,6 @@ struct qph_acq {
   double coarse_freq_float;
 };
 
-static int64_t floor_div(int64_t num, int64_t den) {
-  int64_t q = num / den;
-  if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
-  return q;
-}
-
-static int clip(int x, int lo, int hi) { return x < lo ? lo : (x > hi ? hi : x); }
-
-static double clip_float(double x, double lo, double hi) { return x < lo ? lo : (x > hi ? hi : x); }
-
 int qph_acq_window(int cw_per_sb) { return qph_block_len(cw_per_sb) / 4096 + 8; }
 
 int64_t qph_acq_freq_scale(int cw_per_sb) {
@@ -95,9 +85,9 @@ int qph_acq_log16(int64_t x) {
 
 int qph_acq_agc_step(int64_t target_power, int64_t energy) {
   int delta = qph_acq_log16(target_power) - qph_acq_log16(energy);
-  int step = (int)floor_div(3 * (int64_t)delta, 4);
+  int step = (int)qph_floor_div(3 * (int64_t)delta, 4);
   if (step >= -1 && step <= 1) step = 0;
-  return clip(step, -GAIN_STEP_MAX, GAIN_STEP_MAX);
+  return qph_clip(step, -GAIN_STEP_MAX, GAIN_STEP_MAX);
 }
 
 double qph_acq_agc_step_float(double target_power, double energy) {
@@ -105,15 +95,15 @@ double qph_acq_agc_step_float(double target_power, double energy) {
   double lg_energy = energy > 0.0 ? 16.0 * log2(energy) : 0.0;
   double step = 0.75 * (lg_target - lg_energy);
   if (step >= -1.0 && step <= 1.0) step = 0.0;
-  return clip_float(step, -GAIN_STEP_MAX, GAIN_STEP_MAX);
+  return qph_clip_float(step, -GAIN_STEP_MAX, GAIN_STEP_MAX);
 }
 
 int qph_acq_phase(int c, int early, int late) {
-  int r = (int)floor_div((int64_t)c * S1_SIDELOBE, QPH_PILOT_LEN);
+  int r = (int)qph_floor_div((int64_t)c * S1_SIDELOBE, QPH_PILOT_LEN);
   int e = early - r;
   int l = late - r;
   int is_late = l > e;
-  int n = clip(is_late ? l : e, 0, c);
+  int n = qph_clip(is_late ? l : e, 0, c);
   int q = c + n > 0 ? (int)((32 * (int64_t)n) / (c + n)) : 0;
   return is_late ? q : -q;
 }
@@ -123,14 +113,14 @@ double qph_acq_phase_float(int c, int early, int late) {
   double e = early - r;
   double l = late - r;
   int is_late = l > e;
-  double n = clip_float(is_late ? l : e, 0.0, c);
+  double n = qph_clip_float(is_late ? l : e, 0.0, c);
   double q = c + n > 0.0 ? 32.0 * n / (c + n) : 0.0;
   return is_late ? q : -q;
 }
 
 int qph_acq_coarse_freq(int cw_per_sb, int d, int p1, int p2) {
   int64_t spacing = 32 * (int64_t)d + p2 - p1;
-  int64_t word = -floor_div(spacing * qph_acq_freq_scale(cw_per_sb), 256);
+  int64_t word = -qph_floor_div(spacing * qph_acq_freq_scale(cw_per_sb), 256);
   return qph_sat(word, QPH_FREQ_W);
 }
 
@@ -314,8 +304,8 @@ static void update_gain(qph_acq_t *acq) {
     acq->gain = acq->last.gain;
     acq->gain_float = acq->last.gain;
   } else if (acq->agc_due == acq->cycle && !acq->hold_hist[0]) {
-    acq->gain = clip(acq->gain + acq->agc_step, 0, GAIN_MAX);
-    acq->gain_float = clip_float(acq->gain_float + acq->agc_step_float, 0.0, GAIN_MAX);
+    acq->gain = qph_clip(acq->gain + acq->agc_step, 0, GAIN_MAX);
+    acq->gain_float = qph_clip_float(acq->gain_float + acq->agc_step_float, 0.0, GAIN_MAX);
   }
 }
 

@@ -131,6 +131,10 @@ void qph_position(int cw_per_sb, int n, qph_pos_t *pos);
 
 /* Fixed-point helpers */
 int qph_sat(int64_t x, int width);
+int64_t qph_sat64(int64_t x, int width);
+int64_t qph_floor_div(int64_t num, int64_t den);
+int qph_clip(int x, int lo, int hi);
+double qph_clip_float(double x, double lo, double hi);
 int qph_pam2_level(int bit, int amp);
 int qph_wrap(int64_t x, int width);
 int64_t qph_asr(int64_t x, int shift);

@@ -69,20 +69,6 @@ struct qph_timing {
   int64_t falls;
 };
 
-static int64_t sat64(int64_t x, int width) {
-  int64_t hi = ((int64_t)1 << (width - 1)) - 1;
-  int64_t lo = -((int64_t)1 << (width - 1));
-  if (x > hi) return hi;
-  if (x < lo) return lo;
-  return x;
-}
-
-static int64_t floor_div(int64_t num, int64_t den) {
-  int64_t q = num / den;
-  if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
-  return q;
-}
-
 static int tag_follows(const qph_pos_t *tag, const qph_pos_t *prev) {
   return tag->kind == prev->kind && tag->sb_index == prev->sb_index && tag->small_index == prev->small_index &&
          tag->sym == prev->sym + 1;
@@ -248,7 +234,7 @@ static int first_gear(const qph_timing_config_t *cfg) {
   return 2;
 }
 
-static int64_t sat_freq(int64_t x) { return sat64(x, QPH_FREQ_W); }
+static int64_t sat_freq(int64_t x) { return qph_sat64(x, QPH_FREQ_W); }
 
 void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out_t *out) {
   const qph_timing_config_t *cfg = &t->cfg;
@@ -350,11 +336,11 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     t->integ_float = 256.0 * t->freq_float;
   } else {
     if (t->step_valid) {
-      t->integ = sat64(t->integ + t->step, 32);
+      t->integ = qph_sat64(t->integ + t->step, 32);
       t->integ_float += t->step_float;
     }
     if (t->prop_valid) {
-      t->freq = sat_freq(floor_div(integ_before + t->prop_held, 1 << INTEG_F));
+      t->freq = sat_freq(qph_floor_div(integ_before + t->prop_held, 1 << INTEG_F));
       t->freq_float = (integ_before_float + t->prop_held_float) / 256.0;
     }
   }
@@ -366,8 +352,8 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   t->step_valid = take;
   if (take) {
     int64_t g = (int64_t)take_value * ((int64_t)1 << 20);
-    t->prop = floor_div(g, (int64_t)1 << kp);
-    t->step = floor_div(g, (int64_t)1 << ki);
+    t->prop = qph_floor_div(g, (int64_t)1 << kp);
+    t->step = qph_floor_div(g, (int64_t)1 << ki);
     t->prop_float = ldexp(take_float, 20 - kp);
     t->step_float = ldexp(take_float, 20 - ki);
   }
@@ -441,7 +427,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
         t->avg = 4 * mag;
         t->avg_float = 4.0 * mag_float;
       } else {
-        t->avg = t->avg + floor_div(4 * mag - t->avg, 4);
+        t->avg = t->avg + qph_floor_div(4 * mag - t->avg, 4);
         t->avg_float = t->avg_float + (4.0 * mag_float - t->avg_float) / 4.0;
       }
       t->primed = 1;

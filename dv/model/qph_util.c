@@ -56,6 +56,25 @@ int qph_sat(int64_t x, int width) {
   return (int)x;
 }
 
+int64_t qph_sat64(int64_t x, int width) {
+  int64_t hi = ((int64_t)1 << (width - 1)) - 1;
+  int64_t lo = -((int64_t)1 << (width - 1));
+  if (x > hi) return hi;
+  if (x < lo) return lo;
+  return x;
+}
+
+/* Quotient rounded toward minus infinity */
+int64_t qph_floor_div(int64_t num, int64_t den) {
+  int64_t q = num / den;
+  if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
+  return q;
+}
+
+int qph_clip(int x, int lo, int hi) { return x < lo ? lo : (x > hi ? hi : x); }
+
+double qph_clip_float(double x, double lo, double hi) { return x < lo ? lo : (x > hi ? hi : x); }
+
 int qph_wrap(int64_t x, int width) {
   uint64_t mask = ((uint64_t)1 << width) - 1;
   uint64_t u = (uint64_t)x & mask;
