@@ -31,6 +31,7 @@ module qph_timing_ted
   // alone. Noise passes this with a probability near 1e-8.
   localparam int unsigned PRESENCE_SHIFT = $clog2(PILOT_LEN) - 2;
 
+  typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [ERROR_W-1:0] magnitude_t;
   typedef logic [SQUARE_CORR_W-1:0] square_corr_t;
   typedef logic [REM_W-1:0] rem_t;
@@ -89,10 +90,12 @@ module qph_timing_ted
   ted_t ted_q;
   logic ted_s2_q;
 
+  // Truncate the product through an unsigned type. A signed size cast would
+  // read (-256)^2 = 2^16 as negative and sign-extend it into the energy.
   function automatic energy_t square(adc_word_t sample);
     logic signed [SQUARE_W:0] wide;
     wide = (SQUARE_W + 1)'(sample);
-    return ENERGY_W'(SQUARE_W'(wide * wide));
+    return ENERGY_W'(square_t'(wide * wide));
   endfunction
 
   function automatic square_corr_t square_corr(corr_t value);
