@@ -761,11 +761,20 @@ its own detectors. The ``model_`` cases repeat the loop, gear, step, hold,
 reset, loss, phase load and decision-directed cases this way, and add a hold
 with three releases (``model_hold_twice``), a short hold after timing lock
 (``model_loop_rehold``) and 16 pairs an error (``model_dd_only``,
-``model_dd_collide``). Every ``model_`` case but ``model_loop_rehold`` agrees
-with the model in every cycle. That one fails (see :doc:`known_issues`). No
-run has had a pilot-aided and a decision-directed error in the same cycle, or
-an opening of the loop during the phase pulse, so those two rules are
-modelled but not compared.
+``model_dd_collide``). Every ``model_`` case agrees with the model in every
+cycle. No run has had a pilot-aided and a decision-directed error in the same
+cycle, or an opening of the loop during the phase pulse, so those two rules
+are modelled but not compared.
+
+The bench sets ``PILOT_S1`` and a ``TED_OFFSET`` of 0 unless a case gives
+``+pilot_s1`` or ``+ted_offset``, and its own loop reference follows both
+rules. In the ``loop`` cases the timing error is then measured against the
+phase where ``(p(m - 1) - p(m + 1)) / p(m)`` of the channel pulse ``p`` equals
+``TED_OFFSET / 4096``, which neglects the pilot sidelobes. A ``loop`` case with
+``PILOT_S1`` cleared fails if no S1 error reached the closed loop to be
+dropped. The bench counts the pilot errors that the limit of 8191 cuts after
+the offset, and none of the cases below has had one, so that limit is modelled
+but not compared.
 
 With ``+acqmodel=1`` the bench steps the C model of ``qph_acq`` (see
 :doc:`model`) on the unit's own inputs in every cycle, reset cycles included,
@@ -788,8 +797,8 @@ The ``model_acq_`` cases run this way.
    * - ``model_acq_15m_p100``, ``model_acq_15m_m100``, ``model_acq_50m_p100``,
        ``model_acq_50m_m100``
      - closed loop of ``loop`` at +100 and -100 ppm on both fiber channels,
-       random start phase, AGC on from a random gain word, 20 blocks (the
-       first and the last also compare the loop model)
+       random start phase, AGC on from a random gain word, 20 blocks, also
+       compared with the loop model
    * - ``model_acq_acquire``
      - 4 sampling phases on 50 m from random stream positions
    * - ``model_acq_coarse_full``
@@ -811,15 +820,27 @@ The ``model_acq_`` cases run this way.
      - AGC on, ``agc_enable_i`` low for one cycle at -3 to +3 cycles from the
        S1 hit of successive blocks, with the target moved by 6 dB every block
        so that every hit asks for a full step
+   * - ``model_tim_15m_p100``, ``model_tim_15m_m100``, ``model_tim_50m_p100``,
+       ``model_tim_50m_m100``
+     - as ``model_acq_15m_p100`` and the others, with ``PILOT_S1`` cleared on
+       15 m at +100 ppm and on 50 m at -100 ppm, and ``TED_OFFSET`` at -1638,
+       -819, -1638 and -1200, also compared with the loop model
+   * - ``model_tim_late``
+     - 15 m at +100 ppm, ``PILOT_S1`` cleared, ``TED_OFFSET`` at +600
+   * - ``model_tim_full``
+     - 50 m at -100 ppm, ``CW_PER_SB`` = 8, 10 blocks, every loop register at
+       its reset value
 
-Every ``model_acq_`` case but ``model_acq_reset_edge`` agrees with the model
-in every cycle. Together they compare 6.20 million cycles with 133 S1 hits and
-22 coarse estimates. In ``model_acq_agc_hold`` the step is dropped for a hold
-at -1, 0 and +1 and used for a hold at -3 and -2, as the AGC rule says.
-``model_acq_reset_edge`` fails because the RTL finds a peak only from sample
-131 after reset on, where this document gives sample 129 (see
-:doc:`known_issues`). The floating-point mode is checked on its own in a closed
-loop by ``qph_cli --acq`` (``model/acq_float``).
+Every ``model_acq_`` and ``model_tim_`` case agrees with both models in every
+cycle. The ``model_acq_`` cases compare 7.09 million cycles with 142 S1 hits
+and 31 coarse estimates, and the ``model_tim_`` cases 5.26 million cycles
+with 98 S1 hits and 6 coarse estimates. In ``model_acq_reset_edge`` a peak on
+sample 128 after reset is found one block later and a peak on sample 129 in
+the same block, and the bench checks that on its own too. In
+``model_acq_agc_hold`` the step is dropped for a hold at -1, 0 and +1 and used
+for a hold at -3 and -2, as the AGC rule says. The floating-point mode is
+checked on its own in a closed loop by ``qph_cli --acq``
+(``model/acq_float``).
 
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
@@ -866,6 +887,14 @@ loop by ``qph_cli --acq`` (``model/acq_float``).
    * - ``loop_full``
      - 50 m, +100 ppm, ``CW_PER_SB`` = 8: within 0.01 ppm, mean -0.010 and
        rms 0.014 symbol about the mean, 0.017 in all
+   * - ``model_tim_full``
+     - 50 m, -100 ppm, ``CW_PER_SB`` = 8, loop registers at reset (S2 errors
+       only, ``TED_OFFSET`` = -1638): timing lock in block 4, within 0.05 ppm,
+       mean -0.008 and rms 0.018 symbol about the mean from the phase where
+       the detector reads -0.40, 0.019 in all
+   * - ``model_tim_15m_p100``, ``model_tim_50m_p100``
+     - ``TED_OFFSET`` = -1638, S1 errors unused and used: timing lock in
+       blocks 3 and 4, rms 0.016 and 0.015 symbol in all
    * - ``dd_loop_full``
      - 50 m, +100 ppm, ``CW_PER_SB`` = 8, decision-directed detector alone in
        Data from block 6 (``DD_KP`` = 6, ``DD_KI`` = 13): rms timing error

@@ -41,11 +41,6 @@ Features not built or not joined up
        cycles after the second S1 that a receiver sees, on 15 m and 50 m. No
        fix is made yet. The decoder stream needs a rule for a codeword cut by
        the loss of block timing.
-   * - Timing loop rules in the model
-     - ``TIM_DD.PILOT_S1`` and ``TIM_TED_OFFSET`` are not in the C model of the
-       loop. The ``acq`` bench runs with S1 errors on and no offset, which the
-       model follows, so the reset values of both are exercised only at the
-       top level.
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against

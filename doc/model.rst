@@ -221,7 +221,11 @@ registers and ``MAIN_LAG`` in ``qph_timing_config_t``, and
 both detectors, the loop filter, the gears, the phase pulse and the lock
 detector of the acquisition specification, with the latencies of its table,
 so it needs nothing from the RTL but the inputs. The coarse estimates can come
-from the RTL or from the acquisition model.
+from the RTL or from the acquisition model. S1 errors reach the loop and the
+lock detector only with ``pilot_s1`` set, and both take a pilot-aided error
+less ``ted_offset``, limited to 8191 in magnitude (in floating point without
+the limit). The detector outputs themselves are the raw errors of every
+pilot.
 
 In fixed-point mode every value is exact, and the model is compared with the
 RTL bit for bit. In floating-point mode the errors, ``I``, ``F``, the phase
@@ -446,7 +450,7 @@ streams run in fixed-point mode.
    * - ``qph_dpi_dec65_fix(h)``, ``_starts_in_frame(h)``
      - change to the block before (0 none, 1 mark, 2 drop and mark), starts
        counted inside a frame
-   * - ``qph_dpi_timing_create(fixed, cfg[21])``, ``_config(h, cfg[21])``,
+   * - ``qph_dpi_timing_create(fixed, cfg[23])``, ``_config(h, cfg[23])``,
        ``_reset(h)``, ``_cycle(h, in[19], out[8], freq_float)``, ``_free(h)``
      - timing loop, one call per cycle, fields in the order of
        ``qph_model_dpi``
@@ -705,7 +709,9 @@ and the loop's frequency word and the gain word drive the channel. Each run
 takes 16 blocks of the short size (``--cw-per-sb`` and ``--blocks`` change
 that), on 15 m and 50 m at +100 and -100 ppm. Both modes start from the same
 phase, gain, stream position and noise. The real words of the floating-point
-mode are rounded before they reach the channel.
+mode are rounded before they reach the channel. The loop runs with
+``PILOT_S1`` set and ``TED_OFFSET`` at 0, so that it settles at the detector
+zero that the timing error is measured against.
 
 The timing error is measured every 97th sample in the second half of the run,
 as the sampling instant minus the transmit symbol that the sample's tag names

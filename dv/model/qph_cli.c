@@ -493,6 +493,10 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   tim_cfg.lock_thresh = 4096 / 10;
   tim_cfg.unlock_thresh = 3 * 4096 / 10;
   tim_cfg.main_lag = main_lag;
+
+  /* Use S1 errors and settle at the detector zero, which the timing error is measured against */
+  tim_cfg.pilot_s1 = 1;
+  tim_cfg.ted_offset = 0;
   tim = qph_timing_create(&tim_cfg, fixed);
 
   /* Start the stream at a random place in a block */

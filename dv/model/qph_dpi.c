@@ -650,6 +650,8 @@ static void timing_config_from_ints(const int *in, qph_timing_config_t *cfg) {
   cfg->phase_load_length = in[18];
   cfg->phase_offset = in[19];
   cfg->main_lag = in[20];
+  cfg->pilot_s1 = in[21];
+  cfg->ted_offset = in[22];
 }
 
 static void tag_from_ints(const int *in, qph_pos_t *tag) {

@@ -456,6 +456,8 @@ typedef struct {
   int dd_length;
   int dd_shift;
   int pilot_in_data;
+  int pilot_s1;
+  int ted_offset;
   int lock_thresh;
   int unlock_thresh;
   int lock_count;

@@ -27,6 +27,7 @@ struct qph_timing {
   int64_t ted_due[QUEUE_LEN];
   int ted_value[QUEUE_LEN];
   double ted_float[QUEUE_LEN];
+  int ted_s1[QUEUE_LEN];
   int ted_head, ted_count;
   int ted_out;
   double ted_out_float;
@@ -74,20 +75,23 @@ static int tag_follows(const qph_pos_t *tag, const qph_pos_t *prev) {
          tag->sym == prev->sym + 1;
 }
 
+/* Reset values of the timing loop registers */
 void qph_timing_default_config(qph_timing_config_t *cfg) {
   int g;
   memset(cfg, 0, sizeof(*cfg));
   for (g = 0; g < 3; g++) {
     cfg->gear_kp[g] = 8;
-    cfg->gear_ki[g] = 16;
+    cfg->gear_ki[g] = 13;
   }
-  cfg->dd_kp = 8;
-  cfg->dd_ki = 16;
+  cfg->dd_kp = 6;
+  cfg->dd_ki = 13;
   cfg->dd_length = 8;
   cfg->dd_shift = 10;
   cfg->pilot_in_data = 1;
-  cfg->lock_thresh = 256;
-  cfg->unlock_thresh = 1024;
+  cfg->pilot_s1 = 0;
+  cfg->ted_offset = -1638;
+  cfg->lock_thresh = 409;
+  cfg->unlock_thresh = 1228;
   cfg->lock_count = 8;
   cfg->unlock_count = 1;
   cfg->phase_load_length = 12;
@@ -180,6 +184,7 @@ static void ted_sample(qph_timing_t *t, const qph_timing_in_t *in) {
         t->ted_due[slot] = t->cycle + TED_LAT;
         t->ted_value[slot] = value;
         t->ted_float[slot] = value_float;
+        t->ted_s1[slot] = tag->kind == QPH_SB_S1;
         t->ted_count++;
       }
     }
@@ -242,9 +247,9 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   int closing = closed && !t->closed;
   int loading = closing && in->coarse_valid && cfg->phase_load_enable;
   int usable = closed && !loading && t->pulse == 0;
-  int ted_valid = 0, dd_valid = 0;
-  int ted_value = 0, dd_value = 0;
-  double ted_float = 0.0, dd_float = 0.0;
+  int ted_valid = 0, dd_valid = 0, ted_s1 = 0, ted_used;
+  int ted_value = 0, dd_value = 0, pilot_error;
+  double ted_float = 0.0, dd_float = 0.0, pilot_error_float;
   int pilot_take, dd_ready, take;
   int take_value = 0;
   double take_float = 0.0;
@@ -258,6 +263,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     ted_valid = 1;
     ted_value = t->ted_value[t->ted_head];
     ted_float = t->ted_float[t->ted_head];
+    ted_s1 = t->ted_s1[t->ted_head];
     t->ted_head = (t->ted_head + 1) % QUEUE_LEN;
     t->ted_count--;
     t->ted_out = ted_value;
@@ -291,13 +297,18 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     out->freq_float = t->freq_float;
   }
 
+  /* Pilot error in use, measured from the offset */
+  ted_used = ted_valid && (!ted_s1 || cfg->pilot_s1);
+  pilot_error = qph_clip(ted_value - cfg->ted_offset, -TED_MAX, TED_MAX);
+  pilot_error_float = ted_float - cfg->ted_offset;
+
   /* Pick the error taken in this cycle, a pilot first and a held one next */
-  pilot_take = usable && ted_valid && (!in->dd_enable || cfg->pilot_in_data);
+  pilot_take = usable && ted_used && (!in->dd_enable || cfg->pilot_in_data);
   dd_ready = dd_valid || t->dd_wait;
   take = pilot_take || (usable && dd_ready);
   if (pilot_take) {
-    take_value = ted_value;
-    take_float = ted_float;
+    take_value = pilot_error;
+    take_float = pilot_error_float;
   } else if (t->dd_wait) {
     take_value = t->dd_wait_value;
     take_float = t->dd_wait_float;
@@ -419,10 +430,10 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
         t->above = 0;
       }
     }
-    t->compare = ted_valid && usable;
-    if (ted_valid && usable) {
-      int64_t mag = ted_value < 0 ? -ted_value : ted_value;
-      double mag_float = fabs(ted_float);
+    t->compare = ted_used && usable;
+    if (ted_used && usable) {
+      int64_t mag = pilot_error < 0 ? -pilot_error : pilot_error;
+      double mag_float = fabs(pilot_error_float);
       if (!t->primed) {
         t->avg = 4 * mag;
         t->avg_float = 4.0 * mag_float;

@@ -193,6 +193,8 @@ module tb_acq_bench
 
   // Timing reference
   int          ref_ted_q           [$                 ];
+  bit          ref_s1_q            [$                 ];
+  bit          ted_s1;
   longint      ref_edge_q          [$                 ];
   longint      edges;
   longint      hit_cycle;
@@ -235,6 +237,8 @@ module tb_acq_bench
   bit          model_lock_seen;
   bit          model_lost;
   longint      loop_checks;
+  longint      s1_dropped;
+  longint      errors_clipped;
   longint      lock_falls;
   longint      lost_pulses;
   int          gear_seen;
@@ -477,14 +481,20 @@ module tb_acq_bench
 
   // Phase where h(m - 1) equals h(m + 1) around the main cursor
   function automatic real ted_zero();
+    return ted_point(0.0);
+  endfunction
+
+  // Phase where (h(m - 1) - h(m + 1)) / h(m) reads a level, pilot sidelobes
+  // neglected
+  function automatic real ted_point(real level);
     real low;
     real high;
     real mid;
-    low  = real'(main_lag) - 0.5;
+    low  = real'(main_lag) - (level < 0.0 ? 1.0 : 0.5);
     high = real'(main_lag) + 0.9;
     for (int n = 0; n < 40; n++) begin
       mid = 0.5 * (low + high);
-      if (pulse(mid - 1.0) - pulse(mid + 1.0) < 0.0) low = mid;
+      if (pulse(mid - 1.0) - pulse(mid + 1.0) - level * pulse(mid) < 0.0) low = mid;
       else high = mid;
     end
     return 0.5 * (low + high);
@@ -812,6 +822,7 @@ module tb_acq_bench
         quotient = ((error < 0 ? -error : error) * TED_ONE) / acc_main;
         if (quotient > TED_MAX) quotient = TED_MAX;
         ref_ted_q.push_back(error < 0 ? -int'(quotient) : int'(quotient));
+        ref_s1_q.push_back(tag.kind == SB_S1);
         ref_edge_q.push_back(edges);
       end
     end
@@ -921,19 +932,30 @@ module tb_acq_bench
     int avg_before;
     bit loading;
     bit usable;
+    bit pilot_used;
+    int pilot_error;
     closed = tim_locked && !loop_hold;
     closing = closed && !model_closed;
     seed_word = coarse_valid ? int'(coarse_freq) : (model_fresh ? model_coarse : 0);
+
+    // Pilot error in use, S1 only when enabled, measured from the offset
+    pilot_used = ted_valid && (!ted_s1 || cfg.pilot_s1);
+    pilot_error = int'(ted) - int'($signed(cfg.ted_offset));
+    if (pilot_error > TED_MAX) pilot_error = TED_MAX;
+    if (pilot_error < -TED_MAX) pilot_error = -TED_MAX;
+    if (closed && ted_valid && ted_s1 && !cfg.pilot_s1) s1_dropped++;
+    if (closed && pilot_used && pilot_error != int'(ted) - int'($signed(cfg.ted_offset)))
+      errors_clipped++;
 
     // Error taken in this cycle, none from the closing with a phase load to
     // the end of the pulse
     loading = closing && coarse_valid && cfg.phase_load_enable;
     usable = closed && !loading && model_pulse == 0;
-    pilot_take = usable && ted_valid && (!dd_enable || cfg.pilot_in_data);
+    pilot_take = usable && pilot_used && (!dd_enable || cfg.pilot_in_data);
     dd_ready = dd_valid || model_wait;
     dd_ready_value = model_wait ? model_wait_value : int'(dd_value);
     take = pilot_take || (usable && dd_ready);
-    take_value = pilot_take ? int'(ted) : dd_ready_value;
+    take_value = pilot_take ? pilot_error : dd_ready_value;
     model_wait = pilot_take && dd_ready;
     if (model_wait) model_wait_value = dd_ready_value;
 
@@ -1032,10 +1054,10 @@ module tb_acq_bench
           model_above = 0;
         end
       end
-      model_check = ted_valid && usable;
-      if (ted_valid && usable) begin
+      model_check = pilot_used && usable;
+      if (pilot_used && usable) begin
         int magnitude;
-        magnitude = ted < 0 ? -int'(ted) : int'(ted);
+        magnitude = pilot_error < 0 ? -pilot_error : pilot_error;
         if (!model_primed) model_avg = 4 * magnitude;
         else model_avg = model_avg + ((4 * magnitude - model_avg) >>> 2);
         model_primed = 1'b1;
@@ -1101,6 +1123,8 @@ module tb_acq_bench
     settings[18] = int'(cfg.phase_load_length);
     settings[19] = int'($signed(cfg.phase_offset));
     settings[20] = int'(main_lag);
+    settings[21] = int'(cfg.pilot_s1);
+    settings[22] = int'($signed(cfg.ted_offset));
   endfunction
 
   function automatic void cmodel_mismatch(string msg);
@@ -1271,6 +1295,7 @@ module tb_acq_bench
       if (acqmodel_on) acqmodel_compare();
       if (!rst_n) begin
         ref_ted_q.delete();
+        ref_s1_q.delete();
         ref_edge_q.delete();
         ref_dd_q.delete();
         ref_dd_edge_q.delete();
@@ -1335,6 +1360,7 @@ module tb_acq_bench
             dd_err_count++;
           end
         end
+        ted_s1 = 1'b0;
         if (ted_valid) begin
           if (ref_ted_q.size() == 0) begin
             fail($sformatf("ted_o %0d without a pilot in the reference", ted));
@@ -1342,6 +1368,7 @@ module tb_acq_bench
             int expected;
             longint delay;
             expected = ref_ted_q.pop_front();
+            ted_s1 = ref_s1_q.pop_front();
             delay = edges - ref_edge_q.pop_front();
             if (delay != TED_LAT) begin
               fail($sformatf(
@@ -1685,10 +1712,13 @@ module tb_acq_bench
     measure_from = step_block > 0 ? step_block + (blocks - step_block) / 2 : blocks / 2;
     check_tags = 1'b0;
     loop_hold = 1'b0;
-    timing_target = ted_zero() - real'(main_lag);
+    timing_target = ted_point(real'($signed(cfg.ted_offset)) / TED_ONE) - real'(main_lag);
     first_pos = first_pos_pick();
     $display("loop: %0.1f ppm, gains 2^-%0d and 2^-%0d, %0d blocks", ppm, cfg.gear[0].kp,
              cfg.gear[0].ki, blocks);
+    $display("  S1 errors %0s, settling at a pilot error of %0d, %0.3f symbol from the zero",
+             cfg.pilot_s1 ? "used" : "unused", int'($signed(cfg.ted_offset)),
+             timing_target + real'(main_lag) - ted_zero());
     begin_run(urand(), ppm, first_pos);
     if (step_block > 0) begin
       run_to(block_start(step_block, first_pos) + 5 * SB_LEN);
@@ -1741,7 +1771,7 @@ module tb_acq_bench
       $display("  frequency word %0.1f, offset %0d (%0.3f ppm off)", freq_mean, ppm_word(ppm),
                (freq_mean - real'(ppm_word(ppm))) / 4294.967296);
       $display(
-          "  sampling %0.4f symbol from the detector zero, rms %0.4f about the mean, %0.4f in all",
+          "  sampling %0.4f symbol from the settling point, rms %0.4f about the mean, %0.4f in all",
           mean_error, rms, $sqrt(timing_sq / real'(timing_count)));
       $display("  mean |ted_o| %0.4f", ted_abs_sum / real'(ted_abs_count));
       check((freq_mean - real'(ppm_word(ppm))) / 4294.967296 < tol_ppm && (real'(ppm_word(ppm
@@ -2174,6 +2204,8 @@ module tb_acq_bench
     if ($value$plusargs("dd_length=%d", value)) cfg.dd_length = 4'(value);
     if ($value$plusargs("dd_shift=%d", value)) cfg.dd_shift = 5'(value);
     if ($value$plusargs("pilot_in_data=%d", value)) cfg.pilot_in_data = value != 0;
+    if ($value$plusargs("pilot_s1=%d", value)) cfg.pilot_s1 = value != 0;
+    if ($value$plusargs("ted_offset=%d", value)) cfg.ted_offset = TIM_TED_W'(value);
     if ($value$plusargs("lock_thresh=%d", value)) cfg.lock_thresh = 13'(value);
     if ($value$plusargs("unlock_thresh=%d", value)) cfg.unlock_thresh = 13'(value);
     if ($value$plusargs("lock_count=%d", value)) cfg.lock_count = 8'(value);
@@ -2260,6 +2292,8 @@ module tb_acq_bench
       agc_rule_check = 1'b1;
       lock_falls = 0;
       lost_pulses = 0;
+      s1_dropped = 0;
+      errors_clipped = 0;
       gear_seen = 0;
       pulse_seen = 1'b0;
       dd_checks = 0;
@@ -2330,6 +2364,10 @@ module tb_acq_bench
       if (chan != 0) qph_chan_free(chan);
       $display("checked %0d samples, %0d tags, %0d peaks, %0d detector outputs, %0d loop cycles",
                smp_checks, tag_checks, phase_checks, ted_checks, loop_checks);
+      $display("closed loop: %0d S1 errors unused, %0d pilot errors limited after the offset",
+               s1_dropped, errors_clipped);
+      if (test_name == "loop" && !cfg.pilot_s1)
+        check(s1_dropped > 0, "no S1 error reached the closed loop to be dropped");
       $display("ran %0d cycles", cycle);
       check(smp_checks > 0 && loop_checks > 0, "nothing checked");
       check(test_name == "silent" || test_name == "coarse" || ted_checks > 0,

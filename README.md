@@ -109,8 +109,9 @@ the three runs in CI. See `doc/implementation.rst`.
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
-| RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
-| `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase | bit-exact | bit-exact in every cycle of 14 cases (6.20 million cycles); `acq/model_acq_reset_edge` fails, the RTL detects S1 from sample 131 after reset instead of 129 | `make test`, `acq/model_acq_*` |
+| RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, 1.9% with the pilot-aided detector and every loop register at reset (S2 errors only, measured from the phase where the detector reads `TED_OFFSET`) at -100 ppm, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full`, `acq/model_tim_full` |
+| `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase, reset next to an S1 | bit-exact | bit-exact in every cycle of 21 cases (12.35 million cycles) | `make test`, `acq/model_acq_*`, `acq/model_tim_*` |
+| `qph_timing` against the C model: frequency word, lock, gear and both detector outputs, 15 m and 50 m, ±100 ppm, random start gain and phase, `PILOT_S1` set and cleared, `TED_OFFSET` of -1638, -1200, -819, 0 and +600 | bit-exact | bit-exact in every cycle of 26 cases (18.57 million cycles, 4,570 pilot errors), one of them at full size with every loop register at reset | `make test`, `acq/model_*` |
 | RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float | `make test`, `model/acq_float`; `qph_cli --acq --cw-per-sb 8` |
 
 The acquisition and tracking targets (both ends in Data within 16 blocks from
