@@ -711,12 +711,15 @@ that), on 15 m and 50 m at +100 and -100 ppm. Both modes start from the same
 phase, gain, stream position and noise. The real words of the floating-point
 mode are rounded before they reach the channel. The loop runs with
 ``PILOT_S1`` set and ``TED_OFFSET`` at 0, so that it settles at the detector
-zero that the timing error is measured against.
+zero. With ``--loop-reset`` it runs with both at their reset values (S2 errors
+only, ``TED_OFFSET`` = -1638).
 
 The timing error is measured every 97th sample in the second half of the run,
 as the sampling instant minus the transmit symbol that the sample's tag names
-minus the detector zero of the channel. A run fails when a mode does any of the
-following:
+minus the settling point of the channel. The settling point is the detector
+zero, or with ``--loop-reset`` the phase where ``(p(m - 1) - p(m + 1)) / p(m)``
+of the channel pulse ``p`` equals ``TED_OFFSET / 4096``, which neglects the
+pilot sidelobes. A run fails when a mode does any of the following:
 
 * has no timing lock by block 6 (block 8 at full size), loses it, or misses an
   S1;
@@ -805,6 +808,60 @@ these runs (18 ppm at ``CW_PER_SB`` = 1 and 1.5 ppm at 8), because the
 two-neighbour phase rule reads the fractional spacing short on the fiber
 channels. The loop removes the rest.
 
+The same runs with ``--loop-reset`` (``acq_float_reset`` at ``CW_PER_SB`` = 1)
+gave the results below, with the same phases, gain words and noise. The rms
+error is measured from the phase where the detector reads -0.40, about 0.3
+symbol before its zero.
+
+.. list-table:: Closed-loop acquisition at the loop reset values, fixed and floating point
+   :header-rows: 1
+
+   * - Run
+     - ``CW_PER_SB``
+     - Timing lock, fixed / float
+     - rms error, fixed / float
+     - Frequency word, fixed / float
+   * - 15 m, +100 ppm
+     - 1
+     - block 4 / 4
+     - 0.0144 / 0.0144
+     - -0.044 / -0.046 ppm
+   * - 15 m, -100 ppm
+     - 1
+     - block 3 / 3
+     - 0.0145 / 0.0145
+     - -0.029 / -0.031 ppm
+   * - 50 m, +100 ppm
+     - 1
+     - block 4 / 4
+     - 0.0158 / 0.0158
+     - -0.026 / -0.026 ppm
+   * - 50 m, -100 ppm
+     - 1
+     - block 3 / 3
+     - 0.0165 / 0.0165
+     - -0.020 / -0.021 ppm
+   * - 15 m, +100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0137 / 0.0138
+     - -0.002 / -0.002 ppm
+   * - 15 m, -100 ppm
+     - 8
+     - block 2 / 2
+     - 0.0144 / 0.0143
+     - 0.004 / 0.003 ppm
+   * - 50 m, +100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0153 / 0.0153
+     - -0.001 / -0.001 ppm
+   * - 50 m, -100 ppm
+     - 8
+     - block 3 / 3
+     - 0.0167 / 0.0169
+     - 0.002 / 0.002 ppm
+
 Self-tests
 ----------
 
@@ -855,6 +912,8 @@ SystemVerilog, from the constants of ``qph_pkg``, or from galois.
      - runs the short ``qph_cli`` table
    * - ``acq_float``
      - runs ``qph_cli --acq``
+   * - ``acq_float_reset``
+     - runs ``qph_cli --acq --loop-reset``
 
 The link cases pass when every frame arrives intact, no codeword fails, and
 every header is valid with the expected fields.

@@ -28,6 +28,7 @@ typedef struct {
   int track_blocks;
   int acq;
   int acq_blocks;
+  int loop_reset;
   int cw_given;
 } options_t;
 
@@ -46,7 +47,8 @@ static void usage(void) {
   printf("usage: qph_cli [--full] [--profile ideal|15m|50m]... [--snr FROM:TO:STEP]\n"
          "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
          "               [--adapt] [--train-blocks N] [--track-blocks N]\n"
-         "       qph_cli --acq [--profile 15m|50m]... [--cw-per-sb N] [--blocks N] [--seed N]\n");
+         "       qph_cli --acq [--profile 15m|50m]... [--cw-per-sb N] [--blocks N] [--seed N]\n"
+         "               [--loop-reset]\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -64,6 +66,8 @@ static int parse(int argc, char **argv, options_t *opt) {
       opt->verbose = 1;
     } else if (!strcmp(arg, "--acq")) {
       opt->acq = 1;
+    } else if (!strcmp(arg, "--loop-reset")) {
+      opt->loop_reset = 1;
     } else if (!strcmp(arg, "--blocks") && value) {
       opt->acq_blocks = atoi(value);
       i++;
@@ -420,12 +424,15 @@ typedef struct {
 } acq_result_t;
 
 /* Phase where h(m - 1) equals h(m + 1) around the main cursor */
-static double ted_zero(int profile, int main_lag) {
-  double low = main_lag - 0.5, high = main_lag + 0.9;
+/* Phase where (p(m - 1) - p(m + 1)) / p(m) of the pulse reads a level, pilot sidelobes neglected */
+static double ted_point(int profile, int main_lag, double level) {
+  double low = main_lag - (level < 0.0 ? 1.0 : 0.5), high = main_lag + 0.9;
   int n;
   for (n = 0; n < 40; n++) {
     double mid = 0.5 * (low + high);
-    if (qph_channel_pulse(profile, mid - 1.0) - qph_channel_pulse(profile, mid + 1.0) < 0.0)
+    if (qph_channel_pulse(profile, mid - 1.0) - qph_channel_pulse(profile, mid + 1.0) -
+            level * qph_channel_pulse(profile, mid) <
+        0.0)
       low = mid;
     else
       high = mid;
@@ -469,7 +476,6 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   res->start_gain = start_gain;
   for (k = 1; k < len; k++)
     if (h[k] > h[main_lag]) main_lag = k;
-  target = ted_zero(profile, main_lag) - main_lag;
 
   /* Transmitter, channel and the two receive units */
   qph_coef_design(h, len, 25.0, &coef);
@@ -494,9 +500,12 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   tim_cfg.unlock_thresh = 3 * 4096 / 10;
   tim_cfg.main_lag = main_lag;
 
-  /* Use S1 errors and settle at the detector zero, which the timing error is measured against */
-  tim_cfg.pilot_s1 = 1;
-  tim_cfg.ted_offset = 0;
+  /* Use S1 errors and settle at the detector zero unless the reset values are asked for */
+  if (!opt->loop_reset) {
+    tim_cfg.pilot_s1 = 1;
+    tim_cfg.ted_offset = 0;
+  }
+  target = ted_point(profile, main_lag, tim_cfg.ted_offset / 4096.0) - main_lag;
   tim = qph_timing_create(&tim_cfg, fixed);
 
   /* Start the stream at a random place in a block */
@@ -600,6 +609,8 @@ static int acq_main(const options_t *opt) {
   qph_rng_seed(rng, opt->seed);
   printf("acquisition and timing loop closed on the channel, %d codewords a data sub-block, %d blocks, 25 dB\n",
          opt->cw_per_sb, opt->acq_blocks);
+  printf("%s\n", opt->loop_reset ? "S2 errors only, settling where the detector reads TED_OFFSET (reset values)"
+                                  : "S1 and S2 errors, settling at the detector zero");
   printf("%-8s %6s %6s %5s | %-5s %6s %5s %6s %6s %9s %9s %8s %8s\n", "channel", "ppm", "phase", "gain", "mode",
          "detect", "lock", "t-lock", "gain", "coarse", "freq ppm", "mean", "rms");
   for (p = 0; p < opt->profile_count; p++) {

@@ -1077,6 +1077,7 @@ module tb_model;
       "galois": test_program({"python3 dv/model/check_bch_galois.py --lib ", BUILD_DIR, "/model/libqph_model.so"});
       "cli": test_program({BUILD_DIR, "/model/qph_cli"});
       "cli_acq": test_program({BUILD_DIR, "/model/qph_cli --acq"});
+      "cli_acq_reset": test_program({BUILD_DIR, "/model/qph_cli --acq --loop-reset"});
       default: check(0, {"unknown test ", test_name});
     endcase
     $display("tb_model: %0d checks, %0d errors", checks, errors);

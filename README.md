@@ -112,7 +112,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, 1.9% with the pilot-aided detector and every loop register at reset (S2 errors only, measured from the phase where the detector reads `TED_OFFSET`) at -100 ppm, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full`, `acq/model_tim_full` |
 | `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase, reset next to an S1 | bit-exact | bit-exact in every cycle of 21 cases (12.35 million cycles) | `make test`, `acq/model_acq_*`, `acq/model_tim_*` |
 | `qph_timing` against the C model: frequency word, lock, gear and both detector outputs, 15 m and 50 m, ±100 ppm, random start gain and phase, `PILOT_S1` set and cleared, `TED_OFFSET` of -1638, -1200, -819, 0 and +600 | bit-exact | bit-exact in every cycle of 26 cases (18.57 million cycles, 4,570 pilot errors), one of them at full size with every loop register at reset | `make test`, `acq/model_*` |
-| RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float | `make test`, `model/acq_float`; `qph_cli --acq --cw-per-sb 8` |
+| RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float; with the loop registers at reset, float 1.44% to 1.65% and 1.38% to 1.69%, fixed point within 0.0002 symbol | `make test`, `model/acq_float`, `model/acq_float_reset`; `qph_cli --acq [--loop-reset] --cw-per-sb 8` |
 
 The acquisition and tracking targets (both ends in Data within 16 blocks from
 reset, RMS timing error after lock at most 2%) are not yet measured at the top
