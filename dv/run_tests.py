@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
@@ -48,6 +49,7 @@ def load_cases(tb):
 
 
 def run_case(build, case):
+    """Run one case, then return its name, verdict, wall-clock and CPU seconds and log."""
     name, args, timeout, _ = case
     tb, case_name = name.split("/", 1)
     model = build / tb / "Vtb"
@@ -55,19 +57,35 @@ def run_case(build, case):
     seed = zlib.crc32(name.encode()) & 0x7FFFFFFF
     cmd = [str(model), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + args
     start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=timeout, text=True)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    log.write_text(" ".join(cmd) + "\n" + output)
-    lines = output.splitlines()
+    timed_out = False
+    with open(log, "w") as out:
+        out.write(" ".join(cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        except OSError as exc:
+            out.write(f"cannot start the model: {exc}\n")
+            return name, False, 0.0, 0.0, log
+
+        # Reap the model with wait4 to get its CPU time
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > timeout:
+                proc.kill()
+                _, status, usage = os.wait4(proc.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.1)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timed_out:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+    code = -1 if timed_out else proc.returncode
+    lines = log.read_text(errors="replace").splitlines()[1:]
     passed = code == 0 and any(PASS_MARK in l for l in lines) \
         and not any(l.startswith(("%Error", "%Fatal")) or "TEST FAILED" in l for l in lines)
-    return name, passed, time.time() - start, log
+    return name, passed, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
 def main():
@@ -88,8 +106,11 @@ def main():
     cases.sort(key=lambda c: -c[2])
     print(f"running {len(cases)} cases on {opts.jobs} jobs", flush=True)
     results = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
+    start = time.time()
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for name, passed, secs, log in pool.map(lambda c: run_case(build, c), cases):
+        for name, passed, secs, cpu, log in pool.map(lambda c: run_case(build, c), cases):
+            cpu_total += cpu
             if name in known:
                 tag = "XPASS" if passed else "XFAIL"
                 results["xpass" if passed else "xfail"] += 1
@@ -98,11 +119,13 @@ def main():
                 tag = "PASS" if passed else "FAIL"
                 results["pass" if passed else "fail"] += 1
                 note = "" if passed else f" (log {log.relative_to(ROOT)})"
-            print(f"{tag:5} {name} {secs:6.1f}s{note}", flush=True)
+            print(f"{tag:5} {name} {secs:6.1f}s cpu {cpu:6.1f}s{note}", flush=True)
     if results["xfail"] or results["xpass"]:
         print(f"known issues: {results['xfail']} still failing, "
               f"{results['xpass']} now passing (see dv/known_failures.txt)")
     total_pass = results["pass"] + results["xpass"]
+    print(f"{len(cases)} cases in {time.time() - start:.0f} s on {opts.jobs} jobs, "
+          f"{cpu_total:.0f} s of CPU time")
     print(f"{total_pass} passed, {results['fail']} failed")
     return 1 if results["fail"] else 0
 

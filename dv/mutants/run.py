@@ -146,7 +146,7 @@ class Runner:
 
     def outcome(self, work, case):
         """Run one case on the model in work and judge the log."""
-        _, passed, _, log = run_tests.run_case(work, case)
+        _, passed, _, _, log = run_tests.run_case(work, case)
         text = log.read_text(errors="replace")
         if passed:
             return "survived", ""
