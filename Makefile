@@ -114,9 +114,11 @@ test-long: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(LONG_TBS))) $(VECTORS) model
 
 # Mutation testing of the units marked for CI in dv/mutants/units.txt
 MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)
+MUTANT_TBS := $(sort $(foreach unit,$(MUTANT_UNITS),$(shell awk '$$1 == "$(unit)" {print $$2}' dv/mutants/units.txt)))
 
-mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
-	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
+# The unchanged design runs on the models of make test, so only mutants are built here
+mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS))) $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(MUTANT_TBS)))
+	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --models $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

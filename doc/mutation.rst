@@ -147,8 +147,11 @@ committed.
 Running
 -------
 
-``dv/mutants/run.py`` first builds each testbench once against an unchanged
-copy of ``rtl/`` and runs every selected test on it. Then, for each row, it
+``dv/mutants/run.py`` first runs every selected test on the unchanged design.
+With ``--models``, as ``make mutants`` passes it, the test runs on the model that
+``make test`` built in the same build folder, and the make target builds any of
+those models that is missing or out of date. Without it, the runner builds each
+testbench once against an unchanged copy of ``rtl/``. Then, for each row, it
 copies ``rtl/`` to ``<build>/<id>/rtl``, replaces the old text with the new
 text and builds the testbench with the flags of the Makefile and a file list
 whose ``rtl/`` paths point into the copy. The build is checked afterwards for

@@ -81,8 +81,9 @@ def build_detail(failed, work):
 
 
 class Runner:
-    def __init__(self, build, jobs, keep, vectors):
+    def __init__(self, build, jobs, keep, vectors, models):
         self.build, self.keep, self.shared_vectors = build, keep, vectors
+        self.shared_models = models
         self.flags = verilator_flags(jobs)
         self.cases = {}
         self.vector_folders = {}
@@ -158,12 +159,20 @@ class Runner:
         return "no verdict", f"see {log.relative_to(ROOT)}"
 
     def baseline(self, testbench, tests):
-        """Build the unchanged copy once and run each test on it."""
+        """Run each test on the unchanged design: the model of make test, else a copy built once."""
         start = time.time()
         if not (ROOT / "dv" / "tb" / testbench / "files.f").exists():
             return {test: ("no test", f"dv/tb/{testbench} has no files.f") for test in tests}, 0.0
-        work = self.prepare(f"base-{testbench}")
-        failed = self.build_model(work, testbench)
+        shared = self.shared_models / testbench / "Vtb" if self.shared_models else None
+        if shared and shared.exists():
+            work = self.build / f"base-{testbench}"
+            shutil.rmtree(work, ignore_errors=True)
+            (work / testbench).mkdir(parents=True)
+            (work / testbench / "Vtb").symlink_to(shared)
+            failed = None
+        else:
+            work = self.prepare(f"base-{testbench}")
+            failed = self.build_model(work, testbench)
         results = {}
         for test in tests:
             case = self.case(test)
@@ -248,6 +257,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--vectors", help="build folder of make test, to reuse its vectors")
+    parser.add_argument("--models", help="build folder of make test, to run the unchanged "
+                        "design on its models instead of building a copy")
     parser.add_argument("--keep", action="store_true", help="keep copies and models")
     opts = parser.parse_args()
 
@@ -275,7 +286,8 @@ def main():
     build = (ROOT / opts.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     vectors = (ROOT / opts.vectors).resolve() if opts.vectors else None
-    runner = Runner(build, opts.jobs, opts.keep, vectors)
+    models = (ROOT / opts.models).resolve() if opts.models else None
+    runner = Runner(build, opts.jobs, opts.keep, vectors, models)
     print(f"mutants: {len(selected)} rows of {len(selected_units)} units on {opts.jobs} jobs",
           flush=True)
 
