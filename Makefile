@@ -54,13 +54,14 @@ elab:
 	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
 	done
 
-# Verilator models, one per testbench, rebuilt when a folder of their list, or
-# of a testbench list that it includes, changes
-TB_LISTS = dv/tb/$(1)/files.f $(shell sed -n 's|^-f \(dv/tb/.*\)|\1|p' dv/tb/$(1)/files.f)
-TB_DIRS = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/tb/[^ ]*\)|\2|p' $(call TB_LISTS,$(1)))))
+# Verilator models, one per testbench, rebuilt when a folder named in their
+# list, or in a list that it includes at any depth, changes
+included_lists = $(foreach list,$(shell sed -n 's|^-f \(dv/[^ ]*\)|\1|p' $(1)),$(list) $(call included_lists,$(list)))
+tb_dirs = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/[^ ]*\)|\2|p' \
+  dv/tb/$(1)/files.f $(call included_lists,dv/tb/$(1)/files.f))))
 
 .SECONDEXPANSION:
-$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call TB_DIRS,$$*))) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call tb_dirs,$$*)))
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
 	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f \

@@ -53,8 +53,8 @@ Features not built or not joined up
        reached Data and carried traffic on trained sets (see *Autonomous
        startup*).
    * - Variant B at the top level
-     - ``tb_top_axis`` runs two ``qph_axis_top`` instances through the channel
-       model (see :doc:`verification`). No case links a variant A instance
+     - ``tb_top`` built with ``QPH_VARIANT_B`` runs two ``qph_axis_top``
+       instances through the channel model (see :doc:`verification`). No case links a variant A instance
        with a variant B instance, and the variant B cases have no clock step
        and no THP change.
    * - Client statistics at the top level

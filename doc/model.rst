@@ -533,7 +533,8 @@ take the new pulse at once, and a muted line still delivers the words sent
 before it was muted, plus the noise. Model tests of these changes are in the
 ``chan`` case of ``tb_model``.
 
-A testbench lists the C files of both models in its ``files.f``, as
+A testbench includes ``dv/model/files.f``, which lists the DPI packages and the
+C files of both models, in its own ``files.f`` (``-f dv/model/files.f``), as
 ``dv/tb/model/files.f`` does, and imports ``qph_model_dpi`` and
 ``qph_channel_dpi``. Pull a sample only after the DAC word of the same instant
 has been pushed, or the channel counts it as late.

@@ -74,8 +74,9 @@ The top-level testbench ``tb_top`` in ``dv/tb/top`` runs two instances of
 ``qph_gmii_top``, A and B, back to back through the C channel model in
 ideal-sampling mode, with the timing loop held and the coefficient sets loaded over
 MDIO. Every case builds from ``dv/tb/top/files.f``, which takes the design from
-``rtl/qph_gmii_top.f`` and adds the reference model, the channel model and the
-testbench. You build and run it with::
+``rtl/qph_gmii_top.f`` and the testbench from ``dv/tb/top/bench.f``. The bench
+list holds the reference and channel models (through ``dv/model/files.f``), the
+bus-functional models of both variants and the ``tb_top`` sources. You build and run it with::
 
    make BUILD=build_top build_top/top/Vtb
    python3 dv/run_tests.py --build build_top --jobs 2 top
@@ -86,12 +87,16 @@ line in ``dv/tb/top/cases.txt``.
 Structure
 ~~~~~~~~~
 
-``tb_top_pair`` holds A and B at one value of ``CW_PER_SB``. The same
-``tb_top`` source builds two models: ``top`` at the shortened size and
-``top_full`` at full size, with ``QPH_TB_FULL`` defined in
-``dv/tb/top_full/files.f``. Each model holds one pair only, so neither build
-compiles the other size, and ``make test`` builds only the shortened one. The
-plusarg ``+cw_per_sb`` must match the size of the model, or the case fails.
+``tb_top`` holds one ``tb_top_pair`` instance (A and B) at the size
+``BUILT_CW_PER_SB``, which is 1 unless ``QPH_TB_FULL`` is defined. The same
+source builds two models: ``top`` at the shortened size and ``top_full`` at full
+size, with ``QPH_TB_FULL`` defined in ``dv/tb/top_full/files.f``. ``make test``
+builds only the shortened one. The plusarg ``+cw_per_sb`` must match the size
+of the model, or the case fails.
+
+A file list whose module is not ``tb_<folder>`` names it in a first line such
+as ``// top: tb_top``, which the Makefile reads. The lists of ``top_axis``,
+``top_full`` and ``top_axis_full`` have one.
 
 In ideal sampling each receiver runs on the transmit clock of its partner
 (``clk_rx_i`` of B is ``clk_tx_i`` of A and the other way round), and the
@@ -137,10 +142,9 @@ their own offsets in ppm.
 Variant B
 ~~~~~~~~~
 
-The testbench ``tb_top_axis`` in ``dv/tb/top_axis`` is the same source built
-with the define ``QPH_VARIANT_B``. Its file list takes the design from
-``rtl/qph_axis_top.f``, and the define selects the module name, the
-``qph_axis_top`` instances in ``tb_top_pair`` and the stream models in place of
+The variant B model in ``dv/tb/top_axis`` is ``tb_top`` built with the define
+``QPH_VARIANT_B``. Its file list takes the design from ``rtl/qph_axis_top.f``,
+and the define selects the ``qph_axis_top`` instances in ``tb_top_pair`` and the stream models in place of
 the GMII models. The stream models keep the instance names and the task
 interface of the GMII models (``push``, ``pending``, ``busy``, ``start_next``,
 ``hold``, ``bytes_sent``, ``scoreboard``, ``enable``), so every scenario of

@@ -1,22 +1,6 @@
 --timescale 1ps/1fs
 -Irtl/common
 -f rtl/qph_gmii_top.f
-dv/model/qph_model_dpi.sv
-dv/channel/qph_channel_dpi.sv
+-f dv/model/files.f
 dv/tb/rxchain/tb_rxchain_bench.sv
 dv/tb/rxchain/tb_rxchain.sv
-dv/model/qph_util.c
-dv/model/qph_bch.c
-dv/model/qph_header.c
-dv/model/qph_mlcc.c
-dv/model/qph_pcs.c
-dv/model/qph_thp.c
-dv/model/qph_tx.c
-dv/model/qph_rx.c
-dv/model/qph_coef.c
-dv/model/qph_eq_adapt.c
-dv/model/qph_timing.c
-dv/model/qph_acq.c
-dv/model/qph_dpi.c
-dv/channel/qph_channel.c
-dv/channel/qph_channel_dpi.c

@@ -1,10 +1,6 @@
 // Top-level testbench: two instances back to back
 
-`ifdef QPH_VARIANT_B
-module tb_top_axis;
-`else
 module tb_top;
-`endif
 
   import qph_pkg::*;
   import qph_regs_pkg::*;
@@ -99,8 +95,6 @@ module tb_top;
   //--------------------------------------------------------------------------
   logic clk_tx[2] = '{1'b0, 1'b0};
   logic clk_client[2] = '{1'b0, 1'b0};
-  logic clk_tx_size[2][2] = '{'{1'b0, 1'b0}, '{1'b0, 1'b0}};
-  logic clk_client_size[2][2] = '{'{1'b0, 1'b0}, '{1'b0, 1'b0}};
   logic rst_tx_n[2] = '{1'b1, 1'b1};
   logic rst_rx_n[2] = '{1'b1, 1'b1};
   logic rst_client_n[2] = '{1'b1, 1'b1};
@@ -124,16 +118,6 @@ module tb_top;
   logic rx_dv[2];
   logic rx_er[2];
 
-  // Outputs of both block sizes, one of which runs
-  logic [8:0] dac_size[2][2];
-  logic [7:0] pga_size[2][2];
-  logic [23:0] freq_size[2][2];
-  logic mdio_size[2][2];
-  logic mdio_oe_size[2][2];
-  logic [7:0] rxd_size[2][2];
-  logic rx_dv_size[2][2];
-  logic rx_er_size[2][2];
-
 `ifdef QPH_VARIANT_B
   // Stream ports, with tx_en and rx_dv standing for a packet open on each side
   logic [63:0] s_tdata[2];
@@ -152,25 +136,8 @@ module tb_top;
   logic rx_packet_cut[2];
   logic rx_packet_drop[2];
   logic rx_frame_empty[2];
-  logic s_tready_size[2][2];
-  logic [63:0] m_tdata_size[2][2];
-  logic [7:0] m_tkeep_size[2][2];
-  logic m_tlast_size[2][2];
-  logic m_tuser_size[2][2];
-  logic m_tvalid_size[2][2];
-  logic status_size[2][4][2];
 
-  for (genvar i = 0; i < 2; i++) begin : g_select_axis
-    assign s_tready[i] = cw_per_sb == 8 ? s_tready_size[1][i] : s_tready_size[0][i];
-    assign m_tdata[i] = cw_per_sb == 8 ? m_tdata_size[1][i] : m_tdata_size[0][i];
-    assign m_tkeep[i] = cw_per_sb == 8 ? m_tkeep_size[1][i] : m_tkeep_size[0][i];
-    assign m_tlast[i] = cw_per_sb == 8 ? m_tlast_size[1][i] : m_tlast_size[0][i];
-    assign m_tuser[i] = cw_per_sb == 8 ? m_tuser_size[1][i] : m_tuser_size[0][i];
-    assign m_tvalid[i] = cw_per_sb == 8 ? m_tvalid_size[1][i] : m_tvalid_size[0][i];
-    assign tx_packet_dry[i] = cw_per_sb == 8 ? status_size[1][0][i] : status_size[0][0][i];
-    assign rx_packet_cut[i] = cw_per_sb == 8 ? status_size[1][1][i] : status_size[0][1][i];
-    assign rx_packet_drop[i] = cw_per_sb == 8 ? status_size[1][2][i] : status_size[0][2][i];
-    assign rx_frame_empty[i] = cw_per_sb == 8 ? status_size[1][3][i] : status_size[0][3][i];
+  for (genvar i = 0; i < 2; i++) begin : g_stream_flags
     assign tx_en[i] = s_tvalid[i];
     assign rx_dv[i] = m_tvalid[i];
     assign rx_er[i] = m_tvalid[i] & m_tuser[i];
@@ -181,119 +148,56 @@ module tb_top;
     if (!$value$plusargs("cw_per_sb=%d", cw_per_sb)) cw_per_sb = 1;
   end
 
-  // Only the pair of the built size exists. The outputs of the other size
-  // stay undriven and are never selected.
-  if (BUILT_CW_PER_SB == 1) begin : g_short
-    tb_top_pair #(
-        .CW_PER_SB(1),
-        .PHY_ID_A (PHY_ID_A),
-        .PHY_ID_B (PHY_ID_B)
-    ) u_short (
-        .enable_i      (cw_per_sb == 1),
-        .clk_tx_i      (clk_tx_size[0]),
-        .clk_client_i  (clk_client_size[0]),
-        .rst_tx_n_i    (rst_tx_n),
-        .rst_rx_n_i    (rst_rx_n),
-        .rst_client_n_i(rst_client_n),
-        .rst_mgmt_n_i  (rst_mgmt_n),
-        .dac_o         (dac_size[0]),
-        .adc_i         (adc),
-        .pga_gain_o    (pga_size[0]),
-        .pll_freq_o    (freq_size[0]),
-        .mdc_i         (mdc),
-        .mdio_i        (mdio_line),
-        .mdio_o        (mdio_size[0]),
-        .mdio_oe_o     (mdio_oe_size[0]),
-        .phy_addr_i    (phy_addr),
+  // The pair stays in reset unless the size asked for is the one built
+  tb_top_pair #(
+      .CW_PER_SB(BUILT_CW_PER_SB),
+      .PHY_ID_A (PHY_ID_A),
+      .PHY_ID_B (PHY_ID_B)
+  ) u_pair (
+      .enable_i      (cw_per_sb == BUILT_CW_PER_SB),
+      .clk_tx_i      (clk_tx),
+      .clk_client_i  (clk_client),
+      .rst_tx_n_i    (rst_tx_n),
+      .rst_rx_n_i    (rst_rx_n),
+      .rst_client_n_i(rst_client_n),
+      .rst_mgmt_n_i  (rst_mgmt_n),
+      .dac_o         (dac),
+      .adc_i         (adc),
+      .pga_gain_o    (pga_gain),
+      .pll_freq_o    (pll_freq),
+      .mdc_i         (mdc),
+      .mdio_i        (mdio_line),
+      .mdio_o        (phy_mdio),
+      .mdio_oe_o     (phy_oe),
+      .phy_addr_i    (phy_addr),
 `ifdef QPH_VARIANT_B
-        .s_axis_tdata_i  (s_tdata),
-        .s_axis_tkeep_i  (s_tkeep),
-        .s_axis_tlast_i  (s_tlast),
-        .s_axis_tuser_i  (s_tuser),
-        .s_axis_tvalid_i (s_tvalid),
-        .s_axis_tready_o (s_tready_size[0]),
-        .m_axis_tdata_o  (m_tdata_size[0]),
-        .m_axis_tkeep_o  (m_tkeep_size[0]),
-        .m_axis_tlast_o  (m_tlast_size[0]),
-        .m_axis_tuser_o  (m_tuser_size[0]),
-        .m_axis_tvalid_o (m_tvalid_size[0]),
-        .m_axis_tready_i (m_tready),
-        .tx_packet_dry_o (status_size[0][0]),
-        .rx_packet_cut_o (status_size[0][1]),
-        .rx_packet_drop_o(status_size[0][2]),
-        .rx_frame_empty_o(status_size[0][3])
+      .s_axis_tdata_i  (s_tdata),
+      .s_axis_tkeep_i  (s_tkeep),
+      .s_axis_tlast_i  (s_tlast),
+      .s_axis_tuser_i  (s_tuser),
+      .s_axis_tvalid_i (s_tvalid),
+      .s_axis_tready_o (s_tready),
+      .m_axis_tdata_o  (m_tdata),
+      .m_axis_tkeep_o  (m_tkeep),
+      .m_axis_tlast_o  (m_tlast),
+      .m_axis_tuser_o  (m_tuser),
+      .m_axis_tvalid_o (m_tvalid),
+      .m_axis_tready_i (m_tready),
+      .tx_packet_dry_o (tx_packet_dry),
+      .rx_packet_cut_o (rx_packet_cut),
+      .rx_packet_drop_o(rx_packet_drop),
+      .rx_frame_empty_o(rx_frame_empty)
 `else
-        .gmii_txd_i    (txd),
-        .gmii_tx_en_i  (tx_en),
-        .gmii_tx_er_i  (tx_er),
-        .gmii_rxd_o    (rxd_size[0]),
-        .gmii_rx_dv_o  (rx_dv_size[0]),
-        .gmii_rx_er_o  (rx_er_size[0])
+      .gmii_txd_i    (txd),
+      .gmii_tx_en_i  (tx_en),
+      .gmii_tx_er_i  (tx_er),
+      .gmii_rxd_o    (rxd),
+      .gmii_rx_dv_o  (rx_dv),
+      .gmii_rx_er_o  (rx_er)
 `endif
-    );
-  end
+  );
 
-  if (BUILT_CW_PER_SB == 8) begin : g_full
-    tb_top_pair #(
-        .CW_PER_SB(8),
-        .PHY_ID_A (PHY_ID_A),
-        .PHY_ID_B (PHY_ID_B)
-    ) u_full (
-        .enable_i      (cw_per_sb == 8),
-        .clk_tx_i      (clk_tx_size[1]),
-        .clk_client_i  (clk_client_size[1]),
-        .rst_tx_n_i    (rst_tx_n),
-        .rst_rx_n_i    (rst_rx_n),
-        .rst_client_n_i(rst_client_n),
-        .rst_mgmt_n_i  (rst_mgmt_n),
-        .dac_o         (dac_size[1]),
-        .adc_i         (adc),
-        .pga_gain_o    (pga_size[1]),
-        .pll_freq_o    (freq_size[1]),
-        .mdc_i         (mdc),
-        .mdio_i        (mdio_line),
-        .mdio_o        (mdio_size[1]),
-        .mdio_oe_o     (mdio_oe_size[1]),
-        .phy_addr_i    (phy_addr),
-`ifdef QPH_VARIANT_B
-        .s_axis_tdata_i  (s_tdata),
-        .s_axis_tkeep_i  (s_tkeep),
-        .s_axis_tlast_i  (s_tlast),
-        .s_axis_tuser_i  (s_tuser),
-        .s_axis_tvalid_i (s_tvalid),
-        .s_axis_tready_o (s_tready_size[1]),
-        .m_axis_tdata_o  (m_tdata_size[1]),
-        .m_axis_tkeep_o  (m_tkeep_size[1]),
-        .m_axis_tlast_o  (m_tlast_size[1]),
-        .m_axis_tuser_o  (m_tuser_size[1]),
-        .m_axis_tvalid_o (m_tvalid_size[1]),
-        .m_axis_tready_i (m_tready),
-        .tx_packet_dry_o (status_size[1][0]),
-        .rx_packet_cut_o (status_size[1][1]),
-        .rx_packet_drop_o(status_size[1][2]),
-        .rx_frame_empty_o(status_size[1][3])
-`else
-        .gmii_txd_i    (txd),
-        .gmii_tx_en_i  (tx_en),
-        .gmii_tx_er_i  (tx_er),
-        .gmii_rxd_o    (rxd_size[1]),
-        .gmii_rx_dv_o  (rx_dv_size[1]),
-        .gmii_rx_er_o  (rx_er_size[1])
-`endif
-    );
-  end
-
-  for (genvar i = 0; i < 2; i++) begin : g_select
-    assign dac[i] = cw_per_sb == 8 ? dac_size[1][i] : dac_size[0][i];
-    assign pga_gain[i] = cw_per_sb == 8 ? pga_size[1][i] : pga_size[0][i];
-    assign pll_freq[i] = cw_per_sb == 8 ? freq_size[1][i] : freq_size[0][i];
-    assign phy_mdio[i] = cw_per_sb == 8 ? mdio_size[1][i] : mdio_size[0][i];
-    assign phy_oe[i] = cw_per_sb == 8 ? mdio_oe_size[1][i] : mdio_oe_size[0][i];
-`ifndef QPH_VARIANT_B
-    assign rxd[i] = cw_per_sb == 8 ? rxd_size[1][i] : rxd_size[0][i];
-    assign rx_dv[i] = cw_per_sb == 8 ? rx_dv_size[1][i] : rx_dv_size[0][i];
-    assign rx_er[i] = cw_per_sb == 8 ? rx_er_size[1][i] : rx_er_size[0][i];
-`endif
+  for (genvar i = 0; i < 2; i++) begin : g_mdio_line
     assign mdio_line[i] = station_oe[i] ? station_mdio[i] : (phy_oe[i] ? phy_mdio[i] : 1'b1);
   end
 
@@ -422,31 +326,23 @@ module tb_top;
   endfunction
 
   //--------------------------------------------------------------------------
-  // Clock generators, started once the settings are known. The instances get
-  // their own copies, set in the same step as the testbench clocks, because a
-  // gated clock would let the testbench's nonblocking writes race the edge.
+  // Clock generators, started once the settings are known
   //--------------------------------------------------------------------------
   for (genvar i = 0; i < 2; i++) begin : g_clock
     initial begin
-      int size;
       wait (clocks_on);
-      size = cw_per_sb == 8 ? 1 : 0;
       #(i * 701.3);
       forever begin
         #(tx_half[i]);
         clk_tx[i] = ~clk_tx[i];
-        clk_tx_size[size][i] = clk_tx[i];
       end
     end
     initial begin
-      int size;
       wait (clocks_on);
-      size = cw_per_sb == 8 ? 1 : 0;
       #(i * 2333.7 + 911.0);
       forever begin
         #(client_half[i]);
         clk_client[i] = ~clk_client[i];
-        clk_client_size[size][i] = clk_client[i];
       end
     end
   end

@@ -1,3 +1,3 @@
-// top: tb_top_axis
+// top: tb_top
 +define+QPH_TB_FULL
 -f dv/tb/top_axis/files.f
