@@ -14,7 +14,8 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/common \
-  --build-jobs 2 -CFLAGS "-O1" -LDFLAGS "-lm"
+  --build-jobs 2 --output-groups 0 -LDFLAGS "-lm" \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/tb/verilator.mk
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
 TB_LISTS := $(wildcard dv/tb/*/files.f)
