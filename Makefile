@@ -107,7 +107,10 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	@gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_SRCS) -lm
 
-test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(SHORT_TBS))) $(VECTORS) model
+# Top-level models first, because they take longest to build and the unit
+# models fill in around them under make -j
+test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS)))) \
+  $(VECTORS) model
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(SHORT_TBS)
 
 # Full-size target measurements, marked suite=long in cases.txt
