@@ -14,7 +14,8 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
 VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/common \
-  --build-jobs 2 -CFLAGS "-O1" -LDFLAGS "-lm"
+  --build-jobs 2 --output-groups 0 -LDFLAGS "-lm" \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/tb/verilator.mk
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
 TB_LISTS := $(wildcard dv/tb/*/files.f)
@@ -54,13 +55,14 @@ elab:
 	    || { echo "elab: $$top FAILED, see $(BUILD)/elab/$$top.log"; exit 1; }; \
 	done
 
-# Verilator models, one per testbench, rebuilt when a folder of their list, or
-# of a testbench list that it includes, changes
-TB_LISTS = dv/tb/$(1)/files.f $(shell sed -n 's|^-f \(dv/tb/.*\)|\1|p' dv/tb/$(1)/files.f)
-TB_DIRS = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/tb/[^ ]*\)|\2|p' $(call TB_LISTS,$(1)))))
+# Verilator models, one per testbench, rebuilt when a folder named in their
+# list, or in a list that it includes at any depth, changes
+included_lists = $(foreach list,$(shell sed -n 's|^-f \(dv/[^ ]*\)|\1|p' $(1)),$(list) $(call included_lists,$(list)))
+tb_dirs = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/[^ ]*\)|\2|p' \
+  dv/tb/$(1)/files.f $(call included_lists,dv/tb/$(1)/files.f))))
 
 .SECONDEXPANSION:
-$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call TB_DIRS,$$*))) $(wildcard dv/model/*.[chv]*) $(wildcard dv/channel/*.[chv]*)
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call tb_dirs,$$*)))
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
 	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f \
@@ -105,7 +107,10 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	@gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_SRCS) -lm
 
-test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(SHORT_TBS))) $(VECTORS) model
+# Top-level models first, because they take longest to build and the unit
+# models fill in around them under make -j
+test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS)))) \
+  $(VECTORS) model
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(SHORT_TBS)
 
 # Full-size target measurements, marked suite=long in cases.txt
@@ -114,9 +119,11 @@ test-long: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(LONG_TBS))) $(VECTORS) model
 
 # Mutation testing of the units marked for CI in dv/mutants/units.txt
 MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)
+MUTANT_TBS := $(sort $(foreach unit,$(MUTANT_UNITS),$(shell awk '$$1 == "$(unit)" {print $$2}' dv/mutants/units.txt)))
 
-mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS)))
-	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
+# The unchanged design runs on the models of make test, so only mutants are built here
+mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS))) $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(MUTANT_TBS)))
+	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --models $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)
