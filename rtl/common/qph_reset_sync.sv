@@ -9,6 +9,7 @@ module qph_reset_sync #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,    // asynchronous, active low
+    input  logic arst_ni,   // asynchronous, asserts rst_no at once in either mode
     input  logic sw_rst_i,  // synchronous to clk_i, active high
     output logic rst_no
 );
@@ -19,14 +20,21 @@ module qph_reset_sync #(
 
   logic [STAGES-1:0] sync_q;
 
+  logic clear_n;
+
   if (SYNC_ASSERT) begin : g_sync_assert
-    always_ff @(posedge clk_i) begin
-      if (sw_rst_i) sync_q <= '0;
+    assign clear_n = arst_ni;
+
+    always_ff @(posedge clk_i or negedge clear_n) begin
+      if (!clear_n) sync_q <= '0;
+      else if (sw_rst_i) sync_q <= '0;
       else sync_q <= {sync_q[STAGES-2:0], rst_ni};
     end
   end else begin : g_async_assert
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) sync_q <= '0;
+    assign clear_n = rst_ni && arst_ni;
+
+    always_ff @(posedge clk_i or negedge clear_n) begin
+      if (!clear_n) sync_q <= '0;
       else if (sw_rst_i) sync_q <= '0;
       else sync_q <= {sync_q[STAGES-2:0], 1'b1};
     end

@@ -151,6 +151,7 @@ module qph_mgmt
   qph_reset_sync u_rx_stats_rst (
       .clk_i   (clk_rx_i),
       .rst_ni  (rst_mgmt_ni),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_rx_stats_n)
   );
@@ -158,6 +159,7 @@ module qph_mgmt
   qph_reset_sync u_client_stats_rst (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_mgmt_ni),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_client_stats_n)
   );

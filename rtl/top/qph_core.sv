@@ -52,6 +52,7 @@ module qph_core
   logic rst_rx_n;
   logic rst_client_n;
   logic rst_client_request_n;
+  logic rst_client_power_n;
   logic sw_rst_tx;
   logic sw_rst_rx;
   logic sw_rst_client;
@@ -216,6 +217,7 @@ module qph_core
   qph_reset_sync u_rst_mgmt (
       .clk_i   (clk_tx_i),
       .rst_ni  (rst_mgmt_n_i),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_mgmt_n)
   );
@@ -232,6 +234,7 @@ module qph_core
   ) u_rst_tx_request (
       .clk_i   (clk_tx_i),
       .rst_ni  (rst_tx_n_i),
+      .arst_ni (rst_power_n),
       .sw_rst_i(sw_rst_tx),
       .rst_no  (rst_tx_request_n)
   );
@@ -239,6 +242,7 @@ module qph_core
   qph_reset_sync u_rst_tx (
       .clk_i   (clk_tx_i),
       .rst_ni  (rst_power_n),
+      .arst_ni (1'b1),
       .sw_rst_i(!rst_tx_request_n),
       .rst_no  (rst_tx_n)
   );
@@ -246,6 +250,7 @@ module qph_core
   qph_reset_sync u_rst_rx (
       .clk_i   (clk_rx_i),
       .rst_ni  (rst_rx_n_i),
+      .arst_ni (1'b1),
       .sw_rst_i(sw_rst_rx),
       .rst_no  (rst_rx_n)
   );
@@ -253,12 +258,16 @@ module qph_core
   // Assert the client datapath reset on clock edges, two cycles after the
   // request. The receive port needs those cycles to end a frame in flight
   // with an error byte, because a frame cut short without a mark would pass
-  // as good.
+  // as good. At power-up, with the management reset also low, both chains
+  // clear at once so that no client flop runs on its initial value.
+  assign rst_client_power_n = rst_client_n_i || rst_mgmt_n_i;
+
   qph_reset_sync #(
       .SYNC_ASSERT(1'b1)
   ) u_rst_client_request (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_n_i),
+      .arst_ni (rst_client_power_n),
       .sw_rst_i(sw_rst_client),
       .rst_no  (rst_client_request_n)
   );
@@ -268,6 +277,7 @@ module qph_core
   ) u_rst_client (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_request_n),
+      .arst_ni (rst_client_power_n),
       .sw_rst_i(1'b0),
       .rst_no  (rst_client_n)
   );

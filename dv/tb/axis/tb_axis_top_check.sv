@@ -12,7 +12,7 @@ module tb_axis_top_check (
   localparam int RUN_TX_CYCLES = 36000;
   localparam int RESET_TX_CYCLES = 20;
   localparam int RESET_CLIENT_CYCLES = 40;
-  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_CYCLES = 2;
 
   // Clocks, resets and shared inputs
   logic clk_tx = 1'b0;
@@ -100,10 +100,10 @@ module tb_axis_top_check (
     done_o   = 1'b0;
     wait (enable_i);
 
-    // Assert the resets with a falling edge before the first clock edge. The
-    // tx datapath reset is asserted synchronously, so that domain holds its
-    // random initial state until two clk_tx edges have passed. Assertions stay
-    // off until every domain has seen its reset, and take no scope here.
+    // Assert the resets with a falling edge before the first clock edge, which
+    // puts every domain in reset at once. Hold assertions off for two client
+    // edges only, because registers cleared on a clock edge and $past still
+    // show their initial values until then.
     #1ns;
     rst_tx_n = 1'b0;
     rst_rx_n = 1'b0;

@@ -38,6 +38,7 @@ module tb_fifo_env #(
   qph_reset_sync u_rst_wr (
       .clk_i   (clk_wr),
       .rst_ni  (arst_wr_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_wr_n)
   );
@@ -45,6 +46,7 @@ module tb_fifo_env #(
   qph_reset_sync u_rst_rd (
       .clk_i   (clk_rd),
       .rst_ni  (arst_rd_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_rd_n)
   );

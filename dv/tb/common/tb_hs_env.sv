@@ -37,6 +37,7 @@ module tb_hs_env #(
   qph_reset_sync u_rst_src (
       .clk_i   (clk_src),
       .rst_ni  (arst_src_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_src_n)
   );
@@ -44,6 +45,7 @@ module tb_hs_env #(
   qph_reset_sync u_rst_dst (
       .clk_i   (clk_dst),
       .rst_ni  (arst_dst_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_dst_n)
   );

@@ -1,9 +1,4 @@
-// qph_reset_sync environment: asynchronous and synchronous assertion, two and
-// three stages, software reset, against a cycle model
-//
-// Directed steps first (assertion in mid-cycle, release, software reset, a
-// glitch shorter than a cycle), then random stimulus. Outputs of the
-// synchronous-assertion instances may only change right at a clock edge.
+// qph_reset_sync environment
 
 module tb_rsync_env (
     input  bit   en,
@@ -16,7 +11,7 @@ module tb_rsync_env (
   localparam int STAGES[N] = '{2, 3, 2, 3};
   localparam bit SYNC[N] = '{1'b0, 1'b0, 1'b1, 1'b1};
 
-  logic clk = 1'b0, rst_n = 1'b0, sw_rst = 1'b0;
+  logic clk = 1'b0, rst_n = 1'b1, arst_n = 1'b1, sw_rst = 1'b0;
   logic [N-1:0] rst_out;
   logic main_done = 1'b0;
 
@@ -29,6 +24,7 @@ module tb_rsync_env (
     ) u_dut (
         .clk_i   (clk),
         .rst_ni  (rst_n),
+        .arst_ni (arst_n),
         .sw_rst_i(sw_rst),
         .rst_no  (rst_out[i])
     );
@@ -38,6 +34,7 @@ module tb_rsync_env (
   logic [2:0] model[N];
   bit model_ok = 1'b0;  // model valid once every instance has seen a reset
   time last_edge = 0;
+  time last_clear = 0;
 
   function automatic logic [N-1:0] model_out();
     logic [N-1:0] o;
@@ -49,7 +46,7 @@ module tb_rsync_env (
     if (en) begin
       last_edge = $time;
       for (int i = 0; i < N; i++) begin
-        if (!SYNC[i] && !rst_n) model[i] <= '0;
+        if (!arst_n || (!SYNC[i] && !rst_n)) model[i] <= '0;
         else if (sw_rst) model[i] <= '0;
         else if (SYNC[i]) model[i] <= {model[i][1:0], rst_n};
         else model[i] <= {model[i][1:0], 1'b1};
@@ -59,6 +56,11 @@ module tb_rsync_env (
 
   always @(negedge rst_n) begin
     for (int i = 0; i < N; i++) if (!SYNC[i]) model[i] <= '0;
+  end
+
+  always @(negedge arst_n) begin
+    last_clear = $time;
+    for (int i = 0; i < N; i++) model[i] <= '0;
   end
 
   // Compare a little after every edge and in mid-cycle
@@ -75,10 +77,11 @@ module tb_rsync_env (
     end
   end
 
-  // Synchronous assertion: output edges only at clock edges
+  // Check that synchronous outputs move only at clock edges or on arst_ni
   always @(rst_out[2] or rst_out[3]) begin
     if (en && model_ok)
-      check($time == last_edge, "synchronous reset output moved between clock edges");
+      check($time == last_edge || $time == last_clear,
+            "synchronous reset output moved between clock edges");
   end
 
   task automatic at_mid_cycle();
@@ -92,6 +95,15 @@ module tb_rsync_env (
 
   initial begin
     wait (en);
+
+    // Power up: both inputs fall before the clock runs, so the outputs must
+    // be low without any edge, whatever the flops started at
+    #1;
+    rst_n  = 1'b0;
+    arst_n = 1'b0;
+    #1;
+    $display("[rsync] power-up, no clock edge yet: out %b", rst_out);
+    expect_out('0, "power-up reset before the first edge");
     fork
       forever #(P / 2) clk = ~clk;
     join_none
@@ -100,6 +112,10 @@ module tb_rsync_env (
     expect_out('0, "power-up reset");
     model_ok = 1'b1;
     for (int i = 0; i < N; i++) model[i] = '0;
+    at_mid_cycle();
+    arst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    #1 expect_out('0, "power-up clear released, rst_ni still low");
 
     // Release in mid-cycle: STAGES edges later, in both modes
     at_mid_cycle();
@@ -139,6 +155,20 @@ module tb_rsync_env (
     repeat (4) @(posedge clk);
     #1 expect_out(4'b1111, "after glitch");
 
+    // Asynchronous clear in mid-cycle: every instance at once, released
+    // STAGES edges after it ends
+    $display("[rsync] asynchronous clear");
+    at_mid_cycle();
+    arst_n = 1'b0;
+    #1 expect_out(4'b0000, "clear, no edge yet");
+    at_mid_cycle();
+    arst_n = 1'b1;
+    #1 expect_out(4'b0000, "clear released, no edge yet");
+    @(posedge clk) #1 expect_out(4'b0000, "clear released, 1 edge");
+    @(posedge clk) #1 expect_out(4'b0101, "clear released, 2 edges");
+    @(posedge clk) #1 expect_out(4'b1111, "clear released, 3 edges");
+    $display("[rsync] random stimulus");
+
     // Random stimulus against the model
     repeat (3000) begin
       @(posedge clk);
@@ -146,7 +176,8 @@ module tb_rsync_env (
       if ($urandom_range(6) == 0) begin
         // away from the edges and from the mid-cycle compare
         #($urandom_range(P / 2 - 100, 100) + ($urandom_range(1) ? P / 2 : 0));
-        rst_n = !rst_n;
+        if ($urandom_range(5) == 0) arst_n = !arst_n;
+        else rst_n = !rst_n;
       end
     end
     main_done = 1'b1;

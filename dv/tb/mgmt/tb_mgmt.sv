@@ -79,6 +79,7 @@ module tb_mgmt;
   qph_reset_sync u_rst_mgmt (
       .clk_i   (clk_tx),
       .rst_ni  (arst_mgmt_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_mgmt_sync_n)
   );
@@ -88,6 +89,7 @@ module tb_mgmt;
   ) u_rst_tx (
       .clk_i   (clk_tx),
       .rst_ni  (arst_tx_n),
+      .arst_ni (1'b1),
       .sw_rst_i(sw_rst_tx),
       .rst_no  (rst_tx_sync_n)
   );
@@ -95,6 +97,7 @@ module tb_mgmt;
   qph_reset_sync u_rst_rx (
       .clk_i   (clk_rx),
       .rst_ni  (arst_rx_n),
+      .arst_ni (1'b1),
       .sw_rst_i(sw_rst_rx),
       .rst_no  (rst_rx_sync_n)
   );
@@ -102,6 +105,7 @@ module tb_mgmt;
   qph_reset_sync u_rst_client (
       .clk_i   (clk_client),
       .rst_ni  (arst_client_n),
+      .arst_ni (1'b1),
       .sw_rst_i(sw_rst_client),
       .rst_no  (rst_client_sync_n)
   );
