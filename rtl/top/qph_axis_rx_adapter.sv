@@ -10,6 +10,7 @@ module qph_axis_rx_adapter
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,
 
     // Client bytes from the core
     input logic [7:0] gmii_rxd_i,
@@ -216,7 +217,7 @@ module qph_axis_rx_adapter
   );
 
   // Read ahead while the output stage and the read in flight leave a place
-  assign pop   = out_valid_q && m_axis_tready_i;
+  assign pop   = m_axis_tvalid_o && m_axis_tready_i;
   assign held  = 2'(out_valid_q) + 2'(spare_valid_q) + 2'(inflight_q);
   assign issue = used != '0 && (held < 2'd2 || (held == 2'd2 && pop));
 
@@ -269,22 +270,22 @@ module qph_axis_rx_adapter
   assign m_axis_tkeep_o  = out_q.keep;
   assign m_axis_tlast_o  = out_q.last;
   assign m_axis_tuser_o  = out_q.user;
-  assign m_axis_tvalid_o = out_valid_q;
+  assign m_axis_tvalid_o = out_valid_q && port_rst_ni;
   assign packet_cut_o    = cut_q;
   assign packet_drop_o   = drop_q;
   assign frame_empty_o   = empty_q;
 
   // Source protocol
-  `QPH_ASSERT(a_m_valid_hold, clk_i, rst_ni,
+  `QPH_ASSERT(a_m_valid_hold, clk_i, rst_ni && port_rst_ni,
               m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)
-  `QPH_ASSERT(a_m_payload_stable, clk_i, rst_ni, m_axis_tvalid_o && !m_axis_tready_i |=> $stable
-                                                 ({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o,
-                                                   m_axis_tuser_o}))
+  `QPH_ASSERT(a_m_payload_stable, clk_i, rst_ni && port_rst_ni,
+              m_axis_tvalid_o && !m_axis_tready_i |=> $stable({m_axis_tdata_o, m_axis_tkeep_o,
+                                                               m_axis_tlast_o, m_axis_tuser_o}))
   `QPH_ASSERT(a_m_keep_legal, clk_i, rst_ni, m_axis_tvalid_o |-> keep_legal(m_axis_tkeep_o))
   `QPH_ASSERT(a_m_keep_full, clk_i, rst_ni,
               m_axis_tvalid_o && !m_axis_tlast_o |-> m_axis_tkeep_o == '1)
   `QPH_ASSERT(a_m_user_last, clk_i, rst_ni, m_axis_tvalid_o && m_axis_tuser_o |-> m_axis_tlast_o)
-  `QPH_ASSERT(a_m_no_reset_transfer, clk_i, 1'b1, !rst_ni |-> !m_axis_tvalid_o)
+  `QPH_ASSERT(a_m_no_reset_transfer, clk_i, 1'b1, !(rst_ni && port_rst_ni) |-> !m_axis_tvalid_o)
   `QPH_ASSERT_KNOWN(a_m_valid_known, clk_i, rst_ni, m_axis_tvalid_o)
   `QPH_ASSERT_KNOWN(a_m_payload_known, clk_i, rst_ni, m_axis_tvalid_o ? out_q : '0)
 

@@ -52,7 +52,10 @@ module qph_axis_top
 );
 
   logic                              rst_client_n;
+  logic                              rst_port_n;
   logic                              tx_ready;
+  logic                              tx_port_up;
+  logic                              line_ready;
   qph_stats_pkg::axis_status_t       axis_status;
   logic                        [7:0] gmii_txd;
   logic                              gmii_tx_en;
@@ -61,17 +64,40 @@ module qph_axis_top
   logic                              gmii_rx_dv;
   logic                              gmii_rx_er;
 
+  // Hold both stream ports from the moment rst_client_n_i falls
+  // The client reset of the core takes four edges to arrive, and a stream
+  // partner that shares rst_client_n_i treats the ports as reset at once.
+  qph_reset_sync u_rst_port (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_client_n_i),
+      .arst_ni (1'b1),
+      .sw_rst_i(1'b0),
+      .rst_no  (rst_port_n)
+  );
+
+  // Drop line ready as soon as rst_tx_n_i falls, ahead of the tx reset
+  qph_reset_sync u_rst_tx_port (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_tx_n_i),
+      .arst_ni (1'b1),
+      .sw_rst_i(1'b0),
+      .rst_no  (tx_port_up)
+  );
+
+  assign line_ready = tx_ready && tx_port_up;
+
   // Packets to bytes
   qph_axis_tx_adapter u_tx_adapter (
       .clk_i          (clk_client_i),
       .rst_ni         (rst_client_n),
+      .port_rst_ni    (rst_port_n),
       .s_axis_tdata_i (s_axis_tdata_i),
       .s_axis_tkeep_i (s_axis_tkeep_i),
       .s_axis_tlast_i (s_axis_tlast_i),
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
-      .line_ready_i   (tx_ready),
+      .line_ready_i   (line_ready),
       .gmii_txd_o     (gmii_txd),
       .gmii_tx_en_o   (gmii_tx_en),
       .gmii_tx_er_o   (gmii_tx_er),
@@ -113,6 +139,7 @@ module qph_axis_top
   qph_axis_rx_adapter u_rx_adapter (
       .clk_i          (clk_client_i),
       .rst_ni         (rst_client_n),
+      .port_rst_ni    (rst_port_n),
       .gmii_rxd_i     (gmii_rxd),
       .gmii_rx_dv_i   (gmii_rx_dv),
       .gmii_rx_er_i   (gmii_rx_er),

@@ -10,6 +10,7 @@ module qph_axis_tx_adapter
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_rst_ni,
 
     // AXI4-Stream sink
     input  logic       [AXIS_DATA_W-1:0] s_axis_tdata_i,
@@ -69,7 +70,7 @@ module qph_axis_tx_adapter
   logic                      beat_end;
 
   // Accept beats only out of reset, with the line ready and with room
-  assign s_axis_tready_o = up_q && line_ready_i && count_q != (PTR_W + 1)'(BEATS);
+  assign s_axis_tready_o = up_q && port_rst_ni && line_ready_i && count_q != (PTR_W + 1)'(BEATS);
   assign push = s_axis_tvalid_i && s_axis_tready_o;
 
   assign head = beat_q[rd_ptr_q];
@@ -191,17 +192,20 @@ module qph_axis_tx_adapter
   assign packet_dry_o = dry_q;
 
   // Sink protocol
-  `QPH_ASSERT(a_s_valid_hold, clk_i, rst_ni,
+  // The stream rules are off while the port reset is low, because a source
+  // that shares rst_client_n_i drops tvalid before the adapter reset arrives.
+  `QPH_ASSERT(a_s_valid_hold, clk_i, rst_ni && port_rst_ni,
               s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i)
-  `QPH_ASSERT(a_s_payload_stable, clk_i, rst_ni, s_axis_tvalid_i && !s_axis_tready_o |=> $stable
-                                                 ({s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i,
-                                                   s_axis_tuser_i}))
-  `QPH_ASSERT(a_s_keep_legal, clk_i, rst_ni, s_axis_tvalid_i |-> keep_legal(s_axis_tkeep_i))
-  `QPH_ASSERT(a_s_keep_full, clk_i, rst_ni,
+  `QPH_ASSERT(a_s_payload_stable, clk_i, rst_ni && port_rst_ni,
+              s_axis_tvalid_i && !s_axis_tready_o |=> $stable({s_axis_tdata_i, s_axis_tkeep_i,
+                                                               s_axis_tlast_i, s_axis_tuser_i}))
+  `QPH_ASSERT(a_s_keep_legal, clk_i, rst_ni && port_rst_ni, s_axis_tvalid_i |-> keep_legal(
+                                                            s_axis_tkeep_i))
+  `QPH_ASSERT(a_s_keep_full, clk_i, rst_ni && port_rst_ni,
               s_axis_tvalid_i && !s_axis_tlast_i |-> s_axis_tkeep_i == '1)
-  `QPH_ASSERT(a_s_no_reset_transfer, clk_i, 1'b1, !rst_ni |-> !s_axis_tready_o)
+  `QPH_ASSERT(a_s_no_reset_transfer, clk_i, 1'b1, !(rst_ni && port_rst_ni) |-> !s_axis_tready_o)
   `QPH_ASSERT(a_s_no_idle_line_transfer, clk_i, rst_ni, !line_ready_i |-> !s_axis_tready_o)
-  `QPH_ASSERT_KNOWN(a_s_valid_known, clk_i, rst_ni, s_axis_tvalid_i)
+  `QPH_ASSERT_KNOWN(a_s_valid_known, clk_i, rst_ni && port_rst_ni, s_axis_tvalid_i)
 
   // Buffer and byte path
   `QPH_ASSERT_NEVER(a_overflow, clk_i, rst_ni, count_q > (PTR_W + 1)'(BEATS))

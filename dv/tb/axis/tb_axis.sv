@@ -48,6 +48,8 @@ module tb_axis;
   logic clk = 1'b0;
   logic rst_client_n = 1'b1;
   logic rst_n;
+  logic port_rst_n;
+  logic power_n = 1'b1;
 
   // Sink port of the transmit adapter
   logic [AXIS_DATA_W-1:0] s_tdata = '0;
@@ -99,16 +101,27 @@ module tb_axis;
   int top_errors;
   bit top_done;
 
-  // Two-flop reset synchronizer with a known start, so that the reset at time
-  // 1 reaches the adapters as a falling edge
-  logic [1:0] rst_sync = 2'b11;
+  // Make the adapter reset as the core does, on the fourth edge after the
+  // request and four edges after it ends, at once only at power-up. Both
+  // chains start high, so that the reset at time 1 reaches the adapters as a
+  // falling edge.
+  logic [3:0] rst_chain = '1;
+  logic [1:0] port_sync = '1;
 
-  always @(posedge clk or negedge rst_client_n) begin
-    if (!rst_client_n) rst_sync <= 2'b00;
-    else rst_sync <= {rst_sync[0], 1'b1};
+  always @(posedge clk or negedge power_n) begin
+    if (!power_n) rst_chain <= '0;
+    else rst_chain <= {rst_chain[2:0], rst_client_n};
   end
 
-  assign rst_n = rst_sync[1];
+  assign rst_n = rst_chain[3];
+
+  // Make the port reset as qph_axis_top does, at once with the request
+  always @(posedge clk or negedge rst_client_n) begin
+    if (!rst_client_n) port_sync <= '0;
+    else port_sync <= {port_sync[0], 1'b1};
+  end
+
+  assign port_rst_n = port_sync[1];
 
   bit line_ready = 1'b1;
 
@@ -117,6 +130,7 @@ module tb_axis;
   ) u_tx (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_rst_ni    (port_rst_n),
       .s_axis_tdata_i (s_tdata),
       .s_axis_tkeep_i (s_tkeep),
       .s_axis_tlast_i (s_tlast),
@@ -135,6 +149,7 @@ module tb_axis;
   ) u_rx (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_rst_ni    (port_rst_n),
       .gmii_rxd_i     (rx_d),
       .gmii_rx_dv_i   (rx_dv),
       .gmii_rx_er_i   (rx_er),
@@ -215,6 +230,10 @@ module tb_axis;
   initial begin
     #1;
     rst_client_n = 1'b0;
+    power_n = 1'b0;
+    fork
+      #(20ns) power_n = 1'b1;
+    join_none
     forever #(4ns) clk = ~clk;
   end
 
@@ -583,10 +602,10 @@ module tb_axis;
   always @(posedge clk) begin
     cycle++;
     if (!top_check) begin
-      if (!rst_n) begin
+      if (in_reset()) begin
         if (s_tready) fail("tready high in reset");
         if (m_tvalid) fail("tvalid high in reset");
-        if (tx_en) fail("tx_en high in reset");
+        if (!rst_n && tx_en) fail("tx_en high in reset");
       end else begin
         sample_line();
         sample_source();
@@ -729,7 +748,9 @@ module tb_axis;
       end
     end
     if (completed - delivered > occupancy_max) occupancy_max = int'(completed - delivered);
-    check_occupancy("buffer", 0, RX_BEATS + 3);
+    // Allow two beats over the 66 that the adapter can hold, because a frame
+    // of 9 to 16 packet bytes counts both its beats before its drop pulse
+    check_occupancy("buffer", 0, RX_BEATS + 4);
   endtask
 
   // ---------------------------------------------------------------------------
