@@ -205,35 +205,39 @@ again as soon as there is room for their first beat.
 Resets
 ------
 
-While the client domain is in reset, ``s_axis_tready_o`` and
-``m_axis_tvalid_o`` are low, both buffers are empty and ``gmii_tx_en`` is low.
-The client domain is in reset while ``rst_client_n_i`` is low and while
-``CONTROL.SW_RESET`` holds the datapaths. ``s_axis_tready_o`` rises no earlier
-than the second cycle after the reset ends, and only once the line is ready, so
-a beat offered in the first cycle is taken when ``tready`` rises. After a reset
-of the client domain alone the core needs a few more cycles to see link up again
-through its synchronizer. Packets in flight at the reset are lost on both sides
-and the core ends a frame on the line with an error code, as the specification
-describes for ``rst_client_n_i``. A sink that shares the reset drops its partial
-packet.
+Both adapters are reset by the client reset of the core, which is
+``rst_client_n_i`` or the software reset (``CONTROL.SW_RESET``). That reset
+takes hold four client edges after ``rst_client_n_i`` falls, so that the core
+can end a frame in flight with an error code. The stream ports follow
+``rst_client_n_i`` itself. From the moment it falls, ``s_axis_tready_o`` and
+``m_axis_tvalid_o`` are low, and they stay low until the adapters are out of
+reset. A stream partner that shares ``rst_client_n_i`` as its ``ARESETn`` may
+therefore drop ``tvalid`` and its open packet as soon as the reset falls, as
+the AXI4-Stream protocol allows. While the adapters are in reset both buffers
+are empty and ``gmii_tx_en`` is low.
 
-Note the following two limits of the adapters:
+``s_axis_tready_o`` rises no earlier than the second cycle after the reset
+ends, and only once the line is ready, so a beat offered in the first cycle is
+taken when ``tready`` rises. After a reset of the client domain alone the core
+needs a few more cycles to see link up again through its synchronizer.
+Packets in flight at the reset are lost on both sides, and the core ends a
+frame on the line with an error code, as the specification describes for
+``rst_client_n_i``. An open packet that the transmit adapter can no longer
+complete ends dry with an error byte.
 
-* The software reset (``CONTROL.SW_RESET``) resets the client side of
-  ``qph_core`` but not the adapters, because the core does not bring its client
-  reset out. The core ends a frame that this cuts on its receive side with an
-  error byte, so the packet leaves the source with ``tuser`` set. This has not
-  been run in a testbench of ``qph_axis_top``.
-* ``s_axis_tready_o`` does not follow the client FIFO of the core. While the tx
-  domain is in reset or the link is down, the adapter keeps taking packets and
-  the core drops their frames and counts them.
 While the tx domain is in reset or the link is down, ``s_axis_tready_o`` stays
-low and the beats wait at the source. A beat offered while the line is not
-ready is taken in the first cycle in which the line is ready again, if the
-buffer has room. If the line goes down inside a packet, the adapter takes no
-further beat of it, and the packet ends dry as described above once the buffer
-runs out. The frames that the core still receives while it discards them are
-counted in ``FRAME_DROP``.
+low and the beats wait at the source. The adapter drops line ready as soon as
+``rst_tx_n_i`` falls, and up to three client cycles after a software reset or
+the loss of the link, which reach the client domain through synchronizers. A
+beat offered while the line is not ready is taken in the first cycle in which
+the line is ready again, if the buffer has room. If the line goes down inside a
+packet, the adapter takes no further beat of it, and the packet ends dry as
+described above once the buffer runs out. The frames that the core still
+receives while it discards them are counted in ``FRAME_DROP``.
+
+Note that the software reset is not a reset of the stream ports. It resets the
+adapters without a sign on either port, so a packet open on ``m_axis`` at that
+moment ends without ``tlast``.
 
 Assertions
 ----------
@@ -248,7 +252,8 @@ Each adapter checks its stream port with concurrent assertions:
    * - sink
      - ``tvalid`` stays high until ``tready``, the payload is stable while
        stalled, ``tkeep`` is contiguous from lane 0 and not zero, only the last
-       beat is partial, ``tready`` is low in reset and while the line is not ready
+       beat is partial, ``tready`` is low in reset and while the line is not
+       ready. The first four are off while ``rst_client_n_i`` is low.
    * - source
      - the same four stream rules for ``m_axis``, ``tuser`` only with ``tlast``,
        ``tvalid`` low in reset, payload known while valid
@@ -283,7 +288,13 @@ drives ``tready`` at random and adds long stalls. The checks are:
   exactly when the frame had an error or was cut, a cut packet a whole-beat
   prefix of the frame, and each status pulse tied to its frame,
 * the buffer: the beats held, counted from the frames and the deliveries, at
-  most 67, and from 63 to 66 at every cut or drop.
+  most 68, and from 63 to 66 at every cut or drop. The adapter holds at most 66,
+  but a frame of 9 to 16 packet bytes is counted with both its beats until its
+  drop pulse arrives.
+
+The testbench resets the adapters as ``qph_axis_top`` does. The adapter reset
+falls on the fourth edge after the client reset request and rises four edges
+after the request ends, and the port reset falls with the request.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -299,17 +310,17 @@ drives ``tready`` at random and adds long stalls. The checks are:
      - all intact, no dry end
    * - ``random_mix``
      - 600 packets of 1 to 1,522 bytes, ``tuser`` on 20 %
-     - 474 intact, 126 with ``tuser``, all as sent
+     - 477 intact, 123 with ``tuser``, all as sent
    * - ``dry_source``
      - 400 packets, a pause of 64 to 128 cycles in 25 %
-     - 98 dry ends, exactly the packets with a pause
+     - 104 dry ends, exactly the packets with a pause
    * - ``backpressure``
      - 600 packets, stalls of 500 to 3,000 cycles
-     - 89 cuts and 151 drops, at most 67 beats held
+     - 82 cuts and 167 drops, at most 68 beats counted
    * - ``loop_errors``
-     - 500 packets with loop errors, false carrier and 47 frames without
+     - 500 packets with loop errors, false carrier and 50 frames without
        packet bytes, gaps of 1 to 12 bytes
-     - 116 packets with ``tuser``, 47 empty frames
+     - 119 packets with ``tuser``, 50 empty frames
    * - ``client_reset``
      - four client resets in the middle of a packet, transfer offered in the
        first cycle after each
@@ -322,14 +333,17 @@ drives ``tready`` at random and adds long stalls. The checks are:
        packets, a beat offered throughout
      - ``tready`` low whenever the line is not ready, the waiting beat taken in
        the first ready cycle each time, all packets as sent
-   * - ``top_reset``
+   * - ``top_reset``, ``top_reset_seed2`` to ``top_reset_seed5``
      - two ``qph_axis_top`` instances (``CW_PER_SB`` = 1) from reset for
-       36,000 tx cycles, one beat offered throughout
+       36,000 tx cycles, one beat offered throughout, each case with its own
+       random initial state
      - outputs equal, reset values as above, S1 on the DAC, ``tready`` low
        and the beat not taken because the link never comes up
 
 Verilator simulates two states, so ``top_reset`` shows known outputs by running
 two instances with different random initial values and the same inputs: any
-output that depended on an uninitialized flop would differ between them. The
-transmit datapath reset of the core is asserted synchronously, so assertions
-are switched off until every domain has seen a few clock edges in reset.
+output that depended on an uninitialized flop would differ between them. All
+four resets fall together before the first clock edge, which puts every domain
+in reset at once. Assertions start at the second client edge and the
+comparisons at the third, because a register cleared on a clock edge still
+shows its initial value at the first.

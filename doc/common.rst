@@ -69,6 +69,10 @@ qph_reset_sync
    * - ``rst_ni``
      - in
      - reset request, asynchronous, active low
+   * - ``arst_ni``
+     - in
+     - asynchronous clear, active low, asserts ``rst_no`` at once in either
+       mode and is released like ``rst_ni``
    * - ``sw_rst_i``
      - in
      - software reset, synchronous to ``clk_i``, active high, ORed in
@@ -96,13 +100,20 @@ qph_reset_sync
      - ``rst_no`` high from the ``STAGES``-th edge after the last edge that
        sampled it high
      - same
+   * - ``arst_ni`` falls
+     - ``rst_no`` low at once
+     - same
    * - power-up
-     - ``rst_no`` low as soon as ``rst_ni`` is low
-     - ``rst_no`` valid after ``STAGES`` edges with ``rst_ni`` low
+     - ``rst_no`` low as soon as ``rst_ni`` or ``arst_ni`` is low
+     - ``rst_no`` low as soon as ``arst_ni`` is low
 
 Use ``SYNC_ASSERT = 1`` for a domain whose reset must not cut a clock cycle in
 two while logic on the same clock keeps running, such as the tx datapath next
-to the management registers.
+to the management registers. Such an instance must have ``arst_ni`` driven by a
+power-up condition (in ``qph_core`` the domain's reset input and
+``rst_mgmt_n_i`` both low), because its flops otherwise keep their initial
+values, and hold the domain out of reset, until ``STAGES`` edges have passed.
+Tie ``arst_ni`` high where ``rst_ni`` alone is enough.
 
 qph_sync
 --------

@@ -882,7 +882,12 @@ transmit datapath reset asserted at once.
 The client datapath reset is also asserted on clock edges. ``rst_client_n_i``
 passes a two-stage synchronizer, and the reset itself follows two cycles later,
 which gives the GMII receive port time to mark a frame that the reset cuts. The
-client clock must therefore run while ``rst_client_n_i`` is low.
+client clock must therefore run while ``rst_client_n_i`` is low. As for the
+transmit datapath, only while ``rst_client_n_i`` and ``rst_mgmt_n_i`` are both
+low is the client datapath reset asserted at once. At power-up you must
+therefore assert all four reset inputs together, so that every domain is in
+reset before its first clock edge. A frame that the GMII receive port delivers
+while both inputs fall ends without the error byte.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -926,7 +931,6 @@ client clock must therefore run while ``rst_client_n_i`` is low.
 The three domain resets never clear a register. The software reset bit resets
 the datapaths of all three domains but not the registers. The cycles in which it
 takes effect are given with the register map (Resets).
-the datapaths of all three domains but not the registers.
 
 The AXI4-Stream adapters of variant B take their reset from the client reset
 of ``qph_core``, which includes the software reset. The transmit adapter also
@@ -934,3 +938,8 @@ holds ``tready`` low while the transmitter is in reset or the link is not up.
 ``qph_core`` brings both signals out in the client domain (``client_rst_n_o``
 and ``client_tx_ready_o``, the second from a two-flop synchronizer of the tx
 reset and of link up), so no beat is accepted that the core would discard.
+Because the client reset of the core arrives four edges after
+``rst_client_n_i`` falls, ``qph_axis_top`` also holds ``s_axis_tready_o`` and
+``m_axis_tvalid_o`` low from the moment ``rst_client_n_i`` falls, and
+``s_axis_tready_o`` low from the moment ``rst_tx_n_i`` falls. Both holds are
+released two client edges after their input rises.
