@@ -71,6 +71,7 @@
     bit tx_open;
     bit rx_open;
     bit tx_dry;
+    bit in_reset = 1'b1;
     stat_frame_t tx_frame;
     stat_frame_t rx_frame;
 
@@ -80,9 +81,23 @@
 
       // Ports in reset count nothing and may show random initial values
       if (!rst_client_n[i]) begin
-        tx_open = 1'b0;
-        rx_open = 1'b0;
+        // Keep the packet open at the reset and a frame that the core may
+        // still have been passing to the adapter, both as records that the
+        // reset window lets count in part or not at all
+        if (!in_reset) begin
+          if (tx_open) begin
+            tx_frame.bytes_max += 1;
+            tx_frame.bad_max = 1;
+            tx_frame.last = $realtime;
+            stat_tx[i].push_back(tx_frame);
+          end
+          stat_rx[i].push_back(stat_event(1, 0, 2000, 0, 1));
+        end
+        in_reset = 1'b1;
+        tx_open  = 1'b0;
+        rx_open  = 1'b0;
       end else begin
+        in_reset = 1'b0;
         // Packets taken on the sink, with 8 bytes of preamble and SFD added by the adapter
         if (s_tvalid[i] && s_tready[i]) begin
           count = $countones(s_tkeep[i]);
@@ -147,7 +162,10 @@
         // A cut packet is delivered with tuser, so its frame is already counted
         if (rx_packet_cut[i]) stat_pulse[i][STAT_CUT].push_back(stat_event(1, 0, 2000, -1, 0));
         if (rx_packet_drop[i]) stat_pulse[i][STAT_DROP].push_back(stat_event(1, 1, 2000, 0, 1));
-        if (rx_frame_empty[i]) stat_pulse[i][STAT_EMPTY].push_back(stat_event(1, 1, 16, 0, 1));
+        if (rx_frame_empty[i]) begin
+          stat_pulse[i][STAT_EMPTY].push_back(stat_event(1, 1, 16, 0, 1));
+          $display("[tb] %0t: %s delivered no packet from a frame (rx_frame_empty)", $realtime, inst_name(i));
+        end
       end
 `else
       // Frames on the GMII ports
