@@ -92,7 +92,7 @@ not exist yet.
        two instances, far beyond a ten-minute CI run on two cores.
      - ``qph_core`` takes the number of codewords per data sub-block as a
        parameter, 8 in every shipped top. Tests that measure no target may use 1.
-     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The full-size two-instance cases run under ``make test-long``. ``bash .ci/run`` without mutants took 34 minutes on an 8-core machine. No 2-core run exists, and the CPU time of the cases (67 minutes) says that ``make test`` with two jobs would take about an hour, so this row is not met (see :doc:`known_issues`).
+     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The full-size two-instance cases run under ``make test-long``. The README gives the time of each part of ``bash .ci/run`` pinned to two cores. The measured parts add up to at least 90 minutes on a dedicated 2-core machine, so this row is not met (see :doc:`known_issues`).
    * - 9
      - medium
      - A programmable power scale inside the THP loop needs two multiplies and a

@@ -142,13 +142,15 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time on a 2-core machine
-     - CI should finish within 30 minutes on a 2-core machine. ``bash .ci/run``
-       without ``make mutants`` took 34 minutes on an 8-core machine shared with
-       other builds, the Verilator builds of the two-instance and equalizer
-       testbenches take several minutes each, and the 254 cases of ``make test``
-       took 67 minutes of CPU time, so about an hour is expected on two cores.
-       No 2-core run has been made. The full-size cases already run under
-       ``make test-long`` instead of ``make test``.
+     - CI should finish within 30 minutes on a 2-core machine. It does not
+       yet. The parts measured on two cores add up to about 11,000 s of CPU
+       time, at least 90 minutes on a dedicated 2-core machine before the unit
+       cases are counted. The README gives the per-part figures and how they
+       were taken. Most of the time goes to the Verilator front end of the two
+       top-level models (about 7 minutes of CPU time each), to the top-level
+       cases, and to the unit models that ``make mutants`` builds once per row.
+       The full-size cases already run under ``make test-long`` instead of
+       ``make test``.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on

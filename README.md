@@ -69,8 +69,8 @@ and ends with a line `N passed, N failed`. Known failures are listed in
 the full-size model of the top-level testbench (`dv/tb/top_full`) and runs the
 cases marked `suite=long`, the full-size two-instance runs that measure the
 throughput and latency targets and the clock step. `bash .ci/run` installs
-the Python packages it needs (galois) and runs `make lint`, `make elab`,
-`make test` and `make mutants`.
+the Python packages it needs (galois and NumPy) and runs `make -j2 lint elab`,
+`make -j$(nproc) test` and `make mutants`.
 
 ## Synthesis and layout
 
@@ -150,18 +150,69 @@ because each simulates two instances for several full
 blocks and together they take about 22 minutes of CPU time. On this
 project's 8-core machine they took 6 minutes of wall time with six jobs.
 
-`bash .ci/run` without `make mutants` took 34 minutes of wall time on this
-project's 8-core machine while other builds shared it (lint, elab, every
-Verilator build and 254 cases with eight jobs), and the cases alone took
-67 minutes of CPU time. A 2-core machine has not been measured. From those
-figures `make test` with two jobs would take about an hour there, well over
-the 30 minutes that CI is meant to fit in, so the per-landing run needs a
-faster build or a smaller suite (see `doc/known_issues.rst`). Those figures
-were taken when one model held both block sizes of the top-level testbench.
-`make test` now builds only the shortened models of both variants, and no run
-of the whole suite has been timed since. `make mutants`
-builds one model of the unit testbench for each of the 30 rows in
-`dv/mutants/mutants.csv` and runs the row's case on it.
+### CI run time on two cores
+
+The figures below are the parts of `bash .ci/run`, taken on a clean clone with
+an empty HOME, each part pinned to two cores of this project's 8-core machine
+with `taskset`, so that `nproc` returns 2. Other builds kept every core of the
+machine busy during all runs (load average 12 to 20), so a part never had two
+whole cores. The wall-clock column is what was seen under that load. The CPU
+column is the user and system time of every process of the part, which does
+not depend on the sharing. On a dedicated 2-core machine a part that keeps
+both cores busy takes about half its CPU time.
+
+| Part | Before, wall / CPU (s) | Now, wall / CPU (s) |
+|---|---|---|
+| pip install | 4 / 3 | 4 / 2 |
+| `make lint` and `make elab` | 122 / 89, one after the other | 98 / 73, side by side |
+| test vectors and reference model | 114 / 64 | 103 / 62 |
+| Verilator model `top` | not completed | 1,062 / 850 |
+| Verilator model `top_axis` | not completed | 1,385 / 899 |
+| Verilator model `acq` | 918 / 745 | 230 / 164 |
+| Verilator model `mgmt` | 540 / 433 | 171 / 139 |
+| 8 unit models without long coroutines (`bch_dec`, `eq`, `framer`, `link`, `mlcc_enc`, `msd1`, `msd2`, `pcs_tx`) | 307 / 302 | 422 / 347 |
+| models `axis`, `common`, `model`, `rxchain`, `thp` | 528 / 412 | not measured |
+| model `txchain` | not measured | not measured |
+| 10 of the 42 top-level cases | not run | 1,346 s of CPU, 79 to 183 s per case |
+| unit cases | not run | not measured |
+| `make mutants` (30 rows, unit models already built) | not run | 1,750 / 2,134, 25 killed, 5 accepted survivors |
+
+"Before" is the flow as it stood with every generated file compiled at
+`-O1`. That run was stopped in the `top` build. One of the three largest files
+of that model had not finished after 11 minutes (about 5 minutes of CPU time)
+at `-O1`, against 35 s of CPU time at `-O0`. The top-level, `acq` and `mgmt`
+testbenches call their tasks from `initial` processes, and Verilator inlines
+every call, so each of those processes becomes one C++ coroutine of 80,000 to
+130,000 lines. The Makefile now compiles the generated code at `-O1` through
+Verilator's `OPT_FAST` and `OPT_GLOBAL`, and `dv/tb/verilator.mk` compiles any
+file that holds a coroutine over 20,000 lines without optimization, like the
+code that runs only once. The price is that other functions in those files run
+unoptimized too. `acq` cases, whose per-sample checks run inside such a
+coroutine, take 1.5 to 1.7 times the CPU time they took before
+(`acq/acquire_15m` 7.5 s against 12.6 s). In the top-level model the assertion
+sampling shares the file with the main `initial` process, and 24% of the
+samples of a profile of `top/b2b_short` fell in unoptimized code. Unit models
+without long coroutines build about 15% slower than before, because every
+generated file is now compiled on its own.
+
+The whole of `bash .ci/run` does not fit in 30 minutes on two cores. The parts
+measured in the current flow add up to about 11,000 s of CPU time: the models
+2,800 s (the five not rebuilt at their earlier figures, `txchain` not
+counted), the 42 top-level cases about 5,900 s (141 s on average over
+`silence_b_to_a`, `fallback_channel`, `fallback_snr`, `thp_exchange`,
+`thp_reset_tx`, `auto_partner_reset`, `ppm_step_auto` and `thp_change_a`, 102
+s for `b2b_short` and 117 s for `reset_client`), `make mutants` 2,130 s, and
+lint, elaboration and vectors 140 s. That is at least 90 minutes on a
+dedicated 2-core machine before the unit cases, which were not timed in this
+flow. The top-level cases, the Verilator front end of the two top-level models
+(about 7 minutes of CPU time each) and the 30 mutant builds take most of it.
+No case was moved or shortened, because every short top-level case checks a
+corner case or a feature at the shortened size and none of them measures a
+target at full size.
+
+`make mutants` runs each row's case on the unchanged design with the model
+that `make test` built, then builds one model of the unit testbench for each
+of the 30 rows in `dv/mutants/mutants.csv` and runs the row's case on it.
 
 ## Tools
 
