@@ -543,6 +543,15 @@ s (``qph_acq``), 4 min 28 s (``qph_timing`` before its decision-directed
 detector), 2 min 11 s (``qph_eq``), 30 s
 (``qph_msd1``), 1 min 43 s (``qph_msd2``) and 7 min 56 s (``qph_mgmt``).
 
+With the unchanged design run on the models of ``make test`` and the long
+testbench coroutines compiled without optimization, ``make mutants`` took
+29 min 10 s of wall time and 2,134 s of CPU time on two cores that other builds
+shared, with the unit models already built. 25 rows were killed and the 5
+survivors are the 3 proved equivalent and the 2 waived ones. Each ``acq`` row
+took 3.6 to 5.2 minutes and each ``mgmt`` row 2.7 to 3.7 minutes of wall time on
+one job, the other rows 38 s to 2.6 minutes. The per-unit times in the table
+above are from the earlier flow.
+
 The share of ``qph_timing`` was run again alone on two jobs after its
 decision-directed detector was added. It took 19 min 12 s: 6 min 55 s to build
 and run the unchanged ``acq`` testbench, and 12 min 17 s for M34 and M35, each
