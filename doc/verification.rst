@@ -76,7 +76,8 @@ ideal-sampling mode, with the timing loop held and the coefficient sets loaded o
 MDIO. Every case builds from ``dv/tb/top/files.f``, which takes the design from
 ``rtl/qph_gmii_top.f`` and the testbench from ``dv/tb/top/bench.f``. The bench
 list holds the reference and channel models (through ``dv/model/files.f``), the
-bus-functional models of both variants and the ``tb_top`` sources. You build and run it with::
+bus-functional models of both variants and the ``tb_top`` sources. You build
+and run it with::
 
    make BUILD=build_top build_top/top/Vtb
    python3 dv/run_tests.py --build build_top --jobs 2 top
@@ -144,11 +145,12 @@ Variant B
 
 The variant B model in ``dv/tb/top_axis`` is ``tb_top`` built with the define
 ``QPH_VARIANT_B``. Its file list takes the design from ``rtl/qph_axis_top.f``,
-and the define selects the ``qph_axis_top`` instances in ``tb_top_pair`` and the stream models in place of
-the GMII models. The stream models keep the instance names and the task
-interface of the GMII models (``push``, ``pending``, ``busy``, ``start_next``,
-``hold``, ``bytes_sent``, ``scoreboard``, ``enable``), so every scenario of
-``tb_top`` runs unchanged. You build and run it with::
+and the define selects the ``qph_axis_top`` instances in ``tb_top_pair`` and
+the stream models in place of the GMII models. The stream models keep the
+instance names and the task interface of the GMII models (``push``,
+``pending``, ``busy``, ``start_next``, ``hold``, ``bytes_sent``, ``scoreboard``,
+``enable``), so every scenario of ``tb_top`` runs unchanged. You build and run
+it with::
 
    make BUILD=build_top build_top/top_axis/Vtb
    python3 dv/run_tests.py --build build_top --jobs 2 top_axis
