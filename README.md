@@ -173,8 +173,8 @@ both cores busy takes about half its CPU time.
 | 8 unit models without long coroutines (`bch_dec`, `eq`, `framer`, `link`, `mlcc_enc`, `msd1`, `msd2`, `pcs_tx`) | 307 / 302 | 422 / 347 |
 | models `axis`, `common`, `model`, `rxchain`, `thp` | 528 / 412 | not measured |
 | model `txchain` | not measured | not measured |
-| 10 of the 42 top-level cases | not run | 1,346 s of CPU, 79 to 183 s per case |
-| unit cases | not run | not measured |
+| 15 of the 42 top-level cases | not run | 2,036 s of CPU, 79 to 183 s per case |
+| 26 of the 177 unit cases, longest first | not run | 544 s of CPU, up to 145 s per case (`mgmt/regs_skewed`) |
 | `make mutants` (30 rows, unit models already built) | not run | 1,750 / 2,134, 25 killed, 5 accepted survivors |
 
 "Before" is the flow as it stood with every generated file compiled at
@@ -198,17 +198,15 @@ generated file is now compiled on its own.
 The whole of `bash .ci/run` does not fit in 30 minutes on two cores. The parts
 measured in the current flow add up to about 11,000 s of CPU time: the models
 2,800 s (the five not rebuilt at their earlier figures, `txchain` not
-counted), the 42 top-level cases about 5,900 s (141 s on average over
-`silence_b_to_a`, `fallback_channel`, `fallback_snr`, `thp_exchange`,
-`thp_reset_tx`, `auto_partner_reset`, `ppm_step_auto` and `thp_change_a`, 102
-s for `b2b_short` and 117 s for `reset_client`), `make mutants` 2,130 s, and
-lint, elaboration and vectors 140 s. That is at least 90 minutes on a
-dedicated 2-core machine before the unit cases, which were not timed in this
-flow. The top-level cases, the Verilator front end of the two top-level models
-(about 7 minutes of CPU time each) and the 30 mutant builds take most of it.
-No case was moved or shortened, because every short top-level case checks a
-corner case or a feature at the shortened size and none of them measures a
-target at full size.
+counted), the 42 top-level cases about 5,900 s (140 s on average over the 13
+that ran on two jobs, 102 s for `b2b_short` and 117 s for `reset_client` on
+one), `make mutants` 2,130 s, and lint, elaboration and vectors 140 s. That is
+at least 90 minutes on a dedicated 2-core machine before the unit cases, of
+which only the 26 longest were timed in this flow (544 s). The top-level
+cases, the Verilator front end of the two top-level models (about 7 minutes of
+CPU time each) and the 30 mutant builds take most of it. No case was moved or
+shortened, because every short top-level case checks a corner case or a
+feature at the shortened size and none of them measures a target at full size.
 
 `make mutants` runs each row's case on the unchanged design with the model
 that `make test` built, then builds one model of the unit testbench for each
