@@ -15,6 +15,7 @@ module qph_bch_dec
     input  logic                        hb_last_i,
     input  cw_tag_t                     hb_tag_i,
     input  logic       [BCH_SLOT_W-1:0] hb_slot_i,
+    input  logic                        hb_cut_i,
     // Decoded bits
     output logic                        dec_valid_o,
     output logic       [   L1_BITS-1:0] dec_bits_o,
@@ -23,7 +24,8 @@ module qph_bch_dec
     output logic                        dec_fail_o,
     output bch_count_t                  dec_count_o,
     output cw_tag_t                     dec_tag_o,
-    output logic       [BCH_SLOT_W-1:0] dec_slot_o
+    output logic       [BCH_SLOT_W-1:0] dec_slot_o,
+    output logic                        dec_cut_o
 );
 
   localparam int unsigned SLOT_IDX_W = $clog2(BCH_BUF_SLOTS);
@@ -42,12 +44,17 @@ module qph_bch_dec
     return (slot == slot_idx_t'(BCH_BUF_SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  function automatic slot_idx_t slot_prev(slot_idx_t slot);
+    return (slot == '0) ? slot_idx_t'(BCH_BUF_SLOTS - 1) : slot - 1'b1;
+  endfunction
+
   function automatic bch_addr_t slot_base(slot_idx_t slot);
     return bch_addr_t'(slot) * bch_addr_t'(BCH_CW_WORDS);
   endfunction
 
   // Input register
   logic      in_valid_q;
+  logic      in_cut_q;
   nibble_t   in_bits_q;
   logic      in_first_q;
   logic      in_last_q;
@@ -56,8 +63,10 @@ module qph_bch_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
+      in_cut_q   <= 1'b0;
     end else begin
       in_valid_q <= hb_valid_i;
+      in_cut_q   <= hb_cut_i;
     end
   end
 
@@ -71,7 +80,8 @@ module qph_bch_dec
   end
 
   // Accept points from a first point on
-  // Points outside a codeword, such as the rest of one cut by a reset, are dropped.
+  // Points outside a codeword, such as the rest of one cut by a reset, are dropped. A cut
+  // closes the open codeword, which then never takes a slot and is never released.
   logic       open_q;
   bch_point_t point_q;
   bch_point_t point_index;
@@ -88,6 +98,8 @@ module qph_bch_dec
     if (!rst_ni) begin
       open_q  <= 1'b0;
       point_q <= '0;
+    end else if (in_cut_q) begin
+      open_q <= 1'b0;
     end else if (accept) begin
       open_q  <= !in_last_q;
       point_q <= point_index + 1'b1;
@@ -163,6 +175,43 @@ module qph_bch_dec
         held_q <= held_q + 1'b1;
       end else if (out_end && !accept_last) begin
         held_q <= held_q - 1'b1;
+      end
+    end
+  end
+
+  // Mark the break behind the last codeword that came in before it
+  // The mark leaves with that codeword's last point, or alone once it has left. Breaks
+  // with no whole codeword between them share one mark.
+  logic [BCH_BUF_SLOTS-1:0] cut_after_q;
+  logic                     fresh_q;
+  logic                     cut_mark;
+  logic                     cut_alone;
+  logic                     cut_with_last;
+
+  assign cut_mark = in_cut_q && fresh_q;
+  assign cut_alone = cut_mark && (held_q == '0 || held_q == (SLOT_IDX_W + 1)'(1) && out_end);
+  assign cut_with_last = out_end && cut_after_q[read_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else if (accept_last) begin
+      fresh_q <= 1'b1;
+    end else if (in_cut_q) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_after_q <= '0;
+    end else begin
+      for (int s = 0; s < BCH_BUF_SLOTS; s++) begin
+        if (cut_mark && !cut_alone && slot_prev(write_slot_q) == slot_idx_t'(s)) begin
+          cut_after_q[s] <= 1'b1;
+        end else if (out_end && read_slot_q == slot_idx_t'(s)) begin
+          cut_after_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -303,8 +352,10 @@ module qph_bch_dec
       dec_count_o <= '0;
       dec_tag_o   <= '0;
       dec_slot_o  <= '0;
+      dec_cut_o   <= 1'b0;
     end else begin
       dec_valid_o <= out_point;
+      dec_cut_o   <= cut_alone || cut_with_last;
       dec_first_o <= out_point && out_index == '0;
       dec_last_o  <= out_point && out_index == BCH_POINT_W'(CW_POINTS - 1);
       if (out_point && out_index == '0) begin
@@ -352,6 +403,8 @@ module qph_bch_dec
 `endif
 
   `QPH_ASSERT(a_point_rate, clk_i, rst_ni, hb_valid_i |=> !hb_valid_i)
+  `QPH_ASSERT_NEVER(a_cut_alone, clk_i, rst_ni, hb_cut_i && hb_valid_i)
+  `QPH_ASSERT(a_cut_place, clk_i, rst_ni, !dec_cut_o || !dec_valid_o || dec_last_o)
   `QPH_ASSERT_NEVER(a_first_while_open, clk_i, rst_ni, accept_first && open_q)
   `QPH_ASSERT(a_last_position, clk_i, rst_ni,
               !accept || in_last_q == (point_index == BCH_POINT_W'(CW_POINTS - 1)))
@@ -370,7 +423,10 @@ module qph_bch_dec
   `QPH_ASSERT(a_first_expected, clk_i, rst_ni, !dec_first_o || latency_run_q)
   `QPH_ASSERT(a_count_bound, clk_i, rst_ni,
               !dec_first_o || (dec_fail_o ? dec_count_o == '0 : dec_count_o <= bch_count_t'(BCH_T)))
-  `QPH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, dec_valid_o)
+  `QPH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, {dec_valid_o, dec_cut_o})
+  `QPH_COVER(c_cut_open, clk_i, rst_ni, in_cut_q && open_q)
+  `QPH_COVER(c_cut_with_last, clk_i, rst_ni, cut_with_last)
+  `QPH_COVER(c_cut_alone, clk_i, rst_ni, cut_alone)
   `QPH_ASSERT_KNOWN(a_bits_known, clk_i, rst_ni, dec_valid_o ? dec_bits_o : '0)
 
 endmodule

@@ -16,6 +16,7 @@ module qph_msd1
     output logic                    hb_last_o,
     output cw_tag_t                 hb_tag_o,
     output logic      [        1:0] hb_slot_o,
+    output logic                    hb_cut_o,
     input  logic                    l2_rd_en_i,
     input  logic      [        1:0] l2_rd_slot_i,
     input  logic      [        8:0] l2_rd_point_i,
@@ -41,6 +42,7 @@ module qph_msd1
   l2_coord_t reduced;
 
   logic sym_valid_q;
+  logic tag_valid_q;
   l2_coord_t sym_q;
   logic [9:0] cw_sym_q;
   logic [2:0] cw_q;
@@ -53,13 +55,20 @@ module qph_msd1
   point_t first_point_q;
   logic pair_ok;
   logic emit;
+  logic in_step;
+  logic cut;
+  logic live_q;
   logic open_q;
+  logic [9:0] next_sym_q;
+  logic [2:0] open_cw_q;
+  logic [4:0] open_sb_q;
   point_t last_point_q;
   slot_t next_slot_q;
   slot_t cur_slot_q;
   slot_t slot;
 
   logic hb_valid_q;
+  logic hb_cut_q;
   logic [L1_BITS-1:0] hb_bits_q;
   logic hb_first_q;
   logic hb_last_q;
@@ -97,8 +106,10 @@ module qph_msd1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sym_valid_q <= 1'b0;
+      tag_valid_q <= 1'b0;
     end else begin
       sym_valid_q <= is_data;
+      tag_valid_q <= eq_valid_i;
     end
   end
 
@@ -113,13 +124,33 @@ module qph_msd1
   assign point = cw_sym_q[9:1];
   assign second = cw_sym_q[0];
   assign pair_ok = sym_valid_q && second && have_first_q && first_point_q == point;
-  assign emit = pair_ok && (point == '0 || open_q);
+  assign emit = pair_ok && (point == '0 || open_q) && !cut;
 
+  // Keep a first coordinate only for the symbol right behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       have_first_q <= 1'b0;
+    end else begin
+      have_first_q <= sym_valid_q && !second && !cut;
+    end
+  end
+
+  // Find a break in block timing
+  // An open codeword must get its next symbol in every cycle, and any fall of
+  // the tag valid ends the stream, because the codewords after it are missing.
+  assign in_step = sym_valid_q && cw_sym_q == next_sym_q && cw_q == open_cw_q
+      && sb_index_q == open_sb_q;
+  assign cut = open_q && !in_step || live_q && !tag_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_sym_q <= '0;
+      open_cw_q  <= '0;
+      open_sb_q  <= '0;
     end else if (sym_valid_q) begin
-      have_first_q <= !second;
+      next_sym_q <= cw_sym_q + 1'b1;
+      open_cw_q  <= cw_q;
+      open_sb_q  <= sb_index_q;
     end
   end
 
@@ -131,16 +162,23 @@ module qph_msd1
   end
 
   // Follow codewords from their first point and give each the next slot
+  // A cut codeword gives its slot back, so slots advance exactly as in the decoder.
   assign slot = (point == '0) ? next_slot_q : cur_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
+      live_q <= 1'b0;
       last_point_q <= '0;
       next_slot_q <= '0;
       cur_slot_q <= '0;
+    end else if (cut) begin
+      open_q <= 1'b0;
+      live_q <= 1'b0;
+      if (open_q) next_slot_q <= cur_slot_q;
     end else if (emit) begin
       open_q <= point != LAST_POINT;
+      live_q <= 1'b1;
       last_point_q <= point;
       if (point == '0) begin
         cur_slot_q  <= next_slot_q;
@@ -153,8 +191,10 @@ module qph_msd1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hb_valid_q <= 1'b0;
+      hb_cut_q   <= 1'b0;
     end else begin
       hb_valid_q <= emit;
+      hb_cut_q   <= cut;
     end
   end
 
@@ -177,6 +217,7 @@ module qph_msd1
   assign hb_last_o  = hb_last_q;
   assign hb_tag_o   = hb_tag_q;
   assign hb_slot_o  = hb_slot_q;
+  assign hb_cut_o   = hb_cut_q;
 
   qph_msd1_l2buf u_l2buf (
       .clk_i          (clk_i),
@@ -196,9 +237,13 @@ module qph_msd1
   `QPH_ASSERT(a_cw_sym_range, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < 10'(CW_SYMS))
   `QPH_ASSERT(a_cw_range, clk_i, rst_ni, !is_data || 32'(eq_tag_i.cw) < CW_PER_SB)
   `QPH_ASSERT(a_point_order, clk_i, rst_ni, !emit || point == '0 || point == last_point_q + 1'b1)
-  `QPH_ASSERT(a_pair_in_codeword, clk_i, rst_ni, !(sym_valid_q && second && open_q) || pair_ok)
+  `QPH_ASSERT(a_pair_in_codeword, clk_i, rst_ni,
+              !(sym_valid_q && second && open_q && !cut) || pair_ok)
   `QPH_ASSERT(a_hb_known, clk_i, rst_ni, !hb_valid_o || !$isunknown
               ({hb_bits_o, hb_first_o, hb_last_o, hb_tag_o, hb_slot_o}))
+  `QPH_ASSERT_NEVER(a_cut_alone, clk_i, rst_ni, hb_cut_o && hb_valid_o)
+  `QPH_ASSERT(a_cut_once, clk_i, rst_ni, hb_cut_o |=> !hb_cut_o)
   `QPH_COVER(c_codeword_done, clk_i, rst_ni, hb_valid_o && hb_last_o)
+  `QPH_COVER(c_codeword_cut, clk_i, rst_ni, cut && open_q)
 
 endmodule

@@ -25,6 +25,7 @@ module qph_msd2
     input  logic      [FIX_COUNT_W-1:0] dec_count_i,
     input  cw_tag_t                     dec_tag_i,
     input  slot_t                       dec_slot_i,
+    input  logic                        dec_cut_i,
     // Level-2 point buffer
     output logic                        l2_rd_en_o,
     output slot_t                       l2_rd_slot_o,
@@ -65,9 +66,11 @@ module qph_msd2
 
   logic         chunk_valid;
   chunk_t       chunk;
+  logic         chunk_cut;
   logic         blk_valid;
   blk65_t       blk;
   logic         blk_err;
+  logic         blk_cut;
   logic         align_sb_start;
   logic         align_sb_end;
   logic         word_valid;
@@ -109,12 +112,14 @@ module qph_msd2
       .dec_count_i           (dec_count_i),
       .dec_tag_i             (dec_tag_i),
       .dec_slot_i            (dec_slot_i),
+      .dec_cut_i             (dec_cut_i),
       .l2_rd_en_o            (l2_rd_en_o),
       .l2_rd_slot_o          (l2_rd_slot_o),
       .l2_rd_point_o         (l2_rd_point_o),
       .l2_rd_data_i          (l2_rd_data_i),
       .chunk_valid_o         (chunk_valid),
       .chunk_o               (chunk),
+      .chunk_cut_o           (chunk_cut),
       .cw_fail_count_o       (cw_fail_count_o),
       .bits_corrected_count_o(bits_corrected_count_o)
   );
@@ -127,11 +132,13 @@ module qph_msd2
       .rst_ni                (rst_rx_ni),
       .chunk_valid_i         (chunk_valid),
       .chunk_i               (chunk),
+      .chunk_cut_i           (chunk_cut),
       .phase_valid_i         (phase_valid_i),
       .phase65_i             (phase65_i),
       .blk_valid_o           (blk_valid),
       .blk_o                 (blk),
       .blk_err_o             (blk_err),
+      .blk_cut_o             (blk_cut),
       .sb_start_o            (align_sb_start),
       .sb_end_o              (align_sb_end),
       .phase_locked_o        (phase_locked_o),
@@ -144,6 +151,7 @@ module qph_msd2
       .blk_valid_i    (blk_valid),
       .blk_i          (blk),
       .blk_err_i      (blk_err),
+      .blk_cut_i      (blk_cut),
       .sb_start_i     (align_sb_start),
       .sb_end_i       (align_sb_end),
       .word_valid_o   (word_valid),

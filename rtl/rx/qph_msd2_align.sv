@@ -11,6 +11,7 @@ module qph_msd2_align
     // Merged bits
     input  logic   chunk_valid_i,
     input  chunk_t chunk_i,
+    input  logic   chunk_cut_i,
     // Phase from the header
     input  logic   phase_valid_i,
     input  phase_t phase65_i,
@@ -18,6 +19,7 @@ module qph_msd2_align
     output logic   blk_valid_o,
     output blk65_t blk_o,
     output logic   blk_err_o,
+    output logic   blk_cut_o,
     // Schedule marks, once the phase is known
     output logic   sb_start_o,
     output logic   sb_end_o,
@@ -42,6 +44,7 @@ module qph_msd2_align
   logic        [CHUNK_BITS-1:0] scr_mask;
   chunk_t                       dsc_d;
   logic                         dsc_valid_q;
+  logic                         dsc_cut_q;
   chunk_t                       dsc_q;
 
   // Aligner stage
@@ -63,6 +66,7 @@ module qph_msd2_align
   logic        [  OFFSET_W-1:0] offset_q;
   logic                         mark_start_q;
   logic                         mark_end_q;
+  logic                         cut_q;
   count_t                       mismatch_count_q;
 
   // Output stage
@@ -71,6 +75,8 @@ module qph_msd2_align
   logic                         blk_err_q;
   logic                         sb_start_q;
   logic                         sb_end_q;
+  logic                         cut_out_q;
+  logic                         blk_cut_q;
 
   // Register form of the generator: the seed's most significant bit in r[0]
   function automatic scr_state_t scr_seed();
@@ -123,9 +129,11 @@ module qph_msd2_align
     if (!rst_ni) begin
       scr_q <= scr_seed();
       dsc_valid_q <= 1'b0;
+      dsc_cut_q <= 1'b0;
       dsc_q <= '0;
     end else begin
       dsc_valid_q <= chunk_valid_i;
+      dsc_cut_q   <= chunk_cut_i;
       if (chunk_valid_i) begin
         scr_q <= scr_next;
         dsc_q <= dsc_d;
@@ -152,7 +160,7 @@ module qph_msd2_align
     end else if (phase_valid_i) begin
       pending_q <= 1'b1;
       pending_phase_q <= phase65_i;
-    end else if (take) begin
+    end else if (take || dsc_cut_q) begin
       pending_q <= 1'b0;
     end
   end
@@ -169,8 +177,10 @@ module qph_msd2_align
       offset_q <= '0;
       mark_start_q <= 1'b0;
       mark_end_q <= 1'b0;
+      cut_q <= 1'b0;
       mismatch_count_q <= '0;
     end else begin
+      cut_q <= dsc_cut_q;
       emit_q <= 1'b0;
       mark_start_q <= 1'b0;
       mark_end_q <= 1'b0;
@@ -202,6 +212,13 @@ module qph_msd2_align
       if (emit_q) begin
         skip_q <= 1'b0;
       end
+
+      // Drop the partial block at a break and wait for the next header phase
+      if (dsc_cut_q) begin
+        locked_q   <= 1'b0;
+        blk_bits_q <= '0;
+        err_acc_q  <= 1'b0;
+      end
     end
   end
 
@@ -216,8 +233,12 @@ module qph_msd2_align
       blk_err_q <= 1'b0;
       sb_start_q <= 1'b0;
       sb_end_q <= 1'b0;
+      cut_out_q <= 1'b0;
+      blk_cut_q <= 1'b0;
     end else begin
       blk_valid_q <= emit_q && !skip_q;
+      cut_out_q <= cut_q;
+      blk_cut_q <= cut_out_q;
       sb_start_q <= mark_start_q;
       sb_end_q <= mark_end_q;
       if (emit_q) begin
@@ -230,11 +251,13 @@ module qph_msd2_align
   assign blk_valid_o = blk_valid_q;
   assign blk_o = blk_q;
   assign blk_err_o = blk_err_q;
+  assign blk_cut_o = blk_cut_q;
   assign sb_start_o = sb_start_q;
   assign sb_end_o = sb_end_q;
 
   `QPH_ASSERT(a_phase_range, clk_i, rst_ni, phase_valid_i |-> phase65_i < phase_t'(BLK_BITS))
   `QPH_ASSERT_NEVER(a_blk_bits_range, clk_i, rst_ni, blk_bits_q >= count_bits_t'(BLK_BITS))
   `QPH_ASSERT_NEVER(a_emit_back_to_back, clk_i, rst_ni, emit_q && full && dsc_valid_q)
+  `QPH_ASSERT_NEVER(a_cut_with_block, clk_i, rst_ni, blk_cut_o && blk_valid_o)
 
 endmodule

@@ -12,6 +12,7 @@ module qph_msd2_dec65
     input  logic         blk_valid_i,
     input  blk65_t       blk_i,
     input  logic         blk_err_i,
+    input  logic         blk_cut_i,
     input  logic         sb_start_i,
     input  logic         sb_end_i,
     // Decoded groups
@@ -36,6 +37,7 @@ module qph_msd2_dec65
   logic         [LANES*8-1:0] data_q;
   logic         [LANES*8-1:0] start_data_q;
   logic         [        1:0] class_marks_q;
+  logic                       class_cut_q;
 
   // Group stage
   logic                       in_frame_q;
@@ -83,8 +85,10 @@ module qph_msd2_dec65
       data_q <= '0;
       start_data_q <= '0;
       class_marks_q <= '0;
+      class_cut_q <= 1'b0;
     end else begin
       class_valid_q <= blk_valid_i;
+      class_cut_q   <= blk_cut_i;
       class_marks_q <= {sb_end_i, sb_start_i};
       if (blk_valid_i) begin
         class_q <= class_d;
@@ -196,6 +200,14 @@ module qph_msd2_dec65
         if (blk_bad) begin
           blk_err_count_q <= blk_err_count_q + count_t'(1);
         end
+      end else if (class_cut_q) begin
+        // Close the stream at a break: the held group leaves at once, and a
+        // frame still open ends with an error on its last byte
+        in_frame_q <= 1'b0;
+        held_valid_q <= 1'b0;
+        word_valid_q <= held_valid_q;
+        word_q <= held_q;
+        word_q.lane[LANES-1].er <= held_q.lane[LANES-1].er || in_frame_q;
       end
     end
   end
@@ -212,5 +224,6 @@ module qph_msd2_dec65
   `QPH_ASSERT(a_frame_tail, clk_i, rst_ni,
               class_valid_q && in_frame_q && held_valid_q |-> held_q.lane[LANES-1].en)
   `QPH_ASSERT_KNOWN(a_blk_known, clk_i, rst_ni, blk_valid_i ? blk_i : '0)
+  `QPH_ASSERT_NEVER(a_cut_with_block, clk_i, rst_ni, class_cut_q && class_valid_q)
 
 endmodule

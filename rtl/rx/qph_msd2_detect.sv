@@ -20,6 +20,7 @@ module qph_msd2_detect
     input  logic      [FIX_COUNT_W-1:0] dec_count_i,
     input  cw_tag_t                     dec_tag_i,
     input  slot_t                       dec_slot_i,
+    input  logic                        dec_cut_i,
     // Level-2 point buffer
     output logic                        l2_rd_en_o,
     output slot_t                       l2_rd_slot_o,
@@ -28,6 +29,7 @@ module qph_msd2_detect
     // Merged bits
     output logic                        chunk_valid_o,
     output chunk_t                      chunk_o,
+    output logic                        chunk_cut_o,
     // Status
     output count_t                      cw_fail_count_o,
     output count_t                      bits_corrected_count_o
@@ -59,6 +61,7 @@ module qph_msd2_detect
   } coord_t;
 
   logic                      valid_q;
+  logic                      cut_q;
   side_t                     side_q;
   logic                      last_q;
   logic      [  POINT_W-1:0] point_q;
@@ -75,13 +78,16 @@ module qph_msd2_detect
   count_t                    bits_corrected_count_q;
 
   logic      [L2_READ_LAT:0] wait_valid_q;
+  logic      [L2_READ_LAT:0] wait_cut_q;
   side_t     [L2_READ_LAT:0] wait_side_q;
   l2_point_t                 l2_point_q;
   logic                      sum_valid_q;
+  logic                      sum_cut_q;
   side_t                     sum_side_q;
   logic      [      T_W-1:0] sum0_q;
   logic      [      T_W-1:0] sum1_q;
   logic                      round_valid_q;
+  logic                      round_cut_q;
   side_t                     round_side_q;
   coord_t                    round0_q;
   coord_t                    round1_q;
@@ -89,6 +95,7 @@ module qph_msd2_detect
   logic      [          1:0] ay;
   logic      [  L2_BITS-1:0] l2_bits;
   logic                      chunk_valid_q;
+  logic                      chunk_cut_q;
   chunk_t                    chunk_q;
 
   // Offset 512 - 32u of a level-1 coordinate, from its Gray pair
@@ -135,6 +142,7 @@ module qph_msd2_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      cut_q <= 1'b0;
       last_q <= 1'b0;
       point_q <= '0;
       slot_q <= '0;
@@ -145,6 +153,7 @@ module qph_msd2_detect
       side_q <= '0;
     end else begin
       valid_q <= dec_valid_i;
+      cut_q   <= dec_cut_i;
       if (dec_valid_i) begin
         last_q <= dec_last_i;
         point_q <= point_d;
@@ -188,13 +197,15 @@ module qph_msd2_detect
   assign l2_rd_slot_o = slot_q;
   assign l2_rd_point_o = point_q;
 
-  // Hold the side information over the read latency
+  // Hold the side information and the break mark over the read latency
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_valid_q <= '0;
+      wait_cut_q   <= '0;
       wait_side_q  <= '0;
     end else begin
       wait_valid_q <= {wait_valid_q[L2_READ_LAT-1:0], valid_q};
+      wait_cut_q   <= {wait_cut_q[L2_READ_LAT-1:0], cut_q};
       wait_side_q  <= {wait_side_q[L2_READ_LAT-1:0], side_q};
     end
   end
@@ -211,11 +222,13 @@ module qph_msd2_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
+      sum_cut_q <= 1'b0;
       sum_side_q <= '0;
       sum0_q <= '0;
       sum1_q <= '0;
     end else begin
       sum_valid_q <= wait_valid_q[L2_READ_LAT];
+      sum_cut_q   <= wait_cut_q[L2_READ_LAT];
       if (wait_valid_q[L2_READ_LAT]) begin
         sum_side_q <= wait_side_q[L2_READ_LAT];
         sum0_q <= l2_point_q.c0 + l1_offset(
@@ -232,11 +245,13 @@ module qph_msd2_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_valid_q <= 1'b0;
+      round_cut_q <= 1'b0;
       round_side_q <= '0;
       round0_q <= '0;
       round1_q <= '0;
     end else begin
       round_valid_q <= sum_valid_q;
+      round_cut_q   <= sum_cut_q;
       if (sum_valid_q) begin
         round_side_q <= sum_side_q;
         round0_q <= round_coord(sum0_q);
@@ -265,9 +280,11 @@ module qph_msd2_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_valid_q <= 1'b0;
+      chunk_cut_q <= 1'b0;
       chunk_q <= '0;
     end else begin
       chunk_valid_q <= round_valid_q;
+      chunk_cut_q   <= round_cut_q;
       if (round_valid_q) begin
         chunk_q.bits <= round_side_q.info ? {l2_bits, round_side_q.l1} : CHUNK_BITS'(l2_bits);
         chunk_q.long_chunk <= round_side_q.info;
@@ -281,6 +298,7 @@ module qph_msd2_detect
 
   assign chunk_valid_o = chunk_valid_q;
   assign chunk_o = chunk_q;
+  assign chunk_cut_o = chunk_cut_q;
 
   // Decoder stream: 494 points back to back, first and last flagged
   `QPH_ASSERT(a_first_valid, clk_i, rst_ni, dec_first_i |-> dec_valid_i)
@@ -289,6 +307,7 @@ module qph_msd2_detect
               valid_q && !last_q |-> dec_valid_i && !dec_first_i)
   `QPH_ASSERT(a_last_point, clk_i, rst_ni, valid_q |-> (last_q == (point_q == LAST_POINT)))
   `QPH_ASSERT(a_first_after_gap, clk_i, rst_ni, dec_valid_i && (!valid_q || last_q) |-> dec_first_i)
+  `QPH_ASSERT(a_cut_between, clk_i, rst_ni, dec_cut_i |-> !dec_valid_i || dec_last_i)
   `QPH_ASSERT_KNOWN(a_dec_known, clk_i, rst_ni,
                     dec_valid_i ? {dec_bits_i, dec_first_i, dec_last_i} : '0)
 

@@ -141,6 +141,7 @@ module qph_core
   logic hb_last;
   cw_tag_t hb_tag;
   logic [1:0] hb_slot;
+  logic hb_cut;
   logic dec_valid;
   logic [L1_BITS-1:0] dec_bits;
   logic dec_first;
@@ -149,6 +150,7 @@ module qph_core
   qph_bch_dec_pkg::bch_count_t dec_count;
   cw_tag_t dec_tag;
   logic [1:0] dec_slot;
+  logic dec_cut;
   logic cw_released;
   logic l2_rd_en;
   logic [1:0] l2_rd_slot;
@@ -492,6 +494,7 @@ module qph_core
       .hb_last_o    (hb_last),
       .hb_tag_o     (hb_tag),
       .hb_slot_o    (hb_slot),
+      .hb_cut_o     (hb_cut),
       .l2_rd_en_i   (l2_rd_en),
       .l2_rd_slot_i (l2_rd_slot),
       .l2_rd_point_i(l2_rd_point),
@@ -508,6 +511,7 @@ module qph_core
       .hb_last_i  (hb_last),
       .hb_tag_i   (hb_tag),
       .hb_slot_i  (hb_slot),
+      .hb_cut_i   (hb_cut),
       .dec_valid_o(dec_valid),
       .dec_bits_o (dec_bits),
       .dec_first_o(dec_first),
@@ -515,7 +519,8 @@ module qph_core
       .dec_fail_o (dec_fail),
       .dec_count_o(dec_count),
       .dec_tag_o  (dec_tag),
-      .dec_slot_o (dec_slot)
+      .dec_slot_o (dec_slot),
+      .dec_cut_o  (dec_cut)
   );
 
   // Level-2 detection and receive PCS
@@ -536,6 +541,7 @@ module qph_core
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),
+      .dec_cut_i             (dec_cut),
       .l2_rd_en_o            (l2_rd_en),
       .l2_rd_slot_o          (l2_rd_slot),
       .l2_rd_point_o         (l2_rd_point),

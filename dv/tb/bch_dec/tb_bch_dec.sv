@@ -13,6 +13,7 @@ module tb_bch_dec;
 
   typedef struct {
     int      index;
+    int      number;
     cw_tag_t tag;
     slot_t   slot;
     longint  first_cycle;
@@ -28,6 +29,7 @@ module tb_bch_dec;
   logic       [L1_BITS-1:0] hb_bits = '0;
   logic                     hb_first = 1'b0;
   logic                     hb_last = 1'b0;
+  logic                     hb_cut = 1'b0;
   cw_tag_t                  hb_tag = '0;
   slot_t                    hb_slot = '0;
   logic                     dec_valid;
@@ -38,6 +40,7 @@ module tb_bch_dec;
   bch_count_t               dec_count;
   cw_tag_t                  dec_tag;
   slot_t                    dec_slot;
+  logic                     dec_cut;
 
   always #5 clk = ~clk;
 
@@ -53,6 +56,7 @@ module tb_bch_dec;
       .hb_last_i  (hb_last),
       .hb_tag_i   (hb_tag),
       .hb_slot_i  (hb_slot),
+      .hb_cut_i   (hb_cut),
       .dec_valid_o(dec_valid),
       .dec_bits_o (dec_bits),
       .dec_first_o(dec_first),
@@ -60,14 +64,15 @@ module tb_bch_dec;
       .dec_fail_o (dec_fail),
       .dec_count_o(dec_count),
       .dec_tag_o  (dec_tag),
-      .dec_slot_o (dec_slot)
+      .dec_slot_o (dec_slot),
+      .dec_cut_o  (dec_cut)
   );
 
   // Vectors from the galois generator
-  word_t       rx_words            [$];
-  word_t       exp_words           [$];
-  int unsigned exp_fail            [$];
-  int unsigned exp_count           [$];
+  word_t       rx_words               [$];
+  word_t       exp_words              [$];
+  int unsigned exp_fail               [$];
+  int unsigned exp_count              [$];
 
   // Options
   string       vectors;
@@ -77,11 +82,13 @@ module tb_bch_dec;
   int unsigned gap_max = 0;
   int unsigned point_gap_max = 0;
   int unsigned resets = 0;
+  int unsigned cut_every = 0;
   int unsigned passes = 1;
   bit          check_rate = 1'b0;
 
   // Scoreboard
   int          drive_index = -1;
+  int          drive_number = -1;
   longint      cycle = 0;
   longint      cycle_limit = 0;
   int unsigned errors = 0;
@@ -90,19 +97,28 @@ module tb_bch_dec;
   int unsigned failed = 0;
   int unsigned corrected = 0;
   int unsigned aborted = 0;
+  int unsigned cut_words = 0;
+  int unsigned marks_seen = 0;
+  int unsigned marks_alone = 0;
   int unsigned latency_min = '1;
   int unsigned latency_max = 0;
   longint      interval_min = -1;
   longint      interval_max = 0;
   int unsigned rate_samples = 0;
 
-  pending_t    pending             [$];
+  pending_t    pending                [$];
   pending_t    current;
   bit          out_active = 1'b0;
   int unsigned out_point = 0;
   word_t       out_word;
   longint      prev_out_first = -1;
   longint      prev_in_first = -1;
+
+  // Breaks: the number of the last whole word ahead of each expected mark
+  int          last_whole = -1;
+  bit          whole_since_cut = 1'b0;
+  int          mark_after             [$];
+  int          last_released = -1;
 
   function automatic void stop(string text);
     $display("ERROR: %s", text);
@@ -195,12 +211,33 @@ module tb_bch_dec;
       out_active = 1'b0;
       prev_out_first = -1;
       prev_in_first = -1;
+      mark_after.delete();
+      whole_since_cut = 1'b0;
     end else begin
+      // Drop an open word at a break and expect one mark behind the last whole word
+      if (hb_cut) begin
+        if (pending.size() != 0 && pending[pending.size()-1].last_cycle < 0) begin
+          void'(pending.pop_back());
+          cut_words++;
+        end
+        if (whole_since_cut) mark_after.push_back(last_whole);
+        whole_since_cut = 1'b0;
+      end
       if (hb_valid && hb_first) begin
-        pending.push_back('{drive_index, hb_tag, hb_slot, cycle, -1});
+        pending.push_back('{drive_index, drive_number, hb_tag, hb_slot, cycle, -1});
       end
       if (hb_valid && hb_last && pending.size() != 0) begin
         pending[pending.size()-1].last_cycle = cycle;
+        last_whole = pending[pending.size()-1].number;
+        whole_since_cut = 1'b1;
+      end
+
+      // A mark comes with the last point of its word or alone after it, never inside a word
+      if (dec_cut) begin
+        marks_seen++;
+        marks_alone += int'(!dec_valid);
+        if (dec_valid && !dec_last) error("break mark inside a word");
+        if (!dec_valid && out_active) error("break mark inside a word");
       end
 
       if (out_active && !dec_valid) begin
@@ -217,6 +254,14 @@ module tb_bch_dec;
           end else begin
             int unsigned latency;
             current = pending.pop_front();
+            if (mark_after.size() != 0 && mark_after[0] < current.number) begin
+              error($sformatf(
+                    "word %0d: released before the break mark after word %0d",
+                    current.number,
+                    mark_after[0]
+                    ));
+              void'(mark_after.pop_front());
+            end
             out_active = 1'b1;
             out_point = 0;
             latency = int'(cycle - current.last_cycle);
@@ -279,8 +324,23 @@ module tb_bch_dec;
           if (out_point == CW_POINTS - 1) begin
             close_codeword();
             out_active = 1'b0;
+            last_released = current.number;
           end
           out_point++;
+        end
+      end
+
+      // Match the mark once its word has left
+      if (dec_cut) begin
+        if (mark_after.size() == 0) begin
+          error("break mark without a break");
+        end else if (mark_after[0] != last_released) begin
+          error($sformatf(
+                "break mark after word %0d, expected after word %0d", last_released, mark_after[0]
+                ));
+          void'(mark_after.pop_front());
+        end else begin
+          void'(mark_after.pop_front());
         end
       end
     end
@@ -295,6 +355,17 @@ module tb_bch_dec;
     hb_tag   = point == 0 ? tag : cw_tag_t'($urandom);
     hb_slot  = point == 0 ? slot : slot_t'($urandom_range(3, 0));
     if (point == 0) drive_index = index;
+  endtask
+
+  // Break the stream for one cycle between points
+  task automatic drive_cut();
+    @(negedge clk);
+    hb_valid = 1'b0;
+    hb_first = 1'b0;
+    hb_last  = 1'b0;
+    hb_cut   = 1'b1;
+    @(negedge clk);
+    hb_cut = 1'b0;
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -317,6 +388,9 @@ module tb_bch_dec;
     bit          cut;
     int unsigned cut_point;
     bit          in_reset = 1'b0;
+    int          break_at;
+    int          break_points    [5] = '{-1, 0, 247, 450, CW_POINTS - 2};
+    int unsigned breaks = 0;
 
     if (!$value$plusargs("vectors=%s", vectors)) stop("+vectors=<set> is required");
     if (!$value$plusargs("vector_dir=%s", vector_dir)) vector_dir = `QPH_TB_BUILD_DIR;
@@ -326,6 +400,7 @@ module tb_bch_dec;
     void'($value$plusargs("point_gap_max=%d", point_gap_max));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("passes=%d", passes));
+    void'($value$plusargs("cut_every=%d", cut_every));
     check_rate = $test$plusargs("check_rate");
     void'($urandom(seed));
 
@@ -335,6 +410,11 @@ module tb_bch_dec;
     cycle_limit = longint'(total) * (CW_POINTS * (2 + point_gap_max) + gap_max + 8) + 5000;
     $display("vectors %s, %0d words, gaps %0d..%0d, point gaps 0..%0d, %0d resets, seed %0d",
              vectors, total, gap_min, gap_max, point_gap_max, resets, seed);
+    if (cut_every != 0) begin
+      $display("a break in every %0d words, after points %0d, %0d, %0d, %0d and %0d in turn",
+               cut_every, break_points[0], break_points[1], break_points[2], break_points[3],
+               break_points[4]);
+    end
 
     // Pick the words cut short by a reset, away from the first and last
     for (int r = 0; r < int'(resets); r++) begin
@@ -353,6 +433,15 @@ module tb_bch_dec;
       slot = slot_t'($urandom_range(2, 0));
       cut = 1'b0;
       cut_point = 0;
+      break_at = -2;
+      drive_number = int'(n);
+      if (cut_every != 0 && n % cut_every == cut_every - 1 && n + 1 < total) begin
+        break_at = break_points[breaks%5];
+        breaks++;
+      end
+
+      // A break before point 0 leaves the stream between two words
+      if (break_at == -1) drive_cut();
 
       foreach (reset_word[r]) begin
         if (reset_word[r] == n) begin
@@ -380,6 +469,10 @@ module tb_bch_dec;
         end
         drive_point(index, point, tag, slot);
         idle(1 + $urandom_range(point_gap_max, 0));
+        if (point == break_at) begin
+          drive_cut();
+          break;
+        end
       end
       if (!cut && n + 1 < total) idle($urandom_range(gap_max, gap_min));
     end
@@ -397,8 +490,14 @@ module tb_bch_dec;
     end
     $display("%0d words checked, %0d cut by reset, %0d failures, %0d bits corrected", checked,
              aborted, failed, corrected);
-    if (checked + aborted != planned)
-      error($sformatf("%0d words missing", planned - aborted - checked));
+    if (cut_every != 0) begin
+      $display("%0d breaks, %0d open words dropped, %0d break marks, %0d of them alone", breaks,
+               cut_words, marks_seen, marks_alone);
+      if (cut_words == 0 || marks_seen == 0) error("no break reached the decoder");
+    end
+    if (mark_after.size() != 0) error($sformatf("%0d break marks missing", mark_after.size()));
+    if (checked + aborted + cut_words != planned)
+      error($sformatf("%0d words missing", planned - aborted - cut_words - checked));
     if (errors != 0) begin
       $display("TEST FAILED with %0d errors", errors);
       $fatal(1, "TEST FAILED");

@@ -50,6 +50,7 @@ module tb_msd1;
   logic hb_last;
   cw_tag_t hb_tag;
   logic [1:0] hb_slot;
+  logic hb_cut;
   logic rd_en;
   logic [1:0] rd_slot;
   logic [8:0] rd_point;
@@ -69,6 +70,7 @@ module tb_msd1;
       .hb_last_o    (hb_last),
       .hb_tag_o     (hb_tag),
       .hb_slot_o    (hb_slot),
+      .hb_cut_o     (hb_cut),
       .l2_rd_en_i   (rd_en),
       .l2_rd_slot_i (rd_slot),
       .l2_rd_point_i(rd_point),
@@ -86,6 +88,7 @@ module tb_msd1;
   } hb_exp_t;
 
   hb_exp_t hb_queue[$];
+  longint cut_queue[$];
 
   // Codewords waiting to be read back, as the decoder would release them
   l2_point_t cw_points[MAX_CW][CW_POINTS];
@@ -111,6 +114,10 @@ module tb_msd1;
   int next_slot;
   int cur_slot;
   int cur_cw;
+  bit live;
+  int last_sym;
+  int last_cw;
+  int last_sb;
 
   string mode = "random";
   int errors = 0;
@@ -118,6 +125,8 @@ module tb_msd1;
   longint rd_checked = 0;
   longint boundary_hits = 0;
   int cw_lost = 0;
+  int cw_cut = 0;
+  int breaks_seen = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -198,8 +207,13 @@ module tb_msd1;
     cw_lost += cw_written - cw_read + int'(open);
     msd1_ref_reset();
     hb_queue.delete();
+    cut_queue.delete();
     first_held = 0;
     open = 0;
+    live = 0;
+    last_sym = -1;
+    last_cw = -1;
+    last_sb = -1;
     next_slot = 0;
     cur_slot = 0;
     for (int k = 0; k < 4; k++) rd_pending[k] = 0;
@@ -207,16 +221,42 @@ module tb_msd1;
     read_point = -1;
   endfunction
 
-  // Expected results of one input symbol
-  function automatic void model_symbol(int z, rx_tag_t t);
+  // Expected results of one input cycle
+  function automatic void model_symbol(bit valid, int z, rx_tag_t t);
     int q;
     int point;
     bit restart;
+    bit is_data;
+    bit in_step;
+    bit cut;
+    bit held;
     hb_exp_t e;
-    if (t.kind != SB_DATA) return;
+
+    // A break drops the open codeword, gives its slot back and sends one cut
+    is_data = valid && t.kind == SB_DATA;
+    in_step = is_data && int'(t.cw_sym) == last_sym + 1 && int'(t.cw) == last_cw
+        && int'(t.sb_index) == last_sb;
+    cut = open && !in_step || live && !valid;
+    held = first_held;
+    first_held = 0;
+    if (cut) begin
+      cut_queue.push_back(cyc + HB_LAT);
+      if (open) begin
+        cw_cut++;
+        next_slot = cur_slot;
+      end
+      open = 0;
+      live = 0;
+    end
+    if (!is_data) return;
+    last_sym = int'(t.cw_sym);
+    last_cw = int'(t.cw);
+    last_sb = int'(t.sb_index);
+
     restart = t.sb_index == 0 && t.cw == 0 && t.cw_sym == 0;
     q = msd1_ref_symbol(z, int'(restart));
     if (q % 64 == 0 || q % 64 == 63 || q % 64 == -1) boundary_hits++;
+    if (cut) return;
     point = int'(t.cw_sym) / 2;
     if (t.cw_sym % 2 == 0) begin
       first_held = 1;
@@ -224,13 +264,13 @@ module tb_msd1;
       first_q = q;
       return;
     end
-    if (!first_held || first_point != point) begin
+    if (!held || first_point != point) begin
       // The stream began between the two coordinates of a point
       return;
     end
-    first_held = 0;
     if (point == 0) begin
       open = 1;
+      live = 1;
       cur_slot = next_slot;
       next_slot = (next_slot + 1) % 3;
       cur_cw = cw_written;
@@ -255,6 +295,18 @@ module tb_msd1;
 
   function automatic void check_hb();
     hb_exp_t e;
+    if (cut_queue.size() > 0 && cut_queue[0] < cyc) begin
+      fail("cut missing");
+      void'(cut_queue.pop_front());
+    end
+    if (hb_cut) begin
+      if (cut_queue.size() == 0 || cut_queue[0] != cyc) begin
+        fail("unexpected cut");
+      end else begin
+        void'(cut_queue.pop_front());
+        breaks_seen++;
+      end
+    end
     if (!hb_valid) begin
       if (hb_queue.size() > 0 && hb_queue[0].cycle <= cyc) begin
         fail("hard bits missing");
@@ -333,9 +385,9 @@ module tb_msd1;
     check_read();
     z = eq_value();
     t = tag_at(blk_pos);
+    model_symbol(valid, z, t);
     if (valid) begin
       blk_pos = (blk_pos + 1) % BLK_LEN;
-      model_symbol(z, t);
     end
     eq_valid = valid;
     eq_in = ffe_out_t'(z);
@@ -359,10 +411,16 @@ module tb_msd1;
     int blocks;
     int start_pos;
     int reset_at;
+    int break_every;
+    int break_syms[4] = '{1, 494, 900, CW_SYMS - 1};
+    int breaks;
+    int break_cw;
+    rx_tag_t here;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 2;
     if (!$value$plusargs("start=%d", start_pos)) start_pos = 5 * SB_LEN + SMALL_LEN + 301;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("break_every=%d", break_every)) break_every = 0;
     if ($value$plusargs("rd_delay=%d", rd_delay_min)) rd_delay_max = rd_delay_min;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
     $display("tb_msd1: mode %s, %0d blocks of %0d symbols from position %0d, read delay %0d to %0d",
@@ -376,7 +434,9 @@ module tb_msd1;
     rd_point = '0;
     blk_pos = start_pos;
     model_reset();
-    cw_lost = 0;
+    cw_lost  = 0;
+    breaks   = 0;
+    break_cw = -1;
     repeat (3) @(negedge clk);
     rst_n = 1;
 
@@ -391,6 +451,23 @@ module tb_msd1;
         repeat (3) @(negedge clk);
         model_reset();
         rst_n = 1;
+      end
+      // Break block timing in every few codewords, at one symbol of four in turn
+      here = tag_at(blk_pos);
+      if (break_every != 0 && here.kind == SB_DATA && cw_written % break_every == break_every - 1
+          && cw_written != break_cw && int'(here.cw_sym) == break_syms[breaks%4]) begin
+        break_cw = cw_written;
+        if (breaks % 2 == 0) begin
+          // Lose timing for a while and find the block start again
+          $display("cycle %0d: timing lost at codeword symbol %0d", cyc, here.cw_sym);
+          repeat (rand_range(1, 400)) tick(0);
+          blk_pos = 0;
+        end else begin
+          // Jump to a new place without a gap
+          $display("cycle %0d: tag jumps at codeword symbol %0d", cyc, here.cw_sym);
+          blk_pos = (blk_pos + rand_range(1000, 20000)) % BLK_LEN;
+        end
+        breaks++;
       end
       tick(1);
       if (blk_pos == 0) begin
@@ -407,6 +484,12 @@ module tb_msd1;
     $display("%0d points checked, %0d level-2 reads checked, %0d codewords, %0d lost to reset",
              hb_checked, rd_checked, cw_written, cw_lost);
     $display("%0d coordinates within one step of a level-1 decision edge", boundary_hits);
+    if (break_every != 0) begin
+      $display("%0d breaks, %0d cut pulses, %0d open codewords dropped", breaks, breaks_seen,
+               cw_cut);
+      if (cw_cut == 0) fail("no codeword was cut");
+    end
+    if (cut_queue.size() != 0) fail($sformatf("%0d cuts missing", cut_queue.size()));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -165,6 +165,7 @@ module tb_msd2 #(
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),
+      .dec_cut_i             (1'b0),
       .l2_rd_en_o            (l2_rd_en),
       .l2_rd_slot_o          (l2_rd_slot),
       .l2_rd_point_o         (l2_rd_point),

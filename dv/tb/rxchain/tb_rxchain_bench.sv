@@ -83,6 +83,7 @@ module tb_rxchain_bench #(
   logic hb_last;
   cw_tag_t hb_tag;
   logic [1:0] hb_slot;
+  logic hb_cut;
   logic l2_rd_en;
   logic [1:0] l2_rd_slot;
   logic [8:0] l2_rd_point;
@@ -96,6 +97,7 @@ module tb_rxchain_bench #(
   qph_bch_dec_pkg::bch_count_t dec_count;
   cw_tag_t dec_tag;
   logic [1:0] dec_slot;
+  logic dec_cut;
 
   logic [7:0] gmii_rxd;
   logic gmii_rx_dv;
@@ -208,6 +210,7 @@ module tb_rxchain_bench #(
       .hb_last_o    (hb_last),
       .hb_tag_o     (hb_tag),
       .hb_slot_o    (hb_slot),
+      .hb_cut_o     (hb_cut),
       .l2_rd_en_i   (l2_rd_en),
       .l2_rd_slot_i (l2_rd_slot),
       .l2_rd_point_i(l2_rd_point),
@@ -223,6 +226,7 @@ module tb_rxchain_bench #(
       .hb_last_i  (hb_last),
       .hb_tag_i   (hb_tag),
       .hb_slot_i  (hb_slot),
+      .hb_cut_i   (hb_cut),
       .dec_valid_o(dec_valid),
       .dec_bits_o (dec_bits),
       .dec_first_o(dec_first),
@@ -230,7 +234,8 @@ module tb_rxchain_bench #(
       .dec_fail_o (dec_fail),
       .dec_count_o(dec_count),
       .dec_tag_o  (dec_tag),
-      .dec_slot_o (dec_slot)
+      .dec_slot_o (dec_slot),
+      .dec_cut_o  (dec_cut)
   );
 
   qph_msd2 #(
@@ -250,6 +255,7 @@ module tb_rxchain_bench #(
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),
+      .dec_cut_i             (dec_cut),
       .l2_rd_en_o            (l2_rd_en),
       .l2_rd_slot_o          (l2_rd_slot),
       .l2_rd_point_o         (l2_rd_point),
