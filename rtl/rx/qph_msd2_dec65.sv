@@ -38,6 +38,7 @@ module qph_msd2_dec65
   logic         [LANES*8-1:0] start_data_q;
   logic         [        1:0] class_marks_q;
   logic                       class_cut_q;
+  logic                       close_q;
 
   // Group stage
   logic                       in_frame_q;
@@ -188,6 +189,7 @@ module qph_msd2_dec65
       word_valid_q <= 1'b0;
       word_q <= '0;
       word_marks_q <= '0;
+      close_q <= 1'b0;
       blk_err_count_q <= '0;
     end else begin
       word_valid_q <= class_valid_q && held_valid_q;
@@ -202,12 +204,20 @@ module qph_msd2_dec65
         end
       end else if (class_cut_q) begin
         // Close the stream at a break: the held group leaves at once, and a
-        // frame still open ends with an error on its last byte
+        // frame still open gets an error on its last byte and an idle group
+        // after it, so that the client port ends the frame
         in_frame_q <= 1'b0;
         held_valid_q <= 1'b0;
+        close_q <= in_frame_q;
         word_valid_q <= held_valid_q;
         word_q <= held_q;
         word_q.lane[LANES-1].er <= held_q.lane[LANES-1].er || in_frame_q;
+      end else if (close_q) begin
+        close_q <= 1'b0;
+        word_valid_q <= 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          word_q.lane[lane] <= IDLE_BYTE;
+        end
       end
     end
   end
@@ -224,6 +234,6 @@ module qph_msd2_dec65
   `QPH_ASSERT(a_frame_tail, clk_i, rst_ni,
               class_valid_q && in_frame_q && held_valid_q |-> held_q.lane[LANES-1].en)
   `QPH_ASSERT_KNOWN(a_blk_known, clk_i, rst_ni, blk_valid_i ? blk_i : '0)
-  `QPH_ASSERT_NEVER(a_cut_with_block, clk_i, rst_ni, class_cut_q && class_valid_q)
+  `QPH_ASSERT_NEVER(a_cut_with_block, clk_i, rst_ni, (class_cut_q || close_q) && class_valid_q)
 
 endmodule

@@ -54,6 +54,7 @@ module tb_msd2 #(
   logic [4:0] dec_count;
   cw_tag_t dec_tag;
   logic [1:0] dec_slot;
+  logic dec_cut = 1'b0;
   logic l2_rd_en;
   logic [1:0] l2_rd_slot;
   logic [8:0] l2_rd_point;
@@ -117,6 +118,11 @@ module tb_msd2 #(
   logic [8:0] rq_point;
   bit rx_in_reset = 1'b0;
   int rx_reset_left = 0;
+
+  // Breaks in block timing: the codeword where each one falls and how its mark comes
+  int break_cws[$];
+  bit break_with_last[$];
+  int breaks_done = 0;
   bit ever_locked = 1'b0;
   longint floor_watch_from = 0;
   int fill_min = 1000;
@@ -165,7 +171,7 @@ module tb_msd2 #(
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),
-      .dec_cut_i             (1'b0),
+      .dec_cut_i             (dec_cut),
       .l2_rd_en_o            (l2_rd_en),
       .l2_rd_slot_o          (l2_rd_slot),
       .l2_rd_point_o         (l2_rd_point),
@@ -402,6 +408,7 @@ module tb_msd2 #(
     dec_count <= 5'bx;
     dec_tag <= 'x;
     dec_slot <= 2'bx;
+    dec_cut <= 1'b0;
     phase_valid <= 1'b0;
 
     // A header ahead of the first block gives its phase at once
@@ -455,8 +462,36 @@ module tb_msd2 #(
     end
 
     if (!rx_in_reset) begin
+      // Drop the codeword of a break and resume at a later block start, as after relock
+      if (feed_cw < 0 && break_cws.size() > 0 && next_cw == break_cws[0] && cycle >= next_start)
+      begin
+        int resume_cw;
+        resume_cw = (next_cw / CW_PER_BLOCK + 1) * CW_PER_BLOCK;
+        if (!break_with_last[0]) dec_cut <= 1'b1;
+        $display(
+            "break at cycle %0d ahead of codeword %0d, mark %s, stream resumes at codeword %0d",
+            cycle, next_cw, break_with_last[0] ? "with the last point" : "alone", resume_cw);
+        mark_lenient(next_cw - 3, resume_cw + CW_PER_BLOCK + CW_PER_SB);
+        allow_fc($realtime, $realtime + cw_time_ps(resume_cw - next_cw + CW_PER_BLOCK + 16));
+        idle_check_from_ps = $realtime + 1500.0 * RX_PERIOD_PS;
+        while (next_cw < resume_cw) begin
+          build_cw(next_cw, 1'b0, 0.0);
+          next_cw++;
+        end
+        next_start = cycle + 4000;
+        idle_check_until_ps = idle_check_from_ps + real'(2500 + (CW_PER_BLOCK - CW_PER_SB) * CW_CYCLES)
+            * RX_PERIOD_PS;
+        void'(break_cws.pop_front());
+        void'(break_with_last.pop_front());
+        breaks_done++;
+
+        // The buffer runs empty while the stream is broken
+        floor_watch_from = next_start + longint'(CW_PER_BLOCK + 2 * CW_PER_SB) * CW_CYCLES;
+      end
+
       // Start the next codeword on schedule
-      if (feed_cw < 0 && next_cw <= last_cw && cycle >= next_start) begin
+      if (feed_cw < 0 && next_cw <= last_cw && cycle >= next_start &&
+          !(break_cws.size() > 0 && next_cw == break_cws[0])) begin
         build_cw(next_cw, 1'b1, $realtime);
         feed_cw = next_cw;
         feed_pt = 0;
@@ -480,6 +515,10 @@ module tb_msd2 #(
           dec_tag.cw_num <= 8'(feed_cw % CW_PER_BLOCK);
           dec_slot <= 2'(feed_cw % 3);
         end
+        if (feed_pt == CW_POINT_COUNT - 1 && break_cws.size() > 0 && break_with_last[0] &&
+            feed_cw + 1 == break_cws[0]) begin
+          dec_cut <= 1'b1;
+        end
         feed_pt++;
         if (feed_pt == CW_POINT_COUNT) feed_cw = -1;
       end
@@ -498,7 +537,7 @@ module tb_msd2 #(
     if (rst_rx_n && dut.armed_q && !dut.wr_flushed && next_cw <= last_cw) begin
       if (cycle > floor_watch_from && int'(dut.wr_fill) < fill_min) fill_min = int'(dut.wr_fill);
       if (int'(dut.wr_fill) > fill_max) fill_max = int'(dut.wr_fill);
-      if (dut.sb_end) begin
+      if (dut.sb_end && (test != "break" || cycle > floor_watch_from)) begin
         if (int'(dut.wr_fill) < sample_min) sample_min = int'(dut.wr_fill);
         if (int'(dut.wr_fill) > sample_max) sample_max = int'(dut.wr_fill);
       end
@@ -765,9 +804,11 @@ module tb_msd2 #(
         if (!stop_ahead) begin
           $display("frame of %0d bytes cut by the client reset", rx_bytes.size());
         end else if (!rx_bad) begin
-          fail($sformatf("frame of %0d bytes cut by the client reset without rx_er", rx_bytes.size()));
+          fail($sformatf("frame of %0d bytes cut by the client reset without rx_er", rx_bytes.size()
+               ));
         end else begin
-          $display("frame of %0d bytes ended with rx_er ahead of the client reset", rx_bytes.size());
+          $display("frame of %0d bytes ended with rx_er ahead of the client reset",
+                   rx_bytes.size());
           check_frame();
         end
       end
@@ -843,6 +884,12 @@ module tb_msd2 #(
         check_blocks = 1'b0;
         rx_reset_cw = 70;
         last_cw = CW_PER_BLOCK + 80;
+      end
+      "break": begin
+        check_blocks = 1'b0;
+        break_cws = '{70, CW_PER_BLOCK + 301};
+        break_with_last = '{1'b1, 1'b0};
+        last_cw = 3 * CW_PER_BLOCK + 60;
       end
       "client_reset": begin
         client_reset_cw = 63;
@@ -982,6 +1029,7 @@ module tb_msd2 #(
       end
       if (failed_cw < 4) fail("too few codewords failed to exercise the marking");
     end
+    if (test == "break" && breaks_done != 2) fail($sformatf("%0d of 2 breaks made", breaks_done));
     if (test != "rx_reset" && bits_corrected_count != 32'(corrected_bits)) begin
       fail($sformatf("corrected bit count %0d, expected %0d", bits_corrected_count, corrected_bits
            ));
@@ -997,7 +1045,8 @@ module tb_msd2 #(
       fail($sformatf(
            "false carrier bytes %0d for %0d corrupted idle blocks", fc_bytes, line.corrupted_idle));
     end
-    if ((test == "random" || test == "ppm" || test == "rx_reset" || test == "client_reset") &&
+    if ((test == "random" || test == "ppm" || test == "rx_reset" || test == "client_reset" ||
+         test == "break") &&
         fc_bytes_free != 0) begin
       fail("false carrier without an error on the line");
     end
