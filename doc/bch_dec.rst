@@ -136,6 +136,10 @@ All ports are in the receive clock domain.
      - in
      - ``logic [1:0]``
      - level-2 buffer slot, sampled with ``hb_first_i``
+   * - ``hb_cut_i``
+     - in
+     - ``logic``
+     - break in block timing, one cycle and never with a point
    * - ``dec_valid_o``
      - out
      - ``logic``
@@ -168,6 +172,11 @@ All ports are in the receive clock domain.
      - out
      - ``logic [1:0]``
      - slot of the codeword
+   * - ``dec_cut_o``
+     - out
+     - ``logic``
+     - break mark, with point 493 of the last codeword before the break or
+       alone
 
 The fields that come with ``dec_first_o`` hold their value until the next
 codeword. Use the ``dec_first_o`` cycle to update correction and failure
@@ -238,6 +247,21 @@ with point 0 two cycles after point 493, or with gaps of any length. Points
 that arrive outside a codeword, for example the rest of a codeword that was cut
 by a reset, are ignored.
 
+A pulse on ``hb_cut_i`` is a break in block timing (specification, section
+*Breaks in block timing*). The open codeword, if there is one, is dropped. It
+has not taken a hard-bit slot, because a slot is taken only at the last point,
+and its syndromes are discarded when the next point 0 restarts them. A codeword
+may start two cycles after the pulse. The codewords already complete go on
+through the pipeline, so neither the three-codeword budget nor the latency
+changes.
+
+The decoder keeps one flag per slot for the mark. At the pulse, when a whole
+codeword has arrived since the previous pulse, the flag of the newest complete
+codeword is set, and ``dec_cut_o`` goes high with that codeword's point 493.
+When that codeword has already left, or is leaving in the same cycle,
+``dec_cut_o`` goes high two cycles after the pulse on its own or with the last
+point.
+
 Reset clears all control state and drops every codeword in flight. No output is
 produced for them. A codeword may start in the first cycle after the reset is
 released.
@@ -246,8 +270,9 @@ Assertions
 ----------
 
 The decoder checks the input rate, the position of ``hb_last_i``, that no new
-codeword starts while one is open, and that no point is written into a slot
-that still waits for output. It checks that every output codeword comes on 494
+codeword starts while one is open, that ``hb_cut_i`` never comes with a point,
+that ``dec_cut_o`` never falls inside an output codeword, and that no point is
+written into a slot that still waits for output. It checks that every output codeword comes on 494
 consecutive cycles with ``dec_first_o`` and ``dec_last_o`` in place, that the
 latency stays within 700 cycles, and that the count never exceeds 28 on
 success and is zero on failure. The stages check that none is started while it
@@ -269,7 +294,9 @@ seed 1 and 100 words a set and writes the sets into the build folder of the
 testbench.
 
 The testbench checks every output bit, ``dec_first_o``, ``dec_last_o``, the
-failure flag, the count, the tag and the slot against the expectation. It also
+failure flag, the count, the tag and the slot against the expectation. At each
+break it drops the open word from its list and expects one mark behind the last
+whole word, before the next word's point 0. It also
 checks every output against the code itself. A corrected word must leave no
 remainder modulo ``g(x)`` and differ from the received word in exactly
 ``dec_count_o`` bits, and a failed word must equal the received word. It
@@ -303,6 +330,14 @@ codewords, and a cycle watchdog ends a run that stalls.
      - 200 words with five resets inside words, each followed by a word in the
        first cycle after the reset
      - 190 decoded, 10 dropped by the resets
+   * - ``bch_dec/cut_points``
+     - 28 errors in every word at full rate, a break in every third word, in
+       turn between words and after points 0, 247, 450 (parity) and 492 (the
+       last point missing)
+     - 74 decoded, 26 dropped, 33 marks all with a last point, latency 587
+   * - ``bch_dec/cut_gaps``
+     - mixed errors, gaps of up to 1,500 cycles, a break in every second word
+     - 49 marks, 28 of them alone
 
-All six cases pass. Run them with ``make test`` or, for this testbench alone,
+All eight cases pass. Run them with ``make test`` or, for this testbench alone,
 with ``make models`` followed by ``python3 dv/run_tests.py bch_dec``.

@@ -66,6 +66,22 @@ tag (``blk_first`` for codeword 0 of data sub-block 0, ``cw_num`` =
 The hard bits of a point leave two cycles after its second coordinate is on
 ``eq_i``, so ``hb_valid_o`` is high at most every other cycle.
 
+Breaks in block timing
+----------------------
+
+While a codeword is open, every cycle must bring its next data symbol, with
+the same ``sb_index`` and ``cw`` and the next ``cw_sym``. Anything else, and
+any cycle with ``eq_valid_i`` low after a codeword has been sent since the last
+break, is a break (specification, section *Breaks in block timing*). So is a
+point 0 that does not belong to the codeword after the previous one sent, which
+catches a jump of the tag between codewords. That codeword is dropped as well. The symbol
+of that cycle is not paired, the open codeword is dropped, the slot it took is
+given to the next codeword, and ``hb_cut_o`` is high for one cycle, two cycles
+after the symbol, in a cycle without a point. The points of the dropped
+codeword stay in the buffer and are written over by the next codeword of that
+slot. A gap in ``eq_valid_i`` between two codewords, or between the two
+coordinates of point 0, drops nothing and still sends ``hb_cut_o``.
+
 Level-2 buffer
 --------------
 
@@ -110,6 +126,8 @@ codeword about 600 cycles after its last point (see *Level-1 BCH decoder*).
      - the read data is known two cycles after every read
    * - ``a_point_order``
      - the points of a codeword arrive in order
+   * - ``a_cut_alone``, ``a_cut_once``
+     - ``hb_cut_o`` never comes with a point and lasts one cycle
 
 Ports
 -----
@@ -168,6 +186,10 @@ number of codewords per data sub-block.
      - out
      - ``logic [1:0]``
      - level-2 buffer slot of the codeword
+   * - ``hb_cut_o``
+     - out
+     - ``logic``
+     - break in block timing, one cycle
    * - ``l2_rd_en_i``
      - in
      - ``logic``
@@ -211,3 +233,8 @@ its read. A read starts 650 to 1,140 cycles after the codeword's last point.
      - every read starts 1,200 cycles after the codeword's last point
    * - ``reset``
      - reset in mid-codeword, slots restart at 0 and the cut codeword is dropped
+   * - ``breaks``
+     - a break in every third codeword, ahead of its first symbol, after it,
+       or at symbol 494, 900 (parity) or 987 (the last), alternately a gap in
+       ``eq_valid_i`` with a restart at the block start and a jump of the tag,
+       with every ``hb_cut_o`` and the slot order checked

@@ -186,6 +186,27 @@ client rate. Light traffic still passes, because an empty buffer between
 frames only adds idle bytes, but dense traffic runs the buffer empty inside
 frames and those frames are marked bad.
 
+Breaks in block timing
+----------------------
+
+``dec_cut_i`` marks a break in the codeword stream (specification, section
+*Breaks in block timing*). It comes with the last point of a codeword or alone
+between codewords. The mark travels through the detector with the points, and
+at the aligner it drops the bits of the partial 65-bit block and clears the
+phase and any header phase not yet taken. ``phase_locked_o`` falls, and the
+aligner delivers nothing until it takes the next ``phase_valid_i`` at a block
+start, after which the first block is dropped as after reset.
+
+The 64B/65B decoder releases the group it holds as soon as the mark arrives.
+If a frame is open, the frame's last byte in that group gets ``rx_er`` and a
+group of eight idle bytes follows, so the reader ends the frame instead of
+sending error bytes until the stream returns. The buffer then runs empty
+between frames, and the reader sends idle bytes. Because the reader keeps
+running, the fill is low when codewords flow again, and the rate command
+brings it back to the set point by idle insertion within a few data
+sub-blocks. At the top level this happens while the link is still down after
+the relink.
+
 Resets
 ------
 
@@ -280,6 +301,11 @@ Ports
      - 2
      - rx
      - level-2 buffer slot, with the first point
+   * - ``dec_cut_i``
+     - in
+     - 1
+     - rx
+     - break in the codeword stream, with a last point or alone
    * - ``l2_rd_en_o``
      - out
      - 1

@@ -646,6 +646,51 @@ tag and the slot on the first point. ``qph_msd2`` reads the level-2 point of
 each released point from the buffer in ``qph_msd1`` by slot and point index and
 gets it a fixed two cycles later.
 
+Breaks in block timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Block timing can be lost, restarted or moved while codewords are in flight, for
+example when the partner goes silent, when it resets, at a relink or after a
+clock step with the loops closed. The receive datapath treats every such event
+as a break in the codeword stream and applies one rule to it: a codeword whose
+symbols were interrupted is never released, the frame that the break cuts
+leaves the client port with ``rx_er``, and the stream starts again at the first
+whole codeword after the break.
+
+``qph_msd1`` decides where a break falls. While a codeword is open (its point 0
+has been sent and its point 493 has not), the next data symbol of that codeword
+must arrive in every cycle, with the same sub-block and codeword number and the
+next symbol index. Any other input is a break, and so is any cycle without a
+valid tag once a codeword has been sent since the last break. A codeword that
+does not follow the previous one in the block schedule is also a break, and is
+dropped with it. At a break
+``qph_msd1`` drops the open codeword, gives its level-2 slot back to the next
+codeword and pulses ``hb_cut`` for one cycle, never together with a point. A
+first coordinate is kept only for the symbol right behind it, so a point is
+never paired across a break.
+
+``qph_bch_dec`` drops the open codeword at ``hb_cut``. The dropped codeword
+takes no hard-bit slot, so the decoder and the level-2 buffer keep the same
+slot order, and the codewords already complete are decoded and released as
+usual. The decoder then sends one mark, ``dec_cut``, behind the last whole
+codeword that arrived before the break. The mark comes with that codeword's
+point 493, or alone once that codeword has left, and always before the next
+codeword's point 0. Breaks with no whole codeword between them share one mark,
+and a break before the first whole codeword after reset gives none.
+
+At the mark ``qph_msd2`` drops the bits of the partial 65-bit block, forgets
+its 65-bit phase and any header phase not yet taken, and ends a frame that is
+still open. It releases the group it was holding with ``rx_er`` on the frame's
+last byte and follows it with a group of idle bytes, so the client port ends
+the frame at once rather than when timing returns. Nothing is delivered after a
+break until a new header phase has been taken at a block start, and the first
+65-bit block after it is dropped, as after reset (see Bit stream, phase and
+scrambler).
+
+A break changes no counter. The elastic buffer runs empty while the stream is
+broken and refills by idle insertion once codewords flow again. While the link
+is down, which it is after every relink, those codewords carry no client data.
+
 Link controller and startup
 ---------------------------
 
@@ -760,8 +805,9 @@ the level-1 code. Zero data sub-blocks therefore decode without failure, and
 after the descrambler they carry the scrambler sequence, which can look like
 frames. Silence is decided at the last symbol of the codeword, and the link
 goes down within three cycles. The decoder releases the codeword at least 600
-cycles later, so no codeword of a silent partner reaches the client. While
-block timing is lost no codeword is waiting, because the link is down anyway.
+cycles later, so no codeword of a silent partner reaches the client. A
+codeword cut by the loss of block timing is dropped (see Breaks in block
+timing).
 
 The header failure run counts failed header messages in a row. It is held at
 zero while block timing is lost and, when the machine runs on its own, while it

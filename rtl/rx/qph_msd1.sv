@@ -62,6 +62,9 @@ module qph_msd1
   logic [9:0] next_sym_q;
   logic [2:0] open_cw_q;
   logic [4:0] open_sb_q;
+  logic in_order;
+  logic [2:0] prev_cw_q;
+  logic [4:0] prev_sb_q;
   point_t last_point_q;
   slot_t next_slot_q;
   slot_t cur_slot_q;
@@ -140,7 +143,19 @@ module qph_msd1
   // the tag valid ends the stream, because the codewords after it are missing.
   assign in_step = sym_valid_q && cw_sym_q == next_sym_q && cw_q == open_cw_q
       && sb_index_q == open_sb_q;
-  assign cut = open_q && !in_step || live_q && !tag_valid_q;
+  assign cut = open_q && !in_step || live_q && !tag_valid_q
+      || live_q && pair_ok && point == '0 && !in_order;
+
+  // Check that a new codeword follows the previous one, so that a jump of the
+  // tag between codewords is a break as well
+  always_comb begin
+    if (prev_cw_q != 3'(CW_PER_SB - 1)) begin
+      in_order = cw_q == prev_cw_q + 1'b1 && sb_index_q == prev_sb_q;
+    end else begin
+      in_order = cw_q == '0 && prev_cw_q == 3'(CW_PER_SB - 1)
+          && sb_index_q == (prev_sb_q == 5'(NUM_SUBBLOCKS - 1) ? '0 : prev_sb_q + 1'b1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,6 +185,8 @@ module qph_msd1
       open_q <= 1'b0;
       live_q <= 1'b0;
       last_point_q <= '0;
+      prev_cw_q <= '0;
+      prev_sb_q <= '0;
       next_slot_q <= '0;
       cur_slot_q <= '0;
     end else if (cut) begin
@@ -181,6 +198,8 @@ module qph_msd1
       live_q <= 1'b1;
       last_point_q <= point;
       if (point == '0) begin
+        prev_cw_q   <= cw_q;
+        prev_sb_q   <= sb_index_q;
         cur_slot_q  <= next_slot_q;
         next_slot_q <= (next_slot_q == slot_t'(NUM_SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
       end

@@ -118,6 +118,8 @@ module tb_msd1;
   int last_sym;
   int last_cw;
   int last_sb;
+  int prev_cw;
+  int prev_sb;
 
   string mode = "random";
   int errors = 0;
@@ -237,6 +239,15 @@ module tb_msd1;
     in_step = is_data && int'(t.cw_sym) == last_sym + 1 && int'(t.cw) == last_cw
         && int'(t.sb_index) == last_sb;
     cut = open && !in_step || live && !valid;
+
+    // A codeword that does not follow the previous one is a break as well
+    if (live && !open && is_data && first_held && t.cw_sym == 1 && first_point == 0) begin
+      if (prev_cw != CW_PER_SB - 1) begin
+        cut = int'(t.cw) != prev_cw + 1 || int'(t.sb_index) != prev_sb;
+      end else begin
+        cut = t.cw != 0 || int'(t.sb_index) != (prev_sb + 1) % NUM_SUBBLOCKS;
+      end
+    end
     held = first_held;
     first_held = 0;
     if (cut) begin
@@ -271,6 +282,8 @@ module tb_msd1;
     if (point == 0) begin
       open = 1;
       live = 1;
+      prev_cw = int'(t.cw);
+      prev_sb = int'(t.sb_index);
       cur_slot = next_slot;
       next_slot = (next_slot + 1) % 3;
       cur_cw = cw_written;
@@ -412,7 +425,7 @@ module tb_msd1;
     int start_pos;
     int reset_at;
     int break_every;
-    int break_syms[4] = '{1, 494, 900, CW_SYMS - 1};
+    int break_syms[5] = '{1, 494, 900, CW_SYMS - 1, 0};
     int breaks;
     int break_cw;
     rx_tag_t here;
@@ -455,7 +468,7 @@ module tb_msd1;
       // Break block timing in every few codewords, at one symbol of four in turn
       here = tag_at(blk_pos);
       if (break_every != 0 && here.kind == SB_DATA && cw_written % break_every == break_every - 1
-          && cw_written != break_cw && int'(here.cw_sym) == break_syms[breaks%4]) begin
+          && cw_written != break_cw && int'(here.cw_sym) == break_syms[breaks%5]) begin
         break_cw = cw_written;
         if (breaks % 2 == 0) begin
           // Lose timing for a while and find the block start again
