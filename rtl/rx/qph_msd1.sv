@@ -152,7 +152,7 @@ module qph_msd1
     if (prev_cw_q != 3'(CW_PER_SB - 1)) begin
       in_order = cw_q == prev_cw_q + 1'b1 && sb_index_q == prev_sb_q;
     end else begin
-      in_order = cw_q == '0 && prev_cw_q == 3'(CW_PER_SB - 1)
+      in_order = cw_q == '0
           && sb_index_q == (prev_sb_q == 5'(NUM_SUBBLOCKS - 1) ? '0 : prev_sb_q + 1'b1);
     end
   end
