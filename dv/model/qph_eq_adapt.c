@@ -302,7 +302,13 @@ static void accumulate_estimate(qph_eq_adapt_t *eq, int64_t n) {
   const sample_t *s = sample_at(eq, n);
   int k, sign;
 
-  if (!s->valid || s->kind != QPH_SB_S2 || s->sym < 20 || s->sym > 143) return;
+  if (!s->valid) {
+    memset(eq->est_sums, 0, sizeof(eq->est_sums));
+    memset(eq->est_sums_float, 0, sizeof(eq->est_sums_float));
+    eq->est_seen = 0;
+    return;
+  }
+  if (s->kind != QPH_SB_S2 || s->sym < 20 || s->sym > 143) return;
   sign = eq->s2[(QPH_PILOT_LEN * s->small_index + s->sym - QPH_GUARD_LEN) % QPH_S2_BITS] ? -1 : 1;
   for (k = 0; k < QPH_EQ_NUM_LAGS; k++) {
     eq->est_sums[k] += sign * adc_at(eq, n + k - 4);

@@ -60,11 +60,13 @@ module qph_eq_est
   assign at_start = sym_valid_i && tag_i.blk_start;
 
   // Correlate at 16 lags
+  // Start again when block timing breaks, because a block after a restart may
+  // bring more S2 sub-blocks before its first block start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q   <= '0;
       count_q <= '0;
-    end else if (at_start) begin
+    end else if (at_start || !sym_valid_i) begin
       sum_q   <= '0;
       count_q <= '0;
     end else begin
