@@ -28,19 +28,16 @@ Features not built or not joined up
        loop gains (``KP`` 5, ``KI`` 10), so those runs are not free of
        software.
    * - Acquisition and tracking targets at the top level
-     - Not measured at the full size, where the targets apply. At the
-       shortened size both ends reached Data within 10.3 blocks and the link
-       was up at 16.7 blocks. The RMS timing error after lock has no result.
-   * - Block timing lost inside a codeword
-     - ``a_first_while_open`` of ``qph_bch_dec`` fires when block timing ends
-       while ``qph_msd1`` has a codeword open, because the next codeword then
-       starts before the open one was completed. It stopped the first of the
-       shortened runs above in A at 18.9 blocks, two blocks after B's relink,
-       which is where A is expected to relink on the partner reset and restart
-       ``qph_acq``. With ``+auto`` at ``CW_PER_SB`` = 8 it fires about 480
-       cycles after the second S1 that a receiver sees, on 15 m and 50 m. No
-       fix is made yet. The decoder stream needs a rule for a codeword cut by
-       the loss of block timing.
+     - Missed at full size. Of the eight seeds only ``top_full/acq_15m_1`` and
+       ``top_full/acq_50m_1`` have been run, so the worst case over four seeds
+       per channel is not known. On 15 m neither end reached Data within
+       16 blocks. On 50 m both ends were in Data at 9.02 blocks and the link
+       was up at 13.33, but the RMS timing error after lock was 0.301 and
+       0.314 symbol against 0.02. Nearly all of it is a constant offset
+       (mean -0.301 and -0.314, RMS about the mean 0.0010 and 0.0024 symbol)
+       between the phase the loop settles at and the channel's reference phase
+       in the testbench. The FFE main tap stayed at tap 6 in both receivers.
+       See *Failing tests*.
    * - Timing loop rules in the model
      - ``TIM_DD.PILOT_S1`` and ``TIM_TED_OFFSET`` are not in the C model of the
        loop. The ``acq`` bench runs with S1 errors on and no offset, which the
@@ -231,11 +228,16 @@ Failing tests
        held in reset, and B gives no answer, as a port behind a reset must.
        The startup itself completes: in ``apart_4`` A reached Data 13.2 blocks
        after its reset and B 9.2 blocks after its own.
-   * - ``top/silence_b_to_a``, ``top/auto_partner_reset``,
-       ``top/ppm_step_auto``
-     - ``a_first_while_open`` of ``qph_bch_dec`` fires when block timing is
-       lost while a codeword is open (see *Block timing lost inside a
-       codeword* above).
+   * - ``top/silence_b_to_a``, ``top/auto_partner_reset``
+     - The link is not back on both ends within the case's limit (24 blocks
+       after the line returns, 26 blocks after the partner reset). The startup
+       machine relinks again on state timeouts (A 4 and B 3 relinks in
+       ``silence_b_to_a``, 2 each in ``auto_partner_reset``), so too few frames
+       arrive (23 and 20, 16 and 23, of 50). No frame is corrupted,
+       duplicated or out of order, and the frame cut by the break leaves with
+       ``rx_er`` in each direction.
+   * - ``top/ppm_step_auto``
+     - PPM_STEP_AUTO_RESULT
    * - ``top/fallback_snr``
      - After the SNR drop the fallback loses 78 frames from A to B and 13
        from B to A and marks others bad.
@@ -246,15 +248,20 @@ Failing tests
        ``top_axis/reset_client`` and ``top_axis/reset_sw`` below. The cause is not
        found. Either a reset does not reach the link's state before that edge
        or the testbench turns the assertions on too early.
-   * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
-       ``acq_50m_4``, ``fallback_channel_full``,
-       ``throughput_auto_15m`` and ``throughput_auto_50m``
-     - At full size the assertion ``a_first_while_open`` of ``qph_bch_dec``
-       fired in A or in B about one block after reset (between 696.57 and
-       696.64 µs in every run) on the design before the last change of the
-       startup machine. These cases have not been run since. The assertion
-       stops the simulation, so the acquisition, tracking and throughput targets
-       are not measured with the loops closed.
+   * - ``top_full/acq_15m_1``
+     - Neither end reaches Data within 16 blocks. A finds its block timing and
+       enters Train at 1.06 blocks, but its timing loop does not lock, and it
+       relinks at 5.01 blocks on the state timeout. Its loop locks at 7.61
+       blocks and it reaches Offer at 12.05. B locks at 2.75 blocks, stays in
+       Train and relinks at 17.04. The run ends at 20 blocks.
+   * - ``top_full/acq_50m_1``
+     - Both ends are in Data at 9.02 blocks and the link is up at 13.33, but
+       the RMS timing error after lock is 0.301 (A) and 0.314 (B) symbol
+       against 0.02 (see *Acquisition and tracking targets at the top level*).
+   * - ``top_full/acq_15m_2`` to ``acq_15m_4``, ``acq_50m_2`` to
+       ``acq_50m_4``, ``fallback_channel_full``, ``throughput_auto_15m``
+     - Not run since the rule for breaks in block timing was built. They
+       stay listed because the two acquisition cases that were run fail.
    * - ``top_axis/reset_client``, ``top_axis/partner_reset``
      - The stream source of B shares the client reset and drops ``tvalid`` in
        it, as an AXI4-Stream source must. ``a_s_valid_hold`` of the transmit

@@ -95,7 +95,10 @@ ahead of symbol 0 of the first block, and the 65-bit phase of that block. A
 phase of -1 makes the receiver wait for the first good header. Sampling is
 ideal, so ADC word ``n`` plus the start offset belongs to symbol ``n``. Push ADC
 words with ``qph_rx_push``. Every symbol is processed as soon as its FFE span is
-in, and the results wait in FIFOs that you pull.
+in, and the results wait in FIFOs that you pull. Because block timing is never
+lost in the model, its codeword stream has no breaks (specification, section
+*Breaks in block timing*). The break rule is checked against the references of
+the ``msd1``, ``bch_dec`` and ``msd2`` testbenches instead.
 
 .. list-table:: Receiver outputs
    :header-rows: 1

@@ -110,19 +110,27 @@ the three runs in CI. See `doc/implementation.rst`.
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
+| Both ends in Data from reset with every loop closed, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks, worst case | 50 m: 9.02 and 9.02 blocks (link up 13.33) and 9.99 and 11.03 blocks (link up 15.33 and 14.31); 15 m: neither end in Data within 16 blocks (missed); seeds 2 to 4 not run | `make test-long`, `top_full/acq_50m_1`, `top_full/throughput_auto_50m`, `top_full/acq_15m_1` |
+| RMS timing error after lock at the top level, full size, 50 m, 100 ppm, 4 blocks after lock, FFE main tap checked | at most 2% of a symbol | 30.1% (A) and 31.4% (B), missed; almost all a constant offset, 0.10% and 0.24% about the mean; main tap stayed at tap 6 | `make test-long`, `top_full/acq_50m_1` |
+| Back-to-back 64 and 1,522-byte frames with every loop closed from reset, full size, 50 m, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 885 and 869 frames intact, 0.989 Gb/s offered each way | `make test-long`, `top_full/throughput_auto_50m` |
+| BCH latency with breaks in block timing cutting every third codeword, 28 errors in every codeword | at most 700 cycles | 587 cycles, 26 cut codewords dropped, 33 break marks | `make test`, `bch_dec/cut_points` |
 | `qph_acq` against the C model: gain word, S1 events, tags, coarse phase and frequency, 15 m and 50 m, ±100 ppm, random start gain and phase | bit-exact | bit-exact in every cycle of 14 cases (6.20 million cycles); `acq/model_acq_reset_edge` fails, the RTL detects S1 from sample 131 after reset instead of 129 | `make test`, `acq/model_acq_*` |
 | RMS timing error after lock, floating-point acquisition and loop models closed on the channel, 15 m and 50 m, ±100 ppm | at most 2% of a symbol, fixed point within the tolerances of `doc/model.rst` | float 1.25% to 1.67% (CW_PER_SB = 1) and 1.09% to 1.48% (CW_PER_SB = 8), fixed point within 0.0001 symbol of float | `make test`, `model/acq_float`; `qph_cli --acq --cw-per-sb 8` |
 
 The acquisition and tracking targets (both ends in Data within 16 blocks from
-reset, RMS timing error after lock at most 2%) are not yet measured at the top
-level, where they apply at full size. The startup machine runs on its own from
-reset with both timing loops and both AGCs closed through the channel model.
-At the shortened size on 15 m, partners 100 ppm apart, `top/thp_exchange`
-(26 dB) has both ends in Data 9.1 and 9.0 blocks after reset and the link up at
-15.4 blocks, then carries traffic through a fallback with a THP exchange, and
-every frame arrives intact or marked bad. At full size an assertion of the
-decoder stopped every run about one block after reset. See
-`doc/known_issues.rst` for everything that is not built or not met.
+reset, RMS timing error after lock at most 2%) are measured at the top level at
+full size and are not yet met. The startup machine runs on its own from reset
+with both timing loops and both AGCs closed through the channel model. On 50 m
+both ends reach Data well inside 16 blocks, but the sampling phase settles about
+0.3 symbol from the channel's reference phase. On 15 m the first seed does not
+reach Data within 16 blocks. Only one seed per channel has been run. At the
+shortened size on 15 m, partners 100 ppm apart, `top/thp_exchange` (26 dB) has
+both ends in Data 9.1 and 9.0 blocks after reset and the link up at 15.4
+blocks, then carries traffic through a fallback with a THP exchange, and every
+frame arrives intact or marked bad. A codeword cut by the loss of block timing
+is dropped and the frame around it leaves with `rx_er` (specification, section
+*Breaks in block timing*). See `doc/known_issues.rst` for everything that is
+not built or not met.
 
 ## Test sizes and run time
 
