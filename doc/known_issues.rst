@@ -115,6 +115,13 @@ Limits of the design as built
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
+   * - Frame open when the link goes down
+     - A failed codeword inside a frame gives error blocks, and the frame
+       continues. When the link goes down while block timing stays, every
+       later codeword is decoded as failed, so a frame that was open stays
+       open with ``rx_er`` until block timing breaks or the link returns. In
+       ``top/ppm_step_auto`` B delivered one such frame of 36,269 bytes. It is
+       marked bad, but it holds ``rx_dv`` for about 290 µs.
    * - Mutation table
      - The table was drawn before any run but first committed after the first
        runs of six units, and both waivers are used (M01 and M02, proved equal
@@ -237,7 +244,11 @@ Failing tests
        duplicated or out of order, and the frame cut by the break leaves with
        ``rx_er`` in each direction.
    * - ``top/ppm_step_auto``
-     - PPM_STEP_AUTO_RESULT
+     - The clock step of B from -100 to +100 ppm takes A's timing loop out
+       of lock 0.4 blocks later (cause 1), A relinks, and B relinks after it
+       (cause 2). Of 85 and 87 frames, 17 arrive intact in each direction, one
+       is marked bad and the rest are lost. No frame is corrupted, duplicated
+       or out of order.
    * - ``top/fallback_snr``
      - After the SNR drop the fallback loses 78 frames from A to B and 13
        from B to A and marks others bad.
