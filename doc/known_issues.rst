@@ -245,7 +245,7 @@ Failing tests
        ``rx_er`` in each direction.
    * - ``top/ppm_step_auto``
      - The clock step of B from -100 to +100 ppm takes A's timing loop out
-       of lock 0.4 blocks later (cause 1), A relinks, and B relinks after it
+       of lock 0.2 blocks later (cause 1), A relinks, and B relinks after it
        (cause 2). Of 85 and 87 frames, 17 arrive intact in each direction, one
        is marked bad and the rest are lost. No frame is corrupted, duplicated
        or out of order.
