@@ -110,7 +110,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
-| Both ends in Data from reset with every loop closed, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks, worst case | 50 m: 9.02 and 9.02 blocks (link up 13.33) and 9.99 and 11.03 blocks (link up 15.33 and 14.31); 15 m: neither end in Data within 16 blocks (missed); seeds 2 to 4 not run; the full-size model was built before the channel estimate restarted at a break, which changes nothing in a run without a relink, as in both 50 m runs | `make test-long`, `top_full/acq_50m_1`, `top_full/throughput_auto_50m`, `top_full/acq_15m_1` |
+| Both ends in Data from reset with every loop closed, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks, worst case | 50 m: 9.02 and 9.02 blocks (link up 13.33) and 9.99 and 11.03 blocks (link up 15.33 and 14.31); 15 m: neither end in Data within 16 blocks (missed); seeds 2 to 4 not run; the full-size model was built before the channel estimate restarted at a break, which matters only where block timing breaks in the run (neither 50 m run relinked) | `make test-long`, `top_full/acq_50m_1`, `top_full/throughput_auto_50m`, `top_full/acq_15m_1` |
 | RMS timing error after lock at the top level, full size, 50 m, 100 ppm, 4 blocks after lock, FFE main tap checked | at most 2% of a symbol | 30.1% (A) and 31.4% (B), missed; almost all a constant offset, 0.10% and 0.24% about the mean; main tap stayed at tap 6 | `make test-long`, `top_full/acq_50m_1` |
 | Back-to-back 64 and 1,522-byte frames with every loop closed from reset, full size, 50 m, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart | no frame lost or corrupted | 885 and 869 frames intact, 0.989 Gb/s offered each way | `make test-long`, `top_full/throughput_auto_50m` |
 | BCH latency with breaks in block timing cutting every third codeword, 28 errors in every codeword | at most 700 cycles | 587 cycles, 26 cut codewords dropped, 33 break marks | `make test`, `bch_dec/cut_points` |
