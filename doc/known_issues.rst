@@ -115,6 +115,12 @@ Limits of the design as built
      - ``tready`` falls when the link goes down or the transmitter is reset, so a
        packet that is open at that moment ends dry. ``top_axis/reset_rx`` and
        ``top_axis/reset_rx_a`` take the link down inside a packet.
+   * - Variant B software reset inside a packet
+     - ``CONTROL.SW_RESET`` resets both adapters without a reset on either
+       stream port. A packet open on ``m_axis`` at that moment ends without
+       ``tlast``, so a sink that is not reset joins it to the next packet.
+       ``top_axis/reset_sw`` holds the source between packets but not the
+       sink.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
@@ -240,12 +246,10 @@ Failing tests
      - After the SNR drop the fallback loses 78 frames from A to B and 13
        from B to A and marks others bad.
    * - ``top/fallback_channel``
-     - ``a_state_legal`` of the link of the client FIFO fires at the first
-       clock edge after the testbench turns assertions on, before any reset is
-       released. It depends on the seed (the random initial state), like
-       ``top_axis/reset_client`` and ``top_axis/reset_sw`` below. The cause is not
-       found. Either a reset does not reach the link's state before that edge
-       or the testbench turns the assertions on too early.
+     - After the channels change from 15 m to 50 m at 1.82 ms, frames are lost
+       in both directions until the end of the run, and one frame from B to A
+       arrives with ``rx_er``. Both fallbacks complete, but every codeword
+       fails after the switch to the retrained sets. The cause is not found.
    * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
        ``acq_50m_4``, ``fallback_channel_full``,
        ``throughput_auto_15m`` and ``throughput_auto_50m``
@@ -255,23 +259,18 @@ Failing tests
        startup machine. These cases have not been run since. The assertion
        stops the simulation, so the acquisition, tracking and throughput targets
        are not measured with the loops closed.
-   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
-     - The stream source of B shares the client reset and drops ``tvalid`` in
-       it, as an AXI4-Stream source must. ``a_s_valid_hold`` of the transmit
-       adapter fails two client cycles after ``rst_client_n_i`` falls, because
-       the adapter's reset arrives later than the input reset. It fails only
-       when a beat is waiting for ``tready`` at the reset. On the merged design
-       ``partner_reset`` fails this way, and ``reset_client`` fails earlier on
-       the power-up assertion of ``top/fallback_channel``.
    * - ``top_axis/reset_sw``
-     - ``a_m_keep_legal`` of the receive adapter fails at power-up, three
-       client edges into the reset and before any traffic, with the random
-       initial state of this seed (see ``top/fallback_channel``).
-       ``top_axis/reset_tx`` failed the same way on the variant B branch and
-       passes on the merged design.
+     - The software reset of B resets its receive adapter while a packet is
+       open on ``m_axis``. The packet ends without ``tlast``, and the sink,
+       which is not reset, joins it to the next one, so frame 18 from A to B
+       arrives corrupted without ``rx_er`` (1,310 bytes for 1,162). See
+       *Variant B software reset inside a packet* above.
    * - ``top_axis/tuser_random``
-     - On the merged design a frame from B to A (249 bytes) is lost at
-       1.40 ms, and at the end ``STAT_RX_BYTES`` and ``STAT_RX_BAD_FRAMES`` of
-       A differ from the scoreboard's counts. The case passed on the variant B
-       branch before the changes of the startup machine were merged. The cause
-       has not been investigated.
+     - A frame from B to A (249 bytes) that carries ``tuser`` is lost at
+       1.40 ms. No codeword failed and B's line matches the model, but the
+       receive adapter of A pulsed ``rx_frame_empty_o`` for it, so the frame
+       reached the adapter without an SFD. The likely cause is the transmit
+       encoder, which turns a data group that holds a ``tx_er`` byte into an
+       error block and so replaces the SFD when the frame starts late in the
+       previous group. ``STAT_RX_BYTES`` and ``STAT_RX_BAD_FRAMES`` of A then
+       count the frame that the scoreboard misses.
