@@ -344,6 +344,7 @@ Verilator simulates two states, so ``top_reset`` shows known outputs by running
 two instances with different random initial values and the same inputs: any
 output that depended on an uninitialized flop would differ between them. All
 four resets fall together before the first clock edge, which puts every domain
-in reset at once. Assertions start at the second client edge and the
-comparisons at the third, because a register cleared on a clock edge still
-shows its initial value at the first.
+in reset except the client domain, whose reset arrives on the fourth client
+edge. Assertions and comparisons therefore start at the seventh client edge.
+With assertions on from the second edge, 5 of 10 seeds failed, which is the
+power-up failure of the top-level cases.

@@ -105,15 +105,17 @@ qph_reset_sync
      - same
    * - power-up
      - ``rst_no`` low as soon as ``rst_ni`` or ``arst_ni`` is low
-     - ``rst_no`` low as soon as ``arst_ni`` is low
+     - ``rst_no`` low as soon as ``arst_ni`` is low, otherwise valid after
+       ``STAGES`` edges with ``rst_ni`` low
 
 Use ``SYNC_ASSERT = 1`` for a domain whose reset must not cut a clock cycle in
 two while logic on the same clock keeps running, such as the tx datapath next
-to the management registers. Such an instance must have ``arst_ni`` driven by a
-power-up condition (in ``qph_core`` the domain's reset input and
-``rst_mgmt_n_i`` both low), because its flops otherwise keep their initial
-values, and hold the domain out of reset, until ``STAGES`` edges have passed.
-Tie ``arst_ni`` high where ``rst_ni`` alone is enough.
+to the management registers. Its flops keep their initial values until
+``STAGES`` edges have passed with ``rst_ni`` low, unless ``arst_ni`` clears
+them. ``qph_core`` clears the tx request chain this way while ``rst_tx_n_i``
+and ``rst_mgmt_n_i`` are both low, but not the client chains, because a reset
+of every input under traffic must still let the GMII receive port mark the
+frame that it cuts. Tie ``arst_ni`` high where ``rst_ni`` alone is enough.
 
 qph_sync
 --------

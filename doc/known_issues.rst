@@ -259,6 +259,13 @@ Failing tests
        startup machine. These cases have not been run since. The assertion
        stops the simulation, so the acquisition, tracking and throughput targets
        are not measured with the loops closed.
+   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
+     - Both passed, with the statistics in range, on a design that cleared the
+       client reset chains at once at power-up. That clear also acted when
+       every reset of B fell under traffic and cut a frame without ``rx_er``
+       (``top/partner_reset``), so it was taken out. The power-up assertion is
+       now avoided by the testbench, which turns assertions on after eight
+       client periods. Neither case has been run on the design as it stands.
    * - ``top_axis/reset_sw``
      - The software reset of B resets its receive adapter while a packet is
        open on ``m_axis``. The packet ends without ``tlast``, and the sink,

@@ -882,12 +882,10 @@ transmit datapath reset asserted at once.
 The client datapath reset is also asserted on clock edges. ``rst_client_n_i``
 passes a two-stage synchronizer, and the reset itself follows two cycles later,
 which gives the GMII receive port time to mark a frame that the reset cuts. The
-client clock must therefore run while ``rst_client_n_i`` is low. As for the
-transmit datapath, only while ``rst_client_n_i`` and ``rst_mgmt_n_i`` are both
-low is the client datapath reset asserted at once. At power-up you must
-therefore assert all four reset inputs together, so that every domain is in
-reset before its first clock edge. A frame that the GMII receive port delivers
-while both inputs fall ends without the error byte.
+client clock must therefore run while ``rst_client_n_i`` is low. This holds at
+power-up too, so the client datapath is in reset only from the fourth rising
+edge of ``clk_client_i`` with ``rst_client_n_i`` low, and the client ports are
+undefined before that edge.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1

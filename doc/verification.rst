@@ -703,6 +703,22 @@ the startup machine were merged. On the merged design the variant B cases of
 On the merged design the variant A cases of ``make test`` that existed before
 the startup cases were also run again and passed.
 
+The power-up assertions of ``fallback_channel``, ``reset_client`` and
+``reset_sw`` came from the client reset, which arrives on the fourth client
+edge, while the testbench turned assertions on after four client periods.
+The testbench now waits eight. With the client reset chains cleared at once at
+power-up instead, and the stream ports of variant B held from the fall of
+``rst_client_n_i``, every variant B case of ``make test`` was run with two
+jobs. ``reset_client`` and ``partner_reset`` passed with the statistics in
+range, ``reset_sw`` failed on a packet cut by the software reset, and
+``tuser_random`` failed as before. The variant A cases ``reset_tx``,
+``reset_rx``, ``reset_rx_a``, ``reset_client``, ``reset_mgmt`` and ``reset_sw``
+passed, ``fallback_channel`` failed after the channel change, and
+``partner_reset`` failed on a frame cut without ``rx_er``, because the
+asynchronous clear also acts when every reset falls under traffic. That clear
+was therefore taken out again. The top-level cases have not been run on the
+design with the later testbench wait.
+
 .. list-table:: Results of the variant B cases
    :header-rows: 1
    :widths: 25 15 60

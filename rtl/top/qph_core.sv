@@ -52,7 +52,6 @@ module qph_core
   logic rst_rx_n;
   logic rst_client_n;
   logic rst_client_request_n;
-  logic rst_client_power_n;
   logic sw_rst_tx;
   logic sw_rst_rx;
   logic sw_rst_client;
@@ -258,16 +257,14 @@ module qph_core
   // Assert the client datapath reset on clock edges, two cycles after the
   // request. The receive port needs those cycles to end a frame in flight
   // with an error byte, because a frame cut short without a mark would pass
-  // as good. At power-up, with the management reset also low, both chains
-  // clear at once so that no client flop runs on its initial value.
-  assign rst_client_power_n = rst_client_n_i || rst_mgmt_n_i;
-
+  // as good. Neither chain is cleared asynchronously, not even at power-up,
+  // because a reset of all inputs under traffic must still mark the frame.
   qph_reset_sync #(
       .SYNC_ASSERT(1'b1)
   ) u_rst_client_request (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_n_i),
-      .arst_ni (rst_client_power_n),
+      .arst_ni (1'b1),
       .sw_rst_i(sw_rst_client),
       .rst_no  (rst_client_request_n)
   );
@@ -277,7 +274,7 @@ module qph_core
   ) u_rst_client (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_client_request_n),
-      .arst_ni (rst_client_power_n),
+      .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_client_n)
   );

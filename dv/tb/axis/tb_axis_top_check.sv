@@ -12,7 +12,7 @@ module tb_axis_top_check (
   localparam int RUN_TX_CYCLES = 36000;
   localparam int RESET_TX_CYCLES = 20;
   localparam int RESET_CLIENT_CYCLES = 40;
-  localparam int SETTLE_CYCLES = 2;
+  localparam int SETTLE_CYCLES = 6;
 
   // Clocks, resets and shared inputs
   logic clk_tx = 1'b0;
@@ -100,10 +100,10 @@ module tb_axis_top_check (
     done_o   = 1'b0;
     wait (enable_i);
 
-    // Assert the resets with a falling edge before the first clock edge, which
-    // puts every domain in reset at once. Hold assertions off for two client
-    // edges only, because registers cleared on a clock edge and $past still
-    // show their initial values until then.
+    // Assert the resets with a falling edge before the first clock edge, then
+    // hold assertions off for six client edges. The client reset arrives on
+    // the fourth, and registers it clears show their initial values until the
+    // edge after.
     #1ns;
     rst_tx_n = 1'b0;
     rst_rx_n = 1'b0;

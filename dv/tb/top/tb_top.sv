@@ -1502,8 +1502,9 @@ module tb_top;
 
     // Assert every reset with an edge before the clocks start, so that the
     // random initial state is cleared, then release the domains one by one
-    // Hold assertions off until the first clock edges have applied the resets,
-    // because a flop whose reset saw no edge keeps its random value until then
+    // Hold assertions off for eight client periods, because the client reset
+    // is asserted on the fourth client edge and its flops run on their random
+    // values until then
     $assertoff;
     #100.0;
     rst_mgmt_n = '{1'b0, 1'b0};
@@ -1512,7 +1513,7 @@ module tb_top;
     rst_client_n = '{1'b0, 1'b0};
     #100.0;
     clocks_on = 1'b1;
-    #(4 * CLIENT_PERIOD_PS);
+    #(8 * CLIENT_PERIOD_PS);
     $asserton;
     #(36 * CLIENT_PERIOD_PS);
     rst_mgmt_n = '{1'b1, !hold_b_reset};
