@@ -21,9 +21,8 @@ gives one GMII byte per ``clk_client_i`` cycle at 125 MHz:
    * - ``qph_axis_pkg``
      - beat type, states and constants of both adapters
 
-Both adapters run on ``clk_client_i`` and share the client reset of the core
-(``client_rst_n_o`` of ``qph_core``), which is ``rst_client_n_i`` or the
-software reset, released through a ``qph_reset_sync``. The design file list is
+Both adapters run on ``clk_client_i`` and are reset from ``rst_client_n_i``
+through ``qph_reset_sync`` instances of ``qph_axis_top`` (see Resets). The design file list is
 ``rtl/qph_axis_top.f``.
 
 Stream format
@@ -205,10 +204,11 @@ again as soon as there is room for their first beat.
 Resets
 ------
 
-Both adapters are reset by the client reset of the core, which is
-``rst_client_n_i`` or the software reset (``CONTROL.SW_RESET``). That reset
+Both adapters are reset from ``rst_client_n_i`` alone, through a pair of
+synchronizers of their own that match the client reset of the core. That reset
 takes hold four client edges after ``rst_client_n_i`` falls, so that the core
-can end a frame in flight with an error code. The stream ports follow
+can end a frame in flight with an error code. The software reset
+(``CONTROL.SW_RESET``) does not reset the adapters. The stream ports follow
 ``rst_client_n_i`` itself. From the moment it falls, ``s_axis_tready_o`` and
 ``m_axis_tvalid_o`` are low, and they stay low until the adapters are out of
 reset. A stream partner that shares ``rst_client_n_i`` as its ``ARESETn`` may
@@ -235,9 +235,11 @@ packet, the adapter takes no further beat of it, and the packet ends dry as
 described above once the buffer runs out. The frames that the core still
 receives while it discards them are counted in ``FRAME_DROP``.
 
-Note that the software reset is not a reset of the stream ports. It resets the
-adapters without a sign on either port, so a packet open on ``m_axis`` at that
-moment ends without ``tlast``.
+The software reset resets the datapaths of the core but neither adapter nor
+stream port. The core ends a frame open at its receive port with an error byte
+before its client datapath enters reset, so a packet open on ``m_axis`` ends
+with ``tlast`` and ``tuser``. A packet open on ``s_axis`` ends dry once line
+ready falls, as described above.
 
 Assertions
 ----------

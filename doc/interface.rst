@@ -115,8 +115,8 @@ instance links with a variant B instance. Both take the parameters
      - client
      - AXI4-Stream sink of packets without preamble. Lane 0 is sent first.
        ``tuser`` on any beat marks the packet bad. ``tready`` is low while the
-       client domain is in reset (``CONTROL.SW_RESET`` included), while the tx
-       domain is in reset and while the link is not up.
+       client domain is in reset, while the tx domain is in reset
+       (``CONTROL.SW_RESET`` included) and while the link is not up.
    * - ``m_axis_tdata_o[63:0]``, ``m_axis_tkeep_o[7:0]``, ``m_axis_tlast_o``,
        ``m_axis_tuser_o``, ``m_axis_tvalid_o``, ``m_axis_tready_i``
      - out/in

@@ -976,8 +976,9 @@ The three domain resets never clear a register. The software reset bit resets
 the datapaths of all three domains but not the registers. The cycles in which it
 takes effect are given with the register map (Resets).
 
-The AXI4-Stream adapters of variant B take their reset from the client reset
-of ``qph_core``, which includes the software reset. The transmit adapter also
+The AXI4-Stream adapters of variant B take their reset from
+``rst_client_n_i`` alone, with the delay of the client reset of ``qph_core``,
+so the software reset does not reset them. The transmit adapter also
 holds ``tready`` low while the transmitter is in reset or the link is not up.
 ``qph_core`` brings both signals out in the client domain (``client_rst_n_o``
 and ``client_tx_ready_o``, the second from a two-flop synchronizer of the tx

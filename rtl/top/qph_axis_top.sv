@@ -51,8 +51,10 @@ module qph_axis_top
     output logic rx_frame_empty_o
 );
 
-  logic                              rst_client_n;
+  logic                              rst_adapter_request_n;
+  logic                              rst_adapter_n;
   logic                              rst_port_n;
+  logic                              unused_client_rst_n;
   logic                              tx_ready;
   logic                              tx_port_up;
   logic                              line_ready;
@@ -75,6 +77,29 @@ module qph_axis_top
       .rst_no  (rst_port_n)
   );
 
+  // Reset the adapters from rst_client_n_i alone, with the delay of the core
+  // The software reset leaves them running, so that a frame which the core ends
+  // with an error byte leaves m_axis with tlast and tuser instead of being cut.
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_adapter_request (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_client_n_i),
+      .arst_ni (1'b1),
+      .sw_rst_i(1'b0),
+      .rst_no  (rst_adapter_request_n)
+  );
+
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_adapter (
+      .clk_i   (clk_client_i),
+      .rst_ni  (rst_adapter_request_n),
+      .arst_ni (1'b1),
+      .sw_rst_i(1'b0),
+      .rst_no  (rst_adapter_n)
+  );
+
   // Drop line ready as soon as rst_tx_n_i falls, ahead of the tx reset
   qph_reset_sync u_rst_tx_port (
       .clk_i   (clk_client_i),
@@ -89,7 +114,7 @@ module qph_axis_top
   // Packets to bytes
   qph_axis_tx_adapter u_tx_adapter (
       .clk_i          (clk_client_i),
-      .rst_ni         (rst_client_n),
+      .rst_ni         (rst_adapter_n),
       .port_rst_ni    (rst_port_n),
       .s_axis_tdata_i (s_axis_tdata_i),
       .s_axis_tkeep_i (s_axis_tkeep_i),
@@ -130,7 +155,7 @@ module qph_axis_top
       .gmii_rxd_o       (gmii_rxd),
       .gmii_rx_dv_o     (gmii_rx_dv),
       .gmii_rx_er_o     (gmii_rx_er),
-      .client_rst_n_o   (rst_client_n),
+      .client_rst_n_o   (unused_client_rst_n),
       .client_tx_ready_o(tx_ready),
       .axis_status_i    (axis_status)
   );
@@ -138,7 +163,7 @@ module qph_axis_top
   // Bytes to packets
   qph_axis_rx_adapter u_rx_adapter (
       .clk_i          (clk_client_i),
-      .rst_ni         (rst_client_n),
+      .rst_ni         (rst_adapter_n),
       .port_rst_ni    (rst_port_n),
       .gmii_rxd_i     (gmii_rxd),
       .gmii_rx_dv_i   (gmii_rx_dv),
