@@ -120,17 +120,23 @@
   real locked_sq[2];
   longint locked_count[2];
 
-  // Pulse position where the outer lags of the pilot-aided detector balance,
-  // or -1 when they do not cross near the lag
-  function automatic real detector_zero(int profile_in_use, int lag);
+  // Pulse position where the pilot-aided detector reads the loop's offset,
+  // (p(x - 1) - p(x + 1)) / p(x) = TED_OFFSET / 4096, or -1 when it does not
+  // cross there near the lag. The loop settles at this phase, not at the
+  // detector zero, so the timing error is measured from it.
+  function automatic real detector_point(int profile_in_use, int lag, real target);
     real low = real'(lag) - 0.5;
     real high = real'(lag) + 0.9;
-    if (qph_chan_pulse(profile_in_use, low - 1.0) >= qph_chan_pulse(profile_in_use, low + 1.0) ||
-        qph_chan_pulse(profile_in_use, high - 1.0) < qph_chan_pulse(profile_in_use, high + 1.0))
+    if (qph_chan_pulse(profile_in_use, low - 1.0) - qph_chan_pulse(profile_in_use, low + 1.0) >=
+            target * qph_chan_pulse(profile_in_use, low) ||
+        qph_chan_pulse(profile_in_use, high - 1.0) - qph_chan_pulse(profile_in_use, high + 1.0) <
+            target * qph_chan_pulse(profile_in_use, high))
       return -1.0;
     for (int n = 0; n < 40; n++) begin
       real mid = 0.5 * (low + high);
-      if (qph_chan_pulse(profile_in_use, mid - 1.0) - qph_chan_pulse(profile_in_use, mid + 1.0) < 0.0) low = mid;
+      if (qph_chan_pulse(profile_in_use, mid - 1.0) - qph_chan_pulse(profile_in_use, mid + 1.0) <
+          target * qph_chan_pulse(profile_in_use, mid))
+        low = mid;
       else high = mid;
     end
     return 0.5 * (low + high);
@@ -144,28 +150,35 @@
     return lag;
   endfunction
 
+  // Reset value of TIM_TED_OFFSET until the receiver's own word is read
+  real ted_target[2] = '{-1638.0 / 4096.0, -1638.0 / 4096.0};
+
   function automatic void set_profile_of(int c, int profile_in_use);
     chan_profile[c] = profile_in_use;
-    ted_zero[c] = detector_zero(profile_in_use, table_lag(profile_in_use));
+    ted_zero[c] = detector_point(profile_in_use, table_lag(profile_in_use), ted_target[c]);
   endfunction
 
   // Take the detector zero at the lag that the receiver uses
   task automatic zero_at_lag_in_use(int rx);
+    int offset;
     int status;
     int lag;
     real zero;
     int c = 1 - rx;
+    read_word(rx, EXT_TIM_TED_OFFSET, offset);
+    ted_target[c] = real'($signed(16'(offset))) / 4096.0;
+    ted_zero[c] = detector_point(chan_profile[c], table_lag(chan_profile[c]), ted_target[c]);
     read_word(rx, EXT_EQ_ADAPT_STATUS, status);
     lag = (status >> 12) & 15;
-    zero = detector_zero(chan_profile[c], lag);
+    zero = detector_point(chan_profile[c], lag, ted_target[c]);
     if (zero < 0.0) begin
-      $display("[startup] note: %s uses lag %0d, where the detector has no zero, so the table lag %0d is taken",
-               inst_name(rx), lag, table_lag(chan_profile[c]));
+      $display("[startup] note: %s uses lag %0d, where the detector does not read %0.4f, so the table lag %0d is taken",
+               inst_name(rx), lag, ted_target[c], table_lag(chan_profile[c]));
     end else begin
       ted_zero[c] = zero;
     end
-    $display("[startup] %s receiver: lag in use %0d, detector zero %0.4f symbol after the pulse start", inst_name(rx),
-             lag, ted_zero[c]);
+    $display("[startup] %s receiver: lag in use %0d, detector reads %0.4f at %0.4f symbol after the pulse start",
+             inst_name(rx), lag, ted_target[c], ted_zero[c]);
   endtask
 
   // Channel c feeds the receiver of the other end
