@@ -461,9 +461,9 @@ Loop registers
 
 The loop settings are registers in the extended map (see the interface
 specification, section *Timing loop registers*). Their reset values are the
-full-size gains of the table above, with S1 errors unused and the phase load
-off. For shortened blocks you should load the gains of that size before the
-loop closes.
+gains of the table above for S1 and S2 at the core's ``CW_PER_SB`` (the
+full-size gains at any size other than 1), with S1 errors unused and the phase
+load off.
 
 .. list-table:: Names used above
    :header-rows: 1
@@ -473,7 +473,7 @@ loop closes.
      - Reset
    * - ``KP_g``, ``KI_g``
      - ``TIM_GEAR0`` to ``TIM_GEAR2``, ``KP`` and ``KI``
-     - 8, 13
+     - 8, 13 (5, 10 when ``CW_PER_SB`` is 1)
    * - ``GEAR0_LENGTH``, ``GEAR1_LENGTH``
      - ``TIM_GEAR_LENGTH``
      - 0, 0

@@ -32,6 +32,13 @@ class Register:
             value |= field["reset"] << field["lsb"]
         return value
 
+    @property
+    def short_reset(self):
+        value = 0
+        for field in self.fields:
+            value |= field["short_reset"] << field["lsb"]
+        return value
+
 
 def fail(line, message):
     sys.exit(f"{TABLE}:{line}: {message}")
@@ -64,10 +71,13 @@ def load(path):
             count = parse_int(line, entry["count"], "count")
             msb = parse_int(line, entry["msb"], "msb")
             lsb = parse_int(line, entry["lsb"], "lsb")
-            reset = parse_int(line, entry["reset"], "reset value")
+            # A second reset value after a slash applies to shortened blocks (CW_PER_SB = 1)
+            full_text, _, short_text = entry["reset"].partition("/")
+            reset = parse_int(line, full_text, "reset value")
+            short_reset = parse_int(line, short_text, "shortened reset value") if short_text else reset
             if not 0 <= lsb <= msb <= 15:
                 fail(line, f"bad bit range {msb}:{lsb}")
-            if reset >> (msb - lsb + 1):
+            if reset >> (msb - lsb + 1) or short_reset >> (msb - lsb + 1):
                 fail(line, "reset value wider than its field")
             key = (entry["space"], entry["register"])
             register = registers.get(key)
@@ -83,6 +93,7 @@ def load(path):
                     fail(line, f"field {entry['field']} overlaps {other['name']}")
             register.fields.append({"name": entry["field"], "msb": msb, "lsb": lsb,
                                     "access": entry["access"], "reset": reset,
+                                    "short_reset": short_reset,
                                     "description": entry["description"]})
     check_addresses(registers.values())
     return list(registers.values())
@@ -126,6 +137,8 @@ def c_header(registers):
             else:
                 define(base, f"0x{register.address:0{digits}X}u")
             define(f"{base}_RESET", f"0x{register.reset:04X}u")
+            if register.short_reset != register.reset:
+                define(f"{base}_RESET_SHORT", f"0x{register.short_reset:04X}u")
             for field in register.fields:
                 width = field["msb"] - field["lsb"] + 1
                 mask = ((1 << width) - 1) << field["lsb"]

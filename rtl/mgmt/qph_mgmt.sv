@@ -8,7 +8,8 @@ module qph_mgmt
   import qph_mgmt_pkg::*;
   import qph_stats_pkg::*;
 #(
-    parameter logic [31:0] PHY_ID = '0
+    parameter logic [31:0] PHY_ID = '0,
+    parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
 ) (
     // Management, clk_tx_i domain
     input  logic       clk_tx_i,
@@ -220,6 +221,7 @@ module qph_mgmt
       .refused_clr_o   (thp_refused_clr_o),
       .thp_taps_o      (thp_taps_o),
       .restart_set_o   (thp_restart_set_o),
+      .auto_start_i    (settings.rx.auto_start),
       .link_updated_i  (link_updated_i),
       .link_tx_i       (link_tx_i),
       .eq_cfg_o        (eq_commit),
@@ -239,7 +241,9 @@ module qph_mgmt
       .status_i       (eq_adapt_status_i)
   );
 
-  qph_mgmt_timing u_timing (
+  qph_mgmt_timing #(
+      .CW_PER_SB(CW_PER_SB)
+  ) u_timing (
       .clk_i          (clk_tx_i),
       .rst_ni         (rst_mgmt_ni),
       .req_i          (coef_req),

@@ -6,7 +6,9 @@ module qph_mgmt_timing
   import qph_pkg::*;
   import qph_mgmt_pkg::*;
   import qph_regs_pkg::*;
-(
+#(
+    parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
+) (
     // Management, clk_tx_i domain
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -23,6 +25,7 @@ module qph_mgmt_timing
 );
 
   localparam logic [15:0] LAST_ADDR = EXT_TIM_TED_OFFSET;
+  localparam timing_cfg_t CFG_RESET = timing_cfg_reset(CW_PER_SB);
 
   timing_cfg_t cfg_q;
   timing_status_t status;
@@ -39,7 +42,7 @@ module qph_mgmt_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q <= TIMING_CFG_RESET;
+      cfg_q <= CFG_RESET;
     end else if (req_i.wr) begin
       case (req_i.addr)
         EXT_TIM_GEAR0: begin
@@ -122,7 +125,7 @@ module qph_mgmt_timing
   // Settings to the rx domain, sent again whenever the rx domain leaves reset
   qph_cdc_handshake #(
       .WIDTH      ($bits(timing_cfg_t)),
-      .RESET_VALUE(TIMING_CFG_RESET)
+      .RESET_VALUE(CFG_RESET)
   ) u_cfg_cdc (
       .clk_src_i    (clk_i),
       .rst_src_ni   (rst_ni),

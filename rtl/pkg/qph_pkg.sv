@@ -255,6 +255,7 @@ package qph_pkg;
   } timing_cfg_t;
 
   localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd13};
+  localparam loop_gain_t LOOP_GAIN_SHORT_RESET = '{kp: 5'd5, ki: 5'd10};
   localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd6, ki: 5'd13};
 
   localparam timing_cfg_t TIMING_CFG_RESET = '{
@@ -274,6 +275,14 @@ package qph_pkg;
       phase_load_length: 4'd12,
       phase_offset: 6'sd9
   };
+
+  // Shortened blocks carry their pilots seven times closer, so they start with
+  // the larger gains that the acquisition guide gives for that size
+  function automatic timing_cfg_t timing_cfg_reset(int unsigned cw_per_sb);
+    timing_cfg_t cfg = TIMING_CFG_RESET;
+    if (cw_per_sb == 1) cfg.gear = {TIM_GEARS{LOOP_GAIN_SHORT_RESET}};
+    return cfg;
+  endfunction
 
   // Timing loop status for the registers
   typedef struct packed {

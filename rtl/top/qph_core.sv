@@ -680,7 +680,8 @@ module qph_core
 
   // Management
   qph_mgmt #(
-      .PHY_ID(PHY_ID)
+      .PHY_ID   (PHY_ID),
+      .CW_PER_SB(CW_PER_SB)
   ) u_mgmt (
       .clk_tx_i                (clk_tx_i),
       .rst_mgmt_ni             (rst_mgmt_n),
