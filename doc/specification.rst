@@ -725,10 +725,15 @@ loaded last. The load passes ``offer_set`` and ``offer_taps`` to the own
 transmitter as a THP commit. The framer announces the switch with the countdown
 of ``MODE.COUNTDOWN_LEN`` and THP takes the taps at the announced block. The
 partner's equalizer applies the matching FFE set at the same block through the
-countdown in the headers, as for a commit over management. Software must not
-commit THP sets while the machine runs on its own, because a commit from
-management and a load share the framer's single pending switch and one of them
-is refused.
+countdown in the headers, as for a commit over management.
+
+The machine owns the THP set while ``LINK_CTRL.AUTO_START`` is set. A THP commit
+from management is then refused in every state, as a commit that meets a
+pending switch is, and never reaches the framer. A load is never refused. A
+load that meets a pending switch (an earlier load still counting down) or a tx
+reset waits and is committed as soon as the framer is free, and a newer load
+replaces a waiting one. The partner's fallback waits for exactly the set it
+offered, so a lost load would end in the offer timeout.
 
 Link up
 ~~~~~~~

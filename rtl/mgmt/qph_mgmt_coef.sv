@@ -28,6 +28,7 @@ module qph_mgmt_coef
     output logic     [3:0] restart_set_o,
 
     // THP load from the startup machine, tx domain
+    input logic     auto_start_i,
     input logic     link_updated_i,
     input link_tx_t link_tx_i,
 
@@ -55,8 +56,15 @@ module qph_mgmt_coef
   logic ffe_commit;
   logic thp_commit;
   logic mdio_commit;
+  logic mdio_refused;
   logic link_commit;
+  logic link_wait;
+  logic link_busy;
+  logic link_valid_q;
   logic [3:0] link_seq_q;
+  logic [3:0] link_done_q;
+  logic [3:0] link_try_seq_q;
+  logic link_check_q;
 
   ffe_set_t ffe_q;
   main_delay_t main_delay_q;
@@ -89,16 +97,42 @@ module qph_mgmt_coef
   assign ffe_commit = req_i.wr && req_i.addr == EXT_FFE_COMMIT && req_i.wdata[1:0] != '0;
   assign mdio_commit = req_i.wr && req_i.addr == EXT_THP_COMMIT && req_i.wdata[0];
 
-  // Commit a set that the startup machine loads, once per load number. A word
-  // sent again after a tx reset carries the number already seen.
-  assign link_commit = link_updated_i && link_tx_i.load_valid && link_tx_i.load_seq != link_seq_q;
-  assign thp_commit = mdio_commit || link_commit;
+  // The startup machine owns THP while it runs, so a management commit is
+  // then refused without reaching the framer
+  assign mdio_refused = mdio_commit && auto_start_i;
+
+  // Commit each set that the startup machine loads, once per load number. A
+  // load that meets a pending switch or a tx reset waits until the framer is
+  // free, because the partner's fallback waits for exactly this set. A word
+  // sent again after a tx reset carries a number already taken.
+  assign link_wait = link_valid_q && link_seq_q != link_done_q;
+  assign link_busy = commit_q || check_q || due_q || switch_pending_i || !rst_tx_ni;
+  assign link_commit = link_wait && !link_busy;
+  assign thp_commit = (mdio_commit && !auto_start_i) || link_commit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_seq_q <= '0;
-    end else if (link_updated_i) begin
-      link_seq_q <= link_tx_i.load_seq;
+      link_valid_q   <= 1'b0;
+      link_seq_q     <= '0;
+      link_done_q    <= '0;
+      link_try_seq_q <= '0;
+      link_check_q   <= 1'b0;
+    end else begin
+      if (link_updated_i) begin
+        link_valid_q <= link_tx_i.load_valid;
+        link_seq_q   <= link_tx_i.load_seq;
+      end
+      if (link_commit) begin
+        link_check_q   <= 1'b1;
+        link_try_seq_q <= link_seq_q;
+      end else if (check_q) begin
+        link_check_q <= 1'b0;
+      end
+      if (link_updated_i && !link_tx_i.load_valid) begin
+        link_done_q <= link_tx_i.load_seq;
+      end else if (check_q && link_check_q && accepted) begin
+        link_done_q <= link_try_seq_q;
+      end
     end
   end
 
@@ -161,7 +195,7 @@ module qph_mgmt_coef
   // copy has no reset, because it must survive a management reset while its
   // switch is pending, and a commit may be taken as the tx reset ends.
   always_ff @(posedge clk_i) begin
-    if (link_commit && !due_q) begin
+    if (link_commit) begin
       stage_q     <= link_tx_i.load_taps;
       stage_set_q <= link_tx_i.load_set;
     end else if (thp_commit && !due_q) begin
@@ -223,9 +257,14 @@ module qph_mgmt_coef
     if (!rst_ni) begin
       last_set_q <= '0;
       refused_q  <= 1'b0;
-    end else if (check_q) begin
-      refused_q <= !accepted;
-      if (accepted) last_set_q <= stage_set_q;
+    end else begin
+      if (check_q) begin
+        refused_q <= !accepted;
+        if (accepted) last_set_q <= stage_set_q;
+      end
+      if (mdio_refused) begin
+        refused_q <= 1'b1;
+      end
     end
   end
 
@@ -268,6 +307,7 @@ module qph_mgmt_coef
   `QPH_ASSERT(a_skipped_commit_refused, clk_i, rst_ni,
               !(check_q && check_skip_q) || refused_i || lost_q)
   `QPH_ASSERT_NEVER(a_commit_while_checking, clk_i, rst_ni, thp_commit && (commit_q || check_q))
+  `QPH_ASSERT_NEVER(a_link_commit_while_due, clk_i, rst_ni, link_commit && due_q)
   `QPH_ASSERT_NEVER(a_seq_zero_after_commit, clk_i, rst_ni, $past(ffe_commit)
                     && eq_cfg_q.commit_seq == '0)
 

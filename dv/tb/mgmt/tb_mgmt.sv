@@ -1044,11 +1044,23 @@ module tb_mgmt;
     reg_write("THP_SET", put("THP_SET", "VALUE", set));
   endtask
 
-  // Commit the THP shadows, telling the framer model what the shadows held
+  // Commit the THP shadows, telling the framer model what the shadows held.
+  // While AUTO_START is set the startup machine owns THP, so the commit is
+  // refused without reaching the framer.
   task automatic thp_commit_now(thp_set_t taps, logic [3:0] set);
-    commit_queue.push_back('{taps, set});
+    bit owned = get("LINK_CTRL", "AUTO_START", model["LINK_CTRL"]) != 0;
+    if (!owned) commit_queue.push_back('{taps, set});
     reg_write("THP_COMMIT", put("THP_COMMIT", "COMMIT", 1));
     repeat (4) @(posedge clk_tx);
+    if (owned) begin
+      m_last_refused = 1'b1;
+      m_refusals++;
+    end
+  endtask
+
+  // Stop the startup machine, as a host does before it commits its own sets
+  task automatic manual_thp();
+    reg_write("LINK_CTRL", model["LINK_CTRL"] & ~16'(put("LINK_CTRL", "AUTO_START", 1)));
   endtask
 
   // Deliver a word of the startup machine as its crossing would, and tell the

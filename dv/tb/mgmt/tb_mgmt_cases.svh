@@ -410,6 +410,7 @@ task automatic case_thp_commit();
   release_tx();
   block = block_len(CwPerSb);
   reg_write("MODE", put("MODE", "COUNTDOWN_LEN", 2));
+  manual_thp();
 
   $display("step: commit set 1, then a second commit while it is pending");
   a = random_thp();
@@ -494,6 +495,34 @@ task automatic case_thp_commit();
   end
   check(hits_at >= 1, "no commit landed exactly on a switching block start");
   check(hits_before >= 1, "no commit landed just before a switching block start");
+
+  $display("step: with AUTO_START set a commit is refused and never reaches the framer");
+  wait_idle_framer("before the commits with AUTO_START set");
+  reg_write("LINK_CTRL", model["LINK_CTRL"] | 16'(put("LINK_CTRL", "AUTO_START", 1)));
+  begin
+    int unsigned commits = m_commits;
+    int unsigned loads = m_loads;
+    logic [3:0] last_set = m_last_set;
+    logic [3:0] tx_set_before = m_tx_set;
+    c = random_thp();
+    write_thp_shadows(c, 4'd14);
+    thp_commit_now(c, 4'd14);
+    check(m_last_refused, "commit with AUTO_START set accepted by the model");
+    check_thp_status("commit with AUTO_START set");
+    check(m_commits == commits, "a commit with AUTO_START set reached the framer");
+    expect_field("TX_STATUS", "SWITCH_PENDING", 0, "framer after a commit with AUTO_START set");
+    repeat (3 * block) @(posedge clk_tx);
+    check(m_loads == loads && m_last_set == last_set, "a commit with AUTO_START set switched THP");
+    expect_field("TX_STATUS", "TX_SET", int'(tx_set_before), "three blocks after a commit with AUTO_START set");
+
+    $display("step: the same shadows commit once AUTO_START is cleared");
+    manual_thp();
+    thp_commit_now(c, 4'd14);
+    check(!m_last_refused, "commit after AUTO_START was cleared refused by the model");
+    check_thp_status("commit after AUTO_START was cleared");
+    wait_loads(loads + 1, 3 * block, "switch after AUTO_START was cleared");
+    expect_field("TX_STATUS", "TX_SET", 14, "after the switch with AUTO_START cleared");
+  end
   $display("%0d commits, %0d refused, %0d at a block start, %0d switches", m_commits, m_refusals,
            m_at_block_start, m_loads);
 endtask
@@ -787,6 +816,7 @@ task automatic case_mgmt_reset();
     reg_write(reg_table::regs[i].name, value);
   end
   reg_write("MODE", put("MODE", "COUNTDOWN_LEN", 3) | put("MODE", "FORCE_DATA", 1));
+  manual_thp();
   write_ffe_shadows(random_ffe_shadow());
   sends = eq_sends;
   ffe_commit(1'b1);
@@ -886,6 +916,7 @@ task automatic case_tx_reset();
     reg_write(reg_table::regs[i].name, value);
   end
   reg_write("MODE", put("MODE", "COUNTDOWN_LEN", 1));
+  manual_thp();
   live = random_thp();
   write_thp_shadows(live, 4'd3);
   thp_commit_now(live, 4'd3);
@@ -1161,4 +1192,40 @@ task automatic case_link_load();
   check(m_commits == commits + 1 && !m_last_refused, "the second load did not commit");
   wait_loads(2, 5 * block, "switch to the second loaded set");
   expect_field("TX_STATUS", "TX_SET", 6, "after the second switch");
+
+  $display("step: an MDIO commit with AUTO_START set is refused and a load still commits");
+  wait_idle_framer("before the MDIO commit");
+  check(get("LINK_CTRL", "AUTO_START", model["LINK_CTRL"]) != 0, "AUTO_START is not set");
+  commits = m_commits;
+  a = random_thp();
+  write_thp_shadows(a, 4'd9);
+  thp_commit_now(a, 4'd9);
+  check_thp_status("MDIO commit with AUTO_START set");
+  check(m_commits == commits, "the MDIO commit reached the framer");
+  a = random_thp();
+  link_send(a, 4'd10, 4'd4, 1'b1, 1'b1);
+  check(m_commits == commits + 1 && !m_last_refused, "the load after the refused MDIO commit did not commit");
+  check_thp_status("load after the refused MDIO commit");
+
+  $display("step: a load that meets a pending switch waits for it and then commits");
+  b = random_thp();
+  link_send(b, 4'd11, 4'd5, 1'b1, 1'b1);
+  check(m_commits == commits + 1, "the load during the countdown reached the framer");
+  expect_field("THP_COMMIT", "PENDING", 1, "countdown of the first load");
+  wait_loads(3, 5 * block, "switch to the first of two loads");
+  expect_field("TX_STATUS", "TX_SET", 10, "after the switch to the first of two loads");
+  wait_loads(4, 5 * block, "switch to the load that waited");
+  check(m_commits == commits + 2 && !m_last_refused, "the load that waited was not accepted");
+  expect_field("TX_STATUS", "TX_SET", 11, "after the switch to the load that waited");
+  expect_field("THP_COMMIT", "LAST_SET", 11, "load that waited shown as the last commit");
+
+  $display("step: a newer load replaces one that waits");
+  a = random_thp();
+  link_send(a, 4'd12, 4'd6, 1'b1, 1'b1);
+  link_send(random_thp(), 4'd13, 4'd7, 1'b1, 1'b0);
+  b = random_thp();
+  link_send(b, 4'd14, 4'd8, 1'b1, 1'b1);
+  wait_loads(6, 8 * block, "switch to the newest load");
+  check(m_commits == commits + 4, "the replaced load was committed as well");
+  expect_field("TX_STATUS", "TX_SET", 14, "after the switch to the newest load");
 endtask
