@@ -190,7 +190,10 @@ read 0. Every register is 16 bits wide. The access types are:
 The map is kept in ``sw/qph_regs.csv``. ``sw/gen_regs.py`` writes the C header
 ``sw/qph_regs.h`` (addresses, reset values, and a mask and shift for every
 field) and the address package ``rtl/mgmt/qph_regs_pkg.sv`` from it, and
-``make lint`` fails when either file differs from what the table gives.
+``make lint`` fails when either file differs from what the table gives. A
+reset value that differs at ``CW_PER_SB`` = 1 follows the full-size value
+after a slash in the table, and the header gives the register's reset at that
+size as ``..._RESET_SHORT``.
 
 Clause 22 registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1002,8 +1005,8 @@ and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
 
 While ``AUTO_START`` is set the machine commits the THP sets that it loads from
 the partner's offers, and these commits show in ``THP_COMMIT`` and
-``TX_STATUS`` like commits over MDIO. Do not commit THP sets over MDIO then,
-because both kinds of commit use the framer's single pending switch.
+``TX_STATUS`` like commits over MDIO. The machine then owns the transmitter's
+THP set, so a commit over MDIO is refused (see *THP set*).
 
 Equalizer adaptation registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1431,10 +1434,17 @@ detector and phase load of the timing loop, whose arithmetic the document
 *Acquisition and timing recovery* gives. They are used in the rx domain and
 reach it as one word, a few cycles after a write, so the loop never sees part
 of an update. The word is sent again whenever the rx domain leaves reset. At
-reset the loop runs one gear with ``KP`` = 8 and ``KI`` = 13 on S2 errors
-only, settles at a pilot-aided error of ``TIM_TED_OFFSET``, pilot-aided errors
-steer it in Data too, and the coarse phase is not loaded. ``LOOP_HOLD`` and the held
-frequency word stay in ``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
+reset the loop runs one gear on S2 errors only, settles at a pilot-aided error
+of ``TIM_TED_OFFSET``, pilot-aided errors steer it in Data too, and the coarse
+phase is not loaded. ``LOOP_HOLD`` and the held frequency word stay in
+``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
+
+The reset gains follow the ``CW_PER_SB`` parameter of ``qph_core``, so a core
+of either size starts up without a register write. A full-size core starts
+with ``KP`` = 8 and ``KI`` = 13. With ``CW_PER_SB`` = 1 the pilots are seven
+times closer and the core starts with ``KP`` = 5 and ``KI`` = 10, the reset
+values given in parentheses below. Every other size takes the full-size
+values.
 
 ``TIM_STATUS`` and the two frequency word registers come from one snapshot of
 the rx domain, taken again as soon as the previous one has arrived, so the
@@ -1456,42 +1466,42 @@ three always belong together and are at most about 1 µs old.
      - 4:0
      - ``KP``
      - rw
-     - 0x08
+     - 0x08 (0x05)
      - Proportional shift of timing loop gear 0 (a unit error moves the frequency word by 2^(24 - KP))
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 0x0D
+     - 0x0D (0x0A)
      - Integral shift of timing loop gear 0
    * - 0x0501
      - ``TIM_GEAR1``
      - 4:0
      - ``KP``
      - rw
-     - 0x08
+     - 0x08 (0x05)
      - Proportional shift of timing loop gear 1
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 0x0D
+     - 0x0D (0x0A)
      - Integral shift of timing loop gear 1
    * - 0x0502
      - ``TIM_GEAR2``
      - 4:0
      - ``KP``
      - rw
-     - 0x08
+     - 0x08 (0x05)
      - Proportional shift of timing loop gear 2
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 0x0D
+     - 0x0D (0x0A)
      - Integral shift of timing loop gear 2
    * - 0x0503
      - ``TIM_GEAR_LENGTH``
@@ -1738,12 +1748,17 @@ the commit to the framer. The framer arms it, starts a countdown of
 in every header of the countdown. The new taps go live at the first data
 symbol of the announced block, where ``TX_STATUS.TX_SET`` changes to the new set.
 
-A commit is refused while a switch is pending (armed or counting down) and
-while the tx domain is in reset. A refused commit changes nothing, and the set
-that is pending still goes live with the taps it was committed with.
-``THP_COMMIT.REFUSED`` tells whether the last commit was refused,
-``LAST_SET`` gives the set of the last accepted commit, and ``PENDING`` is 1
-from an accepted commit until its switch.
+A commit is refused while a switch is pending (armed or counting down), while
+the tx domain is in reset and while ``LINK_CTRL.AUTO_START`` is set. A refused
+commit changes nothing, and the set that is pending still goes live with the
+taps it was committed with. ``THP_COMMIT.REFUSED`` tells whether the last
+commit was refused, ``LAST_SET`` gives the set of the last accepted commit, and
+``PENDING`` is 1 from an accepted commit until its switch.
+
+A set that the startup machine loads is never refused. When it meets a pending
+switch or a tx reset it waits, and it is committed in the first cycle in which
+no switch is pending and the tx domain is out of reset. A later load replaces
+a waiting one.
 
 Requests that meet
 ------------------
@@ -1761,6 +1776,12 @@ Where two requests meet on one resource, the outcome is fixed as follows.
    * - THP commit while a switch is pending
      - Refused. ``REFUSED`` reads 1, ``LAST_SET`` keeps its value, and the pending
        switch goes ahead unchanged.
+   * - THP commit over MDIO while ``LINK_CTRL.AUTO_START`` is set, in any state
+       of the startup machine
+     - Refused in the same way, and the startup machine's loads go ahead. The
+       commit never reaches the framer, so it cannot delay or replace a load.
+   * - THP load of the startup machine while a switch is pending
+     - The load waits and is committed once the switch has gone live.
    * - THP commit in the same ``clk_tx_i`` cycle as a block start
      - Taken as arriving after that block start. If a countdown ends at that
        block start, the switch goes live and the commit is accepted for a new
