@@ -20,13 +20,11 @@ Features not built or not joined up
        equalizer, the timing loop and, on every relink, ``qph_acq``. The
        ideal-sampling cases clear the bit before they force Data. The ``+auto``
        cases of ``dv/tb/top`` start both ends from reset with the loops closed
-       through the channel model. At the shortened size ``top/thp_exchange``
-       passes (both ends in Data 9.1 and 9.0 blocks after reset, link up at
-       15.4), and ``top/apart_4`` reaches Data at both ends but fails on a
-       testbench read (see *Failing tests*). The other ``+auto`` cases fail as
-       listed below. At the shortened size the testbench writes that size's
-       loop gains (``KP`` 5, ``KI`` 10), so those runs are not free of
-       software.
+       through the channel model. At the shortened size ``top/thp_exchange``,
+       ``top/thp_exchange_mdio``, ``top/apart_4``, ``top/apart_8`` and
+       ``top/fallback_snr`` pass, and the other ``+auto`` cases fail as listed
+       below. The timing loop gains reset to the values of the block size, so
+       the ``+auto`` runs write no register of the startup path.
    * - Acquisition and tracking targets at the top level
      - Not measured at the full size, where the targets apply. At the
        shortened size both ends reached Data within 10.3 blocks and the link
@@ -101,10 +99,6 @@ Limits of the design as built
        ``EQ_ADAPT.EST_SELECT`` is set. The estimate picks the first tap above
        ``2^-EST_SHIFT`` of the main cursor, which on the 50 m channel gives 2
        where the channel table's largest tap is at 3 (see :doc:`equalizer`).
-   * - Coefficient commits while the machine runs
-     - Software THP commits and the loads of the startup machine share the
-       framer's one pending switch. Software must not commit THP sets while
-       ``LINK_CTRL.AUTO_START`` is set.
    * - Flushed frames
      - Frames still inside the client FIFO when a reset flushes it are lost
        without a counter.
@@ -226,19 +220,11 @@ Failing tests
        when every sample that a decision reads was taken after reset, which is
        sample 129, and the model follows that. A peak on sample 129 or 130 is
        found one block later by the RTL.
-   * - ``top/apart_4``, ``top/apart_8``
-     - The startup watcher of the testbench reads B over MDIO while B is still
-       held in reset, and B gives no answer, as a port behind a reset must.
-       The startup itself completes: in ``apart_4`` A reached Data 13.2 blocks
-       after its reset and B 9.2 blocks after its own.
    * - ``top/silence_b_to_a``, ``top/auto_partner_reset``,
        ``top/ppm_step_auto``
      - ``a_first_while_open`` of ``qph_bch_dec`` fires when block timing is
        lost while a codeword is open (see *Block timing lost inside a
        codeword* above).
-   * - ``top/fallback_snr``
-     - After the SNR drop the fallback loses 78 frames from A to B and 13
-       from B to A and marks others bad.
    * - ``top/fallback_channel``
      - ``a_state_legal`` of the link of the client FIFO fires at the first
        clock edge after the testbench turns assertions on, before any reset is

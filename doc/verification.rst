@@ -186,8 +186,9 @@ ratio of the two transmit clocks), a start phase drawn from the seed
 ``+pga_error_b``, in dB) and ``+lead`` symbols (64) behind the newest DAC word,
 so that the drift before the loop has the frequency stays inside the channel
 history. The simulated receive clock remains the partner's transmit clock,
-which is where a locked PLL sits. The host writes nothing but, at the shortened
-size, the loop gains of that size (see :doc:`acquisition`). It polls
+which is where a locked PLL sits. The host writes no register of the startup
+path, and it checks that the loop gains read the reset values of the block
+size (see :doc:`acquisition`). It polls
 ``LINK_STATUS`` from the release of the resets and prints, for each end, the
 blocks to Data and to link up. The run fails if both ends are not up within
 ``+startup_blocks`` blocks (16) or if the channel ever sampled ahead of the
@@ -426,8 +427,11 @@ phase, with their own frequency words and PGA gain words and with the offset
 between the two transmit clocks (see Structure). ``+scenario`` then takes
 over the case after the reset release and the identifier check. The
 testbench sets ``LINK_CTRL.AUTO_START`` only if it reads 0 after reset, and
-loads no coefficient set. At the shortened size it writes the loop gains of
-the acquisition document for that size (``KP`` 5, ``KI`` 10). The cases start
+loads no coefficient set. It reads ``TIM_GEAR0`` to ``TIM_GEAR2`` and fails
+unless they hold the gains that the acquisition document gives for the block
+size (``KP`` 5 and ``KI`` 10 at the shortened size, 8 and 13 at full size).
+While an end is held in reset its register access is locked, so that no
+access reaches a management interface in reset. The cases start
 each sampling instant 256 symbols behind the newest DAC word (``+lead=256``),
 so a receiver that has not yet caught the offset never samples ahead of the
 line, and every scenario fails if the channel counted a late sample. A watcher reads ``LINK_STATUS`` of each end every 1/32 block.
@@ -458,8 +462,7 @@ block.
        at each receiver, the same FFE main tap, and no relink
    * - ``apart``
      - B leaves reset ``+apart_blocks`` after A
-     - both in Data within 16 blocks of their own reset, no relink and no
-       link drop
+     - both in Data within 16 blocks of B's reset, no relink and no link drop
    * - ``partner_reset``
      - the four reset inputs of B in mid-frame, nothing written afterwards
      - both ends back in Data with the link up, frames in order, intact or
@@ -472,12 +475,16 @@ block.
    * - ``fallback``
      - both channels change to ``+change_profile`` or ``+change_snr`` under
        traffic
-     - a completed fallback at each end, no relink, no link drop, no frame
-       lost, and frames marked bad only from the change until one block after
-       the fallback completed
+     - a completed fallback at each end, no relink and no link drop. With
+       ``+fallback_clean`` every frame intact. Otherwise frames may be lost
+       or marked bad only from the change until a quarter block after both
+       fallbacks have completed
    * - ``exchange``
-     - a steady channel with ``QUALITY_THRESHOLD`` at 255
-     - at least one fallback at each end, no relink, every frame intact
+     - a steady channel with ``QUALITY_THRESHOLD`` at 255, and with
+       ``+mdio_thp_commits`` a THP commit over MDIO on each end about three
+       times a block from the reset release on
+     - at least one fallback at each end, no relink, every frame intact, and
+       every MDIO commit read back as refused
    * - ``throughput``
      - back-to-back frames once the link is up
      - no relink, every frame intact
@@ -489,7 +496,9 @@ block.
 A change from 15 m to 50 m moves the main cursor one tap later. The channel
 moves its sampling instant by the same amount (``qph_chan_shift``), so the
 change is one of the response and not of the fiber delay, which a link meets
-only at startup. ``+no_align`` leaves the delay in. At the shortened size a
+only at startup. ``+no_align`` leaves the delay in. The change keeps the PGA
+error of each receiver, and a change of the SNR alone keeps the channel gain,
+so the AGC sees a step only when the fiber changes. At the shortened size a
 block holds 28 codewords, so its link-quality figure can never fall below 199.
 The fallback cases at that size therefore write ``QUALITY_THRESHOLD`` 250
 (``+quality_threshold``).

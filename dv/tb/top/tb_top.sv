@@ -599,15 +599,8 @@ module tb_top;
                                start_phase[c] - real'(lead), ppm);
   endfunction
 
-  // The reset gains of the timing loop suit full-size blocks. Shortened blocks
-  // have their pilots seven times closer, so they take the gains of the
-  // acquisition document for that size.
   task automatic start_machine(int inst);
     logic [15:0] control;
-    if (cw_per_sb == 1) begin
-      logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
-      ext_write_burst(inst, EXT_TIM_GEAR0, gains);
-    end
 
     // Write the registers given as +regN and +valN
     for (int k = 1; k <= 4; k++) begin

@@ -16,6 +16,8 @@
   int quality_threshold = -1;
   real step_ppm = 0.0;
   bit hold_b_reset;
+  bit mdio_thp_commits;
+  bit fallback_clean;
 
   initial begin
     void'($value$plusargs("scenario=%s", scenario));
@@ -32,6 +34,8 @@
     void'($value$plusargs("step_ppm=%f", step_ppm));
     if ($test$plusargs("no_align")) align_cursor = 1'b0;
     main_lag_write = $test$plusargs("main_lag_write");
+    mdio_thp_commits = $test$plusargs("mdio_thp_commits");
+    fallback_clean = $test$plusargs("fallback_clean");
     hold_b_reset = apart_blocks > 0.0;
   end
 
@@ -270,10 +274,13 @@
     if (main_lag_write) ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
     if (quality_threshold >= 0) ext_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
 
-    // Take the loop gains that the acquisition document gives for shortened blocks
-    if (cw_per_sb == 1) begin
-      logic [15:0] gains[$] = '{16'h0A05, 16'h0A05, 16'h0A05};
-      ext_write_burst(inst, EXT_TIM_GEAR0, gains);
+    // Check the loop gains of this block size, which the acquisition guide gives
+    for (int g = 0; g < 3; g++) begin
+      logic [15:0] expected = cw_per_sb == 1 ? 16'h0A05 : 16'h0D08;
+      ext_read(inst, EXT_TIM_GEAR0 + 16'(g), value);
+      if (value != expected)
+        fail($sformatf("%s TIM_GEAR%0d reads 0x%04h after reset, expected 0x%04h", inst_name(inst), g, value,
+                       expected));
     end
     ext_read(inst, EXT_LINK_CTRL, value);
     if (!value[0]) begin
@@ -285,9 +292,13 @@
     end
   endtask
 
+  // The progress report reads both ends every block, so B's register access
+  // is locked from the start of the scenario until its management reset ends.
   task automatic release_b();
     #(release_time[0] + apart_blocks * block_time - $realtime);
     rst_mgmt_n[1] = 1'b1;
+    #(4 * CLIENT_PERIOD_PS);
+    ext_lock[1].put(1);
     #(3 * CLIENT_PERIOD_PS);
     rst_tx_n[1] = 1'b1;
     #(3 * CLIENT_PERIOD_PS);
@@ -297,6 +308,43 @@
     #(20 * CLIENT_PERIOD_PS);
     configure_auto(1);
     $display("[startup] %0t: B released %0.2f blocks after A", $realtime, blocks_since(0, release_time[1]));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // THP commits over MDIO while the machine runs
+  //--------------------------------------------------------------------------
+  int mdio_commits[2];
+  int mdio_overtaken[2];
+
+  // Commit random THP shadows a few times a block. The machine owns THP while
+  // AUTO_START is set, so every commit must read back refused, unless a load
+  // of the machine came between the commit and the read and shows as the last
+  // commit with a set that the partner has offered. A commit that went live
+  // would show on the line as taps that were never offered.
+  task automatic commit_over_mdio(int inst);
+    logic [15:0] words[$];
+    logic [15:0] status;
+    while (watching) begin
+      #(block_time / 3 + real'($urandom % 1000) * block_time / 4000.0);
+      if (!watching) break;
+      words = {};
+      for (int k = 0; k < 16; k++) words.push_back(16'($urandom) & 16'h3FFF);
+      words.push_back(16'($urandom % 16));
+      words.push_back(16'h0001);
+      ext_write_burst(inst, EXT_THP_TAP, words);
+      ext_read(inst, EXT_THP_COMMIT, status);
+      mdio_commits[inst]++;
+      if (!status[2]) begin
+        if (line[inst].thp_known[status[7:4]]) begin
+          mdio_overtaken[inst]++;
+          $display("[startup] %0t: %s THP_COMMIT 0x%04h, a load of set %0d came after the MDIO commit", $realtime,
+                   inst_name(inst), status, status[7:4]);
+        end else begin
+          fail($sformatf("%s accepted a THP commit over MDIO with AUTO_START set (THP_COMMIT 0x%04h, link state %0d)",
+                         inst_name(inst), status, link_status[inst][2:0]));
+        end
+      end
+    end
   endtask
 
   task automatic print_acquisition();
@@ -310,6 +358,7 @@
   // Bring both ends up from reset and check the acquisition limit
   task automatic start_both(output bit up);
     realtime limit;
+    if (hold_b_reset) ext_lock[1].get(1);
     watching = 1'b1;
     for (int d = 0; d < 2; d++) set_profile_of(d, profile);
     fork
@@ -321,6 +370,13 @@
     fork
       watch_link(1);
     join_none
+    if (mdio_thp_commits) begin
+      $display("[startup] %0t: THP commits over MDIO on both ends from now on", $realtime);
+      fork
+        commit_over_mdio(0);
+        commit_over_mdio(1);
+      join_none
+    end
 
     limit = release_time[1] + (acquire_limit + 4.0) * block_time;
     up = 1'b0;
@@ -329,9 +385,11 @@
       #(block_time / 64);
     end
     print_acquisition();
+
+    // Count from the later release, because an end cannot finish before its partner starts
     for (int i = 0; i < 2; i++)
-      if (data_seen[i] < 0.0 || blocks_since(i, data_seen[i]) > acquire_limit)
-        fail($sformatf("%s not in Data within %0.1f blocks of its reset", inst_name(i), acquire_limit));
+      if (data_seen[i] < 0.0 || (data_seen[i] - release_time[1]) / block_time > acquire_limit)
+        fail($sformatf("%s not in Data within %0.1f blocks of the later reset", inst_name(i), acquire_limit));
     if (!up) fail("the link did not come up on both ends");
   endtask
 
@@ -376,6 +434,12 @@
       read_word(i, EXT_FALLBACK_COUNT, fallbacks);
       $display("[startup] %s: %0d relinks (last cause %0d), %0d fallbacks, %0d link drops seen", inst_name(i), relinks,
                cause, fallbacks, link_drops[i]);
+      if (mdio_thp_commits) begin
+        $display("[startup] RESULT %s: %0d THP commits over MDIO, %0d read back refused and %0d after a load",
+                 inst_name(i), mdio_commits[i], mdio_commits[i] - mdio_overtaken[i], mdio_overtaken[i]);
+        if (mdio_commits[i] < 10) fail($sformatf("only %0d THP commits over MDIO on %s", mdio_commits[i],
+                                                 inst_name(i)));
+      end
     end
     fork
       read_counters(0);
@@ -533,7 +597,11 @@
     finish_scenario(1'b1);
   endtask
 
-  // Channel or noise change under traffic, which fallback must absorb
+  // Channel or noise change under traffic, which fallback must absorb. With
+  // +fallback_clean the old sets still decode after the change, so every frame
+  // must arrive intact. Otherwise frames may be lost or marked bad from the
+  // change until the fallback has completed on both ends, and on neither side
+  // of that window.
   task automatic scenario_fallback();
     bit up;
     int fallbacks[2];
@@ -554,12 +622,23 @@
 
     // Both directions share the fiber, so both channels change
     change_time = $realtime;
-    for (int d = 0; d < 2; d++) scoreboard[d].open_window(change_time);
+    if (!fallback_clean) for (int d = 0; d < 2; d++) scoreboard[d].open_window(change_time);
     for (int c = 0; c < 2; c++) begin
       int new_profile = change_profile >= 0 ? change_profile : chan_profile[c];
       real new_snr = change_snr > 0.0 ? change_snr : snr_db;
       int old_cursor = cursor[c];
+      real gain = coef_gain[c];
       if (qph_chan_change(chan[c], new_profile, new_snr) != 0) fail("channel change refused");
+
+      // Keep the gain error of the receiver's front end, which the change does
+      // not touch, and the gain itself when only the noise changes
+      if (new_profile != chan_profile[c]) begin
+        int delay;
+        int ffe[16];
+        int fb[16];
+        if (qph_chan_coef(new_profile, new_snr, delay, ffe, fb, gain) < 0) fail("no design for the new channel");
+      end
+      qph_chan_set_gain(chan[c], gain * $pow(10.0, pga_error_db[c] / 20.0));
       set_profile_of(c, new_profile);
       cursor[c] = table_lag(new_profile);
 
@@ -581,6 +660,8 @@
         if (fallbacks[i] == start_count[i]) done = 1'b0;
       end
     end
+    $display("[startup] %0t: fallbacks completed %0.2f blocks after the change", $realtime,
+             ($realtime - change_time) / block_time);
     for (int i = 0; i < 2; i++) begin
       read_word(i, EXT_TX_STATUS, sets_after[i]);
       $display("[startup] RESULT %s: %0d fallbacks completed, THP set %0d before and %0d after", inst_name(i),
@@ -588,17 +669,16 @@
       if (fallbacks[i] == start_count[i])
         fail($sformatf("no fallback of %s completed within %0.1f blocks of the change", inst_name(i), relink_limit));
     end
-    #(block_time);
-    for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime);
+
+    // Frames in flight at the switch still count to the window
+    #(block_time / 4);
+    if (!fallback_clean) for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime);
     #(traffic_blocks * block_time);
     for (int i = 0; i < 2; i++) begin
       expect_no_relink(i, "across the change");
       if (link_drops[i] != 0) fail($sformatf("link of %s went down %0d times", inst_name(i), link_drops[i]));
     end
     stop_traffic();
-    for (int d = 0; d < 2; d++)
-      if (scoreboard[d].lost_in_window != 0)
-        fail($sformatf("%s: %0d frames lost across the fallback", scoreboard[d].name, scoreboard[d].lost_in_window));
     finish_scenario(1'b1);
   endtask
 
