@@ -231,7 +231,15 @@ Failing tests
        released. It depends on the seed (the random initial state), like
        ``top_axis/reset_client`` and ``top_axis/reset_sw`` below. The cause is not
        found. Either a reset does not reach the link's state before that edge
-       or the testbench turns the assertions on too early.
+       or the testbench turns the assertions on too early. With
+       ``+verilator+seed+12345`` the case passes power-up, and both ends
+       complete the fallback 7.2 blocks after the change to 50 m. The line
+       checker finds both transmitters precoding with the offered sets, the
+       headers decode and the error power on S2 falls to 13 (5 before the
+       change), but every codeword fails from the change to the end of the run
+       (466 on each end), so no frame arrives after the change. The cause is
+       not found. ``top/fallback_snr`` passes, but there the sets before and
+       after the fallback are nearly equal.
    * - ``top_full/acq_15m_1`` to ``acq_15m_4``, ``acq_50m_1`` to
        ``acq_50m_4``, ``fallback_channel_full``,
        ``throughput_auto_15m`` and ``throughput_auto_50m``
