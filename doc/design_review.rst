@@ -109,7 +109,7 @@ not exist yet.
      - Header failures count towards relink only after the first good header since
        S1-only. A partner reset is a partner state earlier than the partner's own
        previous report.
-     - ``link/apart`` (the partner stays in S1-only for ten blocks while this end waits in Train), ``link/partner`` (a partner reset under traffic, and a partner behind in Train while this end offers) and ``link/relink`` (header failures count only after a good header).
+     - ``link/apart`` (the partner stays in S1-only for ten blocks while this end waits in Train), ``link/partner`` (a partner reset under traffic, and a partner behind in Train while this end offers) and ``link/relink`` (header failures count only after a good header). At the top level ``top/apart_4`` and ``top/apart_8`` release B 4 and 8 blocks after A, and both ends reach Data without a relink or a link drop.
    * - 11
      - high
      - Fallback retrains the FFE and feedback filter that live traffic uses, while
@@ -117,7 +117,7 @@ not exist yet.
        above the noise and codewords fail.
      - ``qph_eq`` keeps a training bank, used and adapted only at S2 positions
        during fallback. Both banks switch at the announced block.
-     - The rule is in the specification and the training bank is built in ``qph_eq`` (see :doc:`equalizer`, section *Restart and bank switch*). ``eq/fallback_15m`` checks the training bank and the bank switch on the unit against the model, and ``link/fallback`` the startup machine's side (Fallback mode for the equalizer, a new offer and the end of the fallback at the partner's switch). No two-instance fallback run exists yet.
+     - The rule is in the specification and the training bank is built in ``qph_eq`` (see :doc:`equalizer`, section *Restart and bank switch*). ``eq/fallback_15m`` checks the training bank and the bank switch on the unit against the model, and ``link/fallback`` the startup machine's side (Fallback mode for the equalizer, a new offer and the end of the fallback at the partner's switch). ``top/fallback_snr`` falls back under traffic on both ends after an SNR drop with every frame intact. ``top/fallback_channel`` (15 m to 50 m) fails, see :doc:`known_issues`.
    * - 12
      - medium
      - An FFE set committed before the partner's THP change goes live at the next

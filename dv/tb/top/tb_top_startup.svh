@@ -335,6 +335,9 @@
       ext_read(inst, EXT_THP_COMMIT, status);
       mdio_commits[inst]++;
       if (!status[2]) begin
+        // The line checker takes an offer from the header only when its block
+        // has passed, so give it one block before judging the set
+        if (!line[inst].thp_known[status[7:4]]) #(block_time);
         if (line[inst].thp_known[status[7:4]]) begin
           mdio_overtaken[inst]++;
           $display("[startup] %0t: %s THP_COMMIT 0x%04h, a load of set %0d came after the MDIO commit", $realtime,

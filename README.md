@@ -120,7 +120,11 @@ reset with both timing loops and both AGCs closed through the channel model.
 At the shortened size on 15 m, partners 100 ppm apart, `top/thp_exchange`
 (26 dB) has both ends in Data 9.1 and 9.0 blocks after reset and the link up at
 15.4 blocks, then carries traffic through a fallback with a THP exchange, and
-every frame arrives intact or marked bad. At full size an assertion of the
+every frame arrives intact or marked bad. `top/fallback_snr` drops the SNR
+from 32 to 25.01 dB under traffic, both ends fall back 7.2 blocks later, and
+every frame arrives intact. `top/apart_4` and `top/apart_8` release the ends 4
+and 8 blocks apart, and both reach Data within 10.2 blocks of the later
+release without a relink. At full size an assertion of the
 decoder stopped every run about one block after reset. See
 `doc/known_issues.rst` for everything that is not built or not met.
 
