@@ -122,16 +122,19 @@ The acquisition and tracking targets (both ends in Data within 16 blocks from
 reset, RMS timing error after lock at most 2%) are measured at the top level at
 full size and are not yet met. The startup machine runs on its own from reset
 with both timing loops and both AGCs closed through the channel model. On 50 m
-both ends reach Data well inside 16 blocks, but the sampling phase settles about
-0.3 symbol from the channel's reference phase. On 15 m the first seed does not
+both ends reach Data well inside 16 blocks. On 15 m the first seed does not
 reach Data within 16 blocks. Only one seed per channel has been run. At the
 shortened size on 15 m, partners 100 ppm apart, `top/thp_exchange` (26 dB) has
 both ends in Data 9.1 and 9.0 blocks after reset and the link up at 15.4
 blocks, then carries traffic through a fallback with a THP exchange, and every
-frame arrives intact or marked bad. A codeword cut by the loss of block timing
-is dropped and the frame around it leaves with `rx_er` (specification, section
-*Breaks in block timing*). See `doc/known_issues.rst` for everything that is
-not built or not met.
+frame arrives intact or marked bad. `top/fallback_snr` drops the SNR from 32 to
+25.01 dB under traffic, both ends fall back 7.2 blocks later, and every frame
+arrives intact. `top/apart_4` and `top/apart_8` release the ends 4 and 8 blocks
+apart, and both reach Data within 10.2 blocks of the later release without a
+relink. A codeword cut by the loss of block timing is dropped and the frame
+around it leaves with `rx_er` (specification, section *Breaks in block
+timing*). See `doc/known_issues.rst` for everything that is not built or not
+met.
 
 ## Test sizes and run time
 
