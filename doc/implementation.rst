@@ -523,14 +523,32 @@ with the load on the machine.
      - 2 h 5 min
      - 5.9 GB
      - pass
+   * - ``qph_axis_tx_adapter``
+     - 1,787
+     - 0
+     - 0
+     - 1,724.2 / 1,790.3
+     - 60.0 / 36.9
+     - 19 min
+     - 1.5 GB
+     - pass
+   * - ``qph_mlcc_enc``
+     - 2,767
+     - 0
+     - 0
+     - 1,573.1 / 1,725.7
+     - 21.8 / 25.1
+     - 26 min
+     - 1.8 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
-No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
+No other unit has been laid out: ``qph_tx_framer``,
 ``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
-``qph_axis_tx_adapter``, ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
+``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
 ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
 ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
 
@@ -543,6 +561,15 @@ In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 52.1 ps at WC and 2,477.5 and 85.8 ps at BC, and in ``qph_axis_rx_adapter``
 2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
 ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
+In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
+and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
+2,356.4 and 79.0 ps at BC. The removal check of ``qph_mlcc_enc`` at WC ends at
+a remainder flop of the BCH encoder.
+
+Both adapters of variant B run on the client clock in ``qph_axis_top``, but
+their own clock port is ``clk_i``, so they are laid out at the line period of
+3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter`` and
+``qph_mlcc_enc`` were made at commit 34cfb69.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
