@@ -84,6 +84,10 @@ final database with its extracted parasitics and checks it at both corners.
 ``PNR_PARAMS`` sets top-level parameters as name and value pairs, and such a
 run is kept in its own folder (``build_syn/<top>/pnr_DEPTH_741_WIDTH_8``).
 
+Each run clears the results of its folder first and lays the block out from
+scratch, because the flow would otherwise reuse the synthesis and floorplan
+of an earlier run after a change of ``syn/config.mk``.
+
 The check writes one summary per run, ``build_syn/<top>/pnr/summary.txt``, and
 ``syn/summary.py`` reads it. ``make pnr`` fails when a section of the summary is
 missing or cannot be parsed, when the router leaves a DRC violation, when a
@@ -115,14 +119,21 @@ constraints, and the tops are never laid out whole:
      - 40,133
      - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the
        hard-bit buffer as ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``
+   * - ``qph_mgmt``
+     - 47,178
+     - ``qph_regfile``, ``qph_mdio_slave``, ``qph_mgmt_coef``,
+       ``qph_mgmt_eq_adapt``, ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``,
+       ``qph_mgmt_stats``, ``qph_rx_stats``, ``qph_client_stats``
    * - every other unit
-     - under 25,000
+     - under 40,000 (``qph_msd2`` is the largest at 36,945)
      - itself
 
 A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
 changes only a few counters and compares. The wiring between units, and the
-glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
-submodules, is therefore timed only after synthesis (``make synth``).
+glue logic of ``qph_core``, ``qph_eq``, ``qph_bch_dec`` and ``qph_mgmt``
+around their submodules, is therefore timed only after synthesis
+(``make synth``). In ``qph_mgmt`` that glue holds the three wide crossings of
+the receive configuration and the two statistics snapshots, about 9,000 cells.
 
 Gate-level checks
 -----------------
@@ -541,13 +552,21 @@ with the load on the machine.
      - 26 min
      - 1.8 GB
      - pass
+   * - ``qph_tx_framer``
+     - 4,022
+     - 0
+     - 0
+     - 2,070.0 / 2,273.6
+     - 27.1 / 32.6
+     - 30 min
+     - 2.0 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
-No other unit has been laid out: ``qph_tx_framer``,
-``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
+No other unit has been laid out: ``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
 ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
 ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
 ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
@@ -563,13 +582,14 @@ In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
 In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
 and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
-2,356.4 and 79.0 ps at BC. The removal check of ``qph_mlcc_enc`` at WC ends at
-a remainder flop of the BCH encoder.
+2,356.4 and 79.0 ps at BC, and in ``qph_tx_framer`` 2,144.5 and 26.1 ps at WC
+and 2,307.6 and 86.7 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
+ends at a remainder flop of the BCH encoder.
 
 Both adapters of variant B run on the client clock in ``qph_axis_top``, but
 their own clock port is ``clk_i``, so they are laid out at the line period of
-3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter`` and
-``qph_mlcc_enc`` were made at commit 34cfb69.
+3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter``,
+``qph_mlcc_enc`` and ``qph_tx_framer`` were made at commit 34cfb69.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~

@@ -106,6 +106,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_pcs_tx`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 17,370 cells, 0 DRC, 0 unrouted nets, setup clk_tx +1,576.3 / +1,728.7 ps, clk_client +4,530.1 / +4,682.5 ps, hold clk_tx +64.2 / +28.4 ps, clk_client +64.4 / +30.9 ps | `make pnr PNR_TOP=qph_pcs_tx` |
 | Layout of `qph_axis_tx_adapter`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,787 cells, 0 DRC, 0 unrouted nets, setup +1,724.2 / +1,790.3 ps, hold +60.0 / +36.9 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_axis_tx_adapter` |
 | Layout of `qph_mlcc_enc`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 2,767 cells, 0 DRC, 0 unrouted nets, setup +1,573.1 / +1,725.7 ps, hold +21.8 / +25.1 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_mlcc_enc` |
+| Layout of `qph_tx_framer`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 4,022 cells, 0 DRC, 0 unrouted nets, setup +2,070.0 / +2,273.6 ps, hold +27.1 / +32.6 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_tx_framer` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
 | One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
 | Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
