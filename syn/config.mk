@@ -45,5 +45,11 @@ endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+# Laid out alone, qph_link has 2,565 port bits, more than the pin positions
+# on the edge of its core at 45 % utilization. Lower its utilization so that
+# the edge is long enough, because these ports are internal nets in the top.
+ifneq ($(filter qph_link,$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 25
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60

@@ -28,9 +28,12 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_N
 [ -z "$params" ] || flow+=(VERILOG_TOP_PARAMS="$params")
 mkdir -p "$out"
 
-# Run the flow to the final layout
+# Start from scratch, because the flow reuses any result it finds
 echo "pnr: $top${params:+ ($params)}, OpenROAD flow, log in $out/flow.log"
-if ! "${flow[@]}" finish > "$out/flow.log" 2>&1; then
+"${flow[@]}" clean_all > "$out/flow.log" 2>&1
+
+# Run the flow to the final layout
+if ! "${flow[@]}" finish >> "$out/flow.log" 2>&1; then
   tail -30 "$out/flow.log"
   echo "pnr: $top FAILED in the flow"
   exit 1
