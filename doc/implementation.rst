@@ -353,13 +353,15 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
-of ``qph_msd1`` and the two wrappers alone (256 x 32 by default) were measured
-with their macros in place. The other rows were measured before the wrappers
-used macros, when the flow cut every array over its limit to one row, so the
-rows of ``qph_bch_dec``, ``qph_msd2`` and both tops leave those arrays out.
-The figures of the two full tops were also measured before the equalizer
-adaptation was added, which grew ``qph_eq`` by about 62,000 cells, and have not
-been measured again.
+of both tops, ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
+``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
+submodules of ``qph_mgmt`` were measured at commit 34cfb69, with every macro
+in place and the elastic buffer of ``qph_msd2`` in flops. The rows of
+``qph_msd1`` and the two wrappers alone (256 x 32 by default) were also
+measured with their macros in place. The other rows are older and were
+measured before the wrappers used macros, when the flow cut every array over
+its limit to one row, so the row of ``qph_bch_dec`` leaves its hard-bit buffer
+out.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -369,13 +371,15 @@ been measured again.
      - Area (um2)
      - Worst setup slack (ps)
    * - ``qph_gmii_top``
-     - 169,346
-     - 24,256.8
-     - clk_tx 818.3, clk_rx 1,282.8, clk_client 6,142.1
+     - 295,710
+     - 44,618.3
+     - clk_tx -3,427.2 (1,497.8 apart from the tx reset net), clk_rx 1,173.9,
+       clk_client 6,130.6
    * - ``qph_axis_top``
-     - 172,890
-     - 24,740.6
-     - clk_tx 818.3, clk_rx 1,300.3, clk_client 6,020.1
+     - 302,177
+     - 45,989.2
+     - clk_tx -3,429.3 (1,457.4 apart from the tx reset net), clk_rx 1,284.6,
+       clk_client 5,925.7
    * - ``qph_thp``
      - 16,623
      - 2,061.6
@@ -385,9 +389,9 @@ been measured again.
      - 397.7
      - clk 1,696.9
    * - ``qph_tx_framer``
-     - 3,491
-     - 471.9
-     - clk 2,032.8
+     - 3,285
+     - 455.8
+     - clk 2,017.9
    * - ``qph_pcs_tx``
      - 18,161
      - 2,456.9
@@ -417,17 +421,45 @@ been measured again.
      - 782.1
      - clk 2,103.7
    * - ``qph_msd2``
-     - 6,343
-     - 937.4
-     - clk_rx 1,780.3, clk_client 6,257.6
+     - 36,945
+     - 5,047.0
+     - clk_rx 1,659.3, clk_client 5,733.7
    * - ``qph_link``
-     - 5,161
-     - 714.1
-     - clk 1,849.5
+     - 8,018
+     - 1,122.3
+     - clk 1,374.4
    * - ``qph_mgmt``
-     - 23,742
-     - 3,598.9
-     - clk_tx 2,135.5, clk_rx 2,096.9, clk_client 6,286.3
+     - 47,178
+     - 7,282.2
+     - clk_tx 2,041.1, clk_rx 1,797.2, clk_client 6,272.9
+   * - ``qph_regfile``
+     - 3,913
+     - 524.2
+     - clk 2,059.8
+   * - ``qph_mdio_slave``
+     - 414
+     - 63.1
+     - clk 2,249.6
+   * - ``qph_mgmt_coef``
+     - 9,137
+     - 1,354.2
+     - clk 1,948.6
+   * - ``qph_mgmt_eq_adapt``
+     - 12,013
+     - 1,810.5
+     - clk 1,858.7, clk_rx 1,804.4
+   * - ``qph_mgmt_eq_cfg``
+     - 593
+     - 52.2
+     - clk 1,694.8
+   * - ``qph_mgmt_timing``
+     - 2,390
+     - 373.4
+     - clk 1,989.4, clk_rx 2,063.3
+   * - ``qph_mgmt_stats``
+     - 7,956
+     - 1,286.7
+     - clk_tx 1,966.7, clk_rx 2,372.5, clk_client 6,272.9
    * - ``qph_rx_stats``
      - 1,145
      - 195.5
@@ -468,6 +500,18 @@ been measured again.
      - 1,760
      - 241.8
      - clk 1,764.7
+
+The clk_tx domain of both tops fails after synthesis on one path, from the
+tx reset synchronizer ``u_core.u_rst_tx`` to ``taps_set_q`` in
+``qph_mgmt_coef``. The synchronized tx reset drives 1,991 reset and 117 set
+pins, and ``qph_mgmt_coef`` also uses it as the synchronous reload select of
+``taps_q`` and ``taps_set_q``, which adds 9 data pins. Before placement the net
+is a single buffer with 2,117 loads (4.9 ns), and the data pins are timed
+although the reset pins are not. With the paths through that net left out, the
+worst clk_tx path is the THP chain, at 1,497.8 ps in ``qph_gmii_top`` and
+1,457.4 ps in ``qph_axis_top``. The reload select must come
+from a local flop so that the reset net drives no data pin, and the row stays
+negative until that change is made (see :doc:`known_issues`).
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,
@@ -561,15 +605,28 @@ with the load on the machine.
      - 30 min
      - 2.0 GB
      - pass
+   * - ``qph_regfile`` (in ``qph_mgmt``)
+     - 5,136
+     - 0
+     - 0
+     - 1,989.8 / 2,244.0
+     - 16.7 / 30.6
+     - 40 min
+     - 2.1 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
-No other unit has been laid out: ``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
+No other unit has been laid out: ``qph_acq``, ``qph_eq`` and ``qph_mgmt``
+(the submodules listed under Running layout, apart from ``qph_regfile``),
 ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
-``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
-``qph_mgmt``, the common units and ``qph_ram_1r1w``.
+``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``, the
+common units and ``qph_ram_1r1w``. The first run of ``qph_link`` stopped at pin
+placement, because its 2,565 port bits did not fit on the edge of a core at
+45 % utilization, and ``syn/config.mk`` now lays it out at 25 %. That setting
+has not been run yet.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
@@ -583,13 +640,15 @@ In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
 and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
 2,356.4 and 79.0 ps at BC, and in ``qph_tx_framer`` 2,144.5 and 26.1 ps at WC
-and 2,307.6 and 86.7 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
+and 2,307.6 and 86.7 ps at BC, and in ``qph_regfile`` 2,097.9 and 20.5 ps at
+WC and 2,279.8 and 84.3 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
 ends at a remainder flop of the BCH encoder.
 
 Both adapters of variant B run on the client clock in ``qph_axis_top``, but
 their own clock port is ``clk_i``, so they are laid out at the line period of
 3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter``,
-``qph_mlcc_enc`` and ``qph_tx_framer`` were made at commit 34cfb69.
+``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile`` were made at commit
+34cfb69.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~

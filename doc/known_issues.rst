@@ -179,12 +179,22 @@ Layout and gate-level coverage
      - State
    * - Units laid out
      - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``,
-       ``qph_axis_rx_adapter`` and ``qph_pcs_tx``, with the macros of
-       ``qph_msd1`` and ``qph_axis_rx_adapter`` in place (see
-       :doc:`implementation`). The other units, among them
-       ``qph_axis_tx_adapter``, every submodule of ``qph_eq`` and
-       ``qph_bch_dec`` and the hard-bit buffer of ``qph_bch_dec``, have not
-       been laid out.
+       ``qph_axis_rx_adapter``, ``qph_pcs_tx``, ``qph_axis_tx_adapter``,
+       ``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile``, with the
+       macros of ``qph_msd1`` and ``qph_axis_rx_adapter`` in place (see
+       :doc:`implementation`). ``qph_acq``, ``qph_msd2``, ``qph_link``, the
+       other submodules of ``qph_mgmt``, every submodule of ``qph_eq`` and
+       ``qph_bch_dec`` and the hard-bit buffer of ``qph_bch_dec`` have not
+       been laid out for lack of machine time. ``qph_msd2`` (36,945 cells)
+       and ``qph_acq`` (15,690 cells) are under the limit and go whole.
+   * - Full-top synthesis slack
+     - After synthesis the clk_tx domain fails by 3,427.2 ps in
+       ``qph_gmii_top`` and 3,429.3 ps in ``qph_axis_top``, on the paths from
+       the synchronized tx reset to the synchronous reload of ``taps_q`` and
+       ``taps_set_q`` in ``qph_mgmt_coef``. The reset net has 2,117 loads and
+       no buffer tree before placement. Every other clk_tx path meets timing
+       with at least 1,457.4 ps to spare. The reload select needs a local flop
+       set by the tx reset, so that the reset net drives no data pin.
    * - Top-level case on the netlist
      - Not run yet. The reset check of ``make gates`` passes, but the
        Verilator model of the top-level testbench with the flattened netlist
@@ -205,10 +215,10 @@ Layout and gate-level coverage
        and an unregistered read. ``syn/config.mk`` raises the limit for the
        blocks that contain it.
    * - Stale synthesis rows
-     - The synthesis figures of ``qph_bch_dec``, ``qph_msd2`` and both tops
-       were measured with their large arrays cut to one row, before the
-       wrappers used macros, and those of both tops also before the equalizer
-       adaptation added about 62,000 cells.
+     - The synthesis figures of ``qph_bch_dec``, ``qph_eq`` and the smaller
+       units not named in :doc:`implementation` as measured again were taken
+       on older sources, those of ``qph_bch_dec`` with its hard-bit buffer cut
+       to one row.
 
 Failing tests
 -------------

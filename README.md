@@ -79,8 +79,9 @@ times it at the slow corner. `make pnr PNR_TOP=<unit>` lays out one unit and
 checks it at the slow (WC) and fast (BC) corners. The GMII top is 294,343
 cells at the shortened size, far past the 40,000 cells that one layout can
 take here, so the design is laid out unit by unit from one configuration
-(`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `qph_eq` and `qph_bch_dec` are
-laid out by their submodules for the same reason. `make gates` synthesizes
+(`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `qph_eq`,
+`qph_bch_dec` and `qph_mgmt` (47,178 cells) are laid out by their submodules
+for the same reason. `make gates` synthesizes
 `qph_gmii_top` at the shortened size, runs its netlist from unknown state
 through reset in Icarus and runs one top-level case on it in Verilator. None of
 the three runs in CI. See `doc/implementation.rst`.
@@ -107,9 +108,10 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_axis_tx_adapter`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 1,787 cells, 0 DRC, 0 unrouted nets, setup +1,724.2 / +1,790.3 ps, hold +60.0 / +36.9 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_axis_tx_adapter` |
 | Layout of `qph_mlcc_enc`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 2,767 cells, 0 DRC, 0 unrouted nets, setup +1,573.1 / +1,725.7 ps, hold +21.8 / +25.1 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_mlcc_enc` |
 | Layout of `qph_tx_framer`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 4,022 cells, 0 DRC, 0 unrouted nets, setup +2,070.0 / +2,273.6 ps, hold +27.1 / +32.6 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_tx_framer` |
+| Layout of `qph_regfile` (submodule of `qph_mgmt`), at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 5,136 cells, 0 DRC, 0 unrouted nets, setup +1,989.8 / +2,244.0 ps, hold +16.7 / +30.6 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_regfile` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
 | One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
-| Full top at the slow corner after synthesis | no negative slack | tx +818 ps, rx +1,283 ps, client +6,142 ps (169,346 cells, measured before the equalizer adaptation and not run since) | `make synth` |
+| Full top at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | missed in tx. `qph_gmii_top` (295,710 cells): tx -3,427 ps, rx +1,174 ps, client +6,131 ps. `qph_axis_top` (302,177 cells): tx -3,429 ps, rx +1,285 ps, client +5,926 ps. The failing tx paths all run through the unbuffered tx reset net into the tap reload of `qph_mgmt_coef`, and every other tx path has at least +1,457 ps (see `doc/known_issues.rst`). Commit 34cfb69 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,149 ps (104,977 cells) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full` |
