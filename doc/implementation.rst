@@ -132,8 +132,9 @@ A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
 changes only a few counters and compares. The wiring between units, and the
 glue logic of ``qph_core``, ``qph_eq``, ``qph_bch_dec`` and ``qph_mgmt``
 around their submodules, is therefore timed only after synthesis
-(``make synth``). In ``qph_mgmt`` that glue holds the three wide crossings of
-the receive configuration and the two statistics snapshots, about 9,000 cells.
+(``make synth``). In ``qph_mgmt`` that glue holds the crossings of the
+receive configuration and of the two statistics snapshots and a few counters,
+roughly 9,000 cells by difference.
 
 Gate-level checks
 -----------------
@@ -509,9 +510,11 @@ pins, and ``qph_mgmt_coef`` also uses it as the synchronous reload select of
 is a single buffer with 2,117 loads (4.9 ns), and the data pins are timed
 although the reset pins are not. With the paths through that net left out, the
 worst clk_tx path is the THP chain, at 1,497.8 ps in ``qph_gmii_top`` and
-1,457.4 ps in ``qph_axis_top``. The reload select must come
-from a local flop so that the reset net drives no data pin, and the row stays
-negative until that change is made (see :doc:`known_issues`).
+1,457.4 ps in ``qph_axis_top``. The unit run of ``qph_mgmt`` does not show
+the path, because there the reset is an input port with an ideal driver. The
+reload select must come from a local flop so that the reset net drives no data
+pin, and the row stays negative until that change is made (see
+:doc:`known_issues`).
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,
@@ -648,7 +651,9 @@ Both adapters of variant B run on the client clock in ``qph_axis_top``, but
 their own clock port is ``clk_i``, so they are laid out at the line period of
 3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter``,
 ``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile`` were made at commit
-34cfb69.
+34cfb69. The routed check of ``qph_regfile`` was started by hand with the
+command of ``syn/pnr.sh`` on the finished layout, because the script had been
+changed while the flow ran.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
