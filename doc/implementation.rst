@@ -116,7 +116,7 @@ constraints, and the tops are never laid out whole:
      - ``qph_eq_coef``, ``qph_eq_train``, ``qph_eq_ffe``, ``qph_eq_fbf``,
        ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``
    * - ``qph_bch_dec``
-     - 40,133
+     - 40,653
      - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the
        hard-bit buffer as ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``
    * - ``qph_mgmt``
@@ -356,13 +356,11 @@ The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
 of both tops, ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
 ``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
-submodules of ``qph_mgmt`` were measured at commit 34cfb69, with every macro
-in place and the elastic buffer of ``qph_msd2`` in flops. The rows of
-``qph_msd1`` and the two wrappers alone (256 x 32 by default) were also
-measured with their macros in place. The other rows are older and were
-measured before the wrappers used macros, when the flow cut every array over
-its limit to one row, so the row of ``qph_bch_dec`` leaves its hard-bit buffer
-out.
+submodules of ``qph_mgmt``, and ``qph_bch_dec`` with its three
+``fakeram7_256x32`` macros, were measured at commit 34cfb69, with the elastic
+buffer of ``qph_msd2`` in flops. The rows of ``qph_msd1`` and the two wrappers
+alone (256 x 32 by default) were also measured with their macros in place. The
+other rows are older.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -414,8 +412,8 @@ out.
      - 2,297.2
      - clk 1,862.7
    * - ``qph_bch_dec``
-     - 40,133
-     - 5,990.5
+     - 40,653
+     - 7,042.7
      - clk 2,322.6
    * - ``qph_bch_chien``
      - 5,092

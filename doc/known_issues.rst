@@ -215,10 +215,9 @@ Layout and gate-level coverage
        and an unregistered read. ``syn/config.mk`` raises the limit for the
        blocks that contain it.
    * - Stale synthesis rows
-     - The synthesis figures of ``qph_bch_dec``, ``qph_eq`` and the smaller
-       units not named in :doc:`implementation` as measured again were taken
-       on older sources, those of ``qph_bch_dec`` with its hard-bit buffer cut
-       to one row.
+     - The synthesis figures of ``qph_eq`` and of the smaller units that
+       :doc:`implementation` does not name as measured again were taken on
+       older sources.
 
 Failing tests
 -------------
