@@ -615,13 +615,23 @@ with the load on the machine.
      - 40 min
      - 2.1 GB
      - pass
+   * - ``qph_mdio_slave`` (in ``qph_mgmt``)
+     - 548
+     - 0
+     - 0
+     - 2,208.7 / 2,346.3
+     - 56.6 / 30.7
+     - 7 min
+     - 1.2 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
 No other unit has been laid out: ``qph_acq``, ``qph_eq`` and ``qph_mgmt``
-(the submodules listed under Running layout, apart from ``qph_regfile``),
+(the submodules listed under Running layout, apart from ``qph_regfile`` and
+``qph_mdio_slave``),
 ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
 ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``, the
 common units and ``qph_ram_1r1w``. The first run of ``qph_link`` stopped at pin
@@ -642,7 +652,8 @@ In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
 and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
 2,356.4 and 79.0 ps at BC, and in ``qph_tx_framer`` 2,144.5 and 26.1 ps at WC
 and 2,307.6 and 86.7 ps at BC, and in ``qph_regfile`` 2,097.9 and 20.5 ps at
-WC and 2,279.8 and 84.3 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
+WC and 2,279.8 and 84.3 ps at BC, and in ``qph_mdio_slave`` 2,329.5 and
+80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
 ends at a remainder flop of the BCH encoder.
 
 Both adapters of variant B run on the client clock in ``qph_axis_top``, but
@@ -651,7 +662,9 @@ their own clock port is ``clk_i``, so they are laid out at the line period of
 ``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile`` were made at commit
 34cfb69. The routed check of ``qph_regfile`` was started by hand with the
 command of ``syn/pnr.sh`` on the finished layout, because the script had been
-changed while the flow ran.
+changed while the flow ran. ``qph_mdio_slave`` was laid out at commit
+fdfc9bb, whose RTL is that of 34cfb69, with the changed script from start to
+end.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~

@@ -180,7 +180,8 @@ Layout and gate-level coverage
    * - Units laid out
      - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``,
        ``qph_axis_rx_adapter``, ``qph_pcs_tx``, ``qph_axis_tx_adapter``,
-       ``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile``, with the
+       ``qph_mlcc_enc``, ``qph_tx_framer``, ``qph_regfile`` and
+       ``qph_mdio_slave``, with the
        macros of ``qph_msd1`` and ``qph_axis_rx_adapter`` in place (see
        :doc:`implementation`). ``qph_acq``, ``qph_msd2``, ``qph_link``, the
        other submodules of ``qph_mgmt``, every submodule of ``qph_eq`` and

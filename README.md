@@ -109,6 +109,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_mlcc_enc`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 2,767 cells, 0 DRC, 0 unrouted nets, setup +1,573.1 / +1,725.7 ps, hold +21.8 / +25.1 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_mlcc_enc` |
 | Layout of `qph_tx_framer`, at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 4,022 cells, 0 DRC, 0 unrouted nets, setup +2,070.0 / +2,273.6 ps, hold +27.1 / +32.6 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_tx_framer` |
 | Layout of `qph_regfile` (submodule of `qph_mgmt`), at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 5,136 cells, 0 DRC, 0 unrouted nets, setup +1,989.8 / +2,244.0 ps, hold +16.7 / +30.6 ps (commit 34cfb69) | `make pnr PNR_TOP=qph_regfile` |
+| Layout of `qph_mdio_slave` (submodule of `qph_mgmt`), at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 548 cells, 0 DRC, 0 unrouted nets, setup +2,208.7 / +2,346.3 ps, hold +56.6 / +30.7 ps (commit fdfc9bb, same RTL as 34cfb69) | `make pnr PNR_TOP=qph_mdio_slave` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
 | One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
 | Full top at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | missed in tx. `qph_gmii_top` (295,710 cells): tx -3,427 ps, rx +1,174 ps, client +6,131 ps. `qph_axis_top` (302,177 cells): tx -3,429 ps, rx +1,285 ps, client +5,926 ps. The failing tx paths all run through the unbuffered tx reset net into the tap reload of `qph_mgmt_coef`, and every other tx path has at least +1,457 ps (see `doc/known_issues.rst`). Commit 34cfb69 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
