@@ -112,7 +112,7 @@ constraints, and the tops are never laid out whole:
      - 294,343 (``qph_gmii_top`` at ``CW_PER_SB = 1``)
      - its units, each with ``make pnr PNR_TOP=<unit>``
    * - ``qph_eq``
-     - 104,977
+     - 107,139
      - ``qph_eq_coef``, ``qph_eq_train``, ``qph_eq_ffe``, ``qph_eq_fbf``,
        ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``
    * - ``qph_bch_dec``
@@ -356,7 +356,7 @@ The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
 of both tops, ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
 ``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
-submodules of ``qph_mgmt``, and ``qph_bch_dec`` with its three
+submodules of ``qph_mgmt``, ``qph_eq``, and ``qph_bch_dec`` with its three
 ``fakeram7_256x32`` macros, were measured at commit 34cfb69, with the elastic
 buffer of ``qph_msd2`` in flops. The rows of ``qph_msd1`` and the two wrappers
 alone (256 x 32 by default) were also measured with their macros in place. The
@@ -404,9 +404,9 @@ other rows are older.
      - 806.0
      - clk 1,283.5
    * - ``qph_eq``
-     - 104,977
-     - 13,684.9
-     - clk 1,149.3
+     - 107,139
+     - 13,813.4
+     - clk 1,074.5
    * - ``qph_msd1``
      - 1,700
      - 2,297.2

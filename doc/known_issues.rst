@@ -216,9 +216,8 @@ Layout and gate-level coverage
        and an unregistered read. ``syn/config.mk`` raises the limit for the
        blocks that contain it.
    * - Stale synthesis rows
-     - The synthesis figures of ``qph_eq`` and of the smaller units that
-       :doc:`implementation` does not name as measured again were taken on
-       older sources.
+     - The synthesis figures of the smaller units that :doc:`implementation`
+       does not name as measured again were taken on older sources.
 
 Failing tests
 -------------
