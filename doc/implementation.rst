@@ -84,6 +84,10 @@ final database with its extracted parasitics and checks it at both corners.
 ``PNR_PARAMS`` sets top-level parameters as name and value pairs, and such a
 run is kept in its own folder (``build_syn/<top>/pnr_DEPTH_741_WIDTH_8``).
 
+Each run clears the results of its folder first and lays the block out from
+scratch, because the flow would otherwise reuse the synthesis and floorplan
+of an earlier run after a change of ``syn/config.mk``.
+
 The check writes one summary per run, ``build_syn/<top>/pnr/summary.txt``, and
 ``syn/summary.py`` reads it. ``make pnr`` fails when a section of the summary is
 missing or cannot be parsed, when the router leaves a DRC violation, when a
@@ -108,21 +112,29 @@ constraints, and the tops are never laid out whole:
      - 294,343 (``qph_gmii_top`` at ``CW_PER_SB = 1``)
      - its units, each with ``make pnr PNR_TOP=<unit>``
    * - ``qph_eq``
-     - 104,977
+     - 107,139
      - ``qph_eq_coef``, ``qph_eq_train``, ``qph_eq_ffe``, ``qph_eq_fbf``,
        ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``
    * - ``qph_bch_dec``
-     - 40,133
+     - 40,653
      - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the
        hard-bit buffer as ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``
+   * - ``qph_mgmt``
+     - 47,178
+     - ``qph_regfile``, ``qph_mdio_slave``, ``qph_mgmt_coef``,
+       ``qph_mgmt_eq_adapt``, ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``,
+       ``qph_mgmt_stats``, ``qph_rx_stats``, ``qph_client_stats``
    * - every other unit
-     - under 25,000
+     - under 40,000 (``qph_msd2`` is the largest at 36,945)
      - itself
 
 A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
 changes only a few counters and compares. The wiring between units, and the
-glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their
-submodules, is therefore timed only after synthesis (``make synth``).
+glue logic of ``qph_core``, ``qph_eq``, ``qph_bch_dec`` and ``qph_mgmt``
+around their submodules, is therefore timed only after synthesis
+(``make synth``). In ``qph_mgmt`` that glue holds the crossings of the
+receive configuration and of the two statistics snapshots and a few counters,
+roughly 9,000 cells by difference.
 
 Gate-level checks
 -----------------
@@ -342,13 +354,13 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
-of ``qph_msd1`` and the two wrappers alone (256 x 32 by default) were measured
-with their macros in place. The other rows were measured before the wrappers
-used macros, when the flow cut every array over its limit to one row, so the
-rows of ``qph_bch_dec``, ``qph_msd2`` and both tops leave those arrays out.
-The figures of the two full tops were also measured before the equalizer
-adaptation was added, which grew ``qph_eq`` by about 62,000 cells, and have not
-been measured again.
+of both tops, ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
+``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
+submodules of ``qph_mgmt``, ``qph_eq``, and ``qph_bch_dec`` with its three
+``fakeram7_256x32`` macros, were measured at commit 34cfb69, with the elastic
+buffer of ``qph_msd2`` in flops. The rows of ``qph_msd1`` and the two wrappers
+alone (256 x 32 by default) were also measured with their macros in place. The
+other rows are older.
 
 .. list-table:: Synthesis, ``make synth SYNTH_TOP=<top>``
    :header-rows: 1
@@ -358,13 +370,15 @@ been measured again.
      - Area (um2)
      - Worst setup slack (ps)
    * - ``qph_gmii_top``
-     - 169,346
-     - 24,256.8
-     - clk_tx 818.3, clk_rx 1,282.8, clk_client 6,142.1
+     - 295,710
+     - 44,618.3
+     - clk_tx -3,427.2 (1,497.8 apart from the tx reset net), clk_rx 1,173.9,
+       clk_client 6,130.6
    * - ``qph_axis_top``
-     - 172,890
-     - 24,740.6
-     - clk_tx 818.3, clk_rx 1,300.3, clk_client 6,020.1
+     - 302,177
+     - 45,989.2
+     - clk_tx -3,429.3 (1,457.4 apart from the tx reset net), clk_rx 1,284.6,
+       clk_client 5,925.7
    * - ``qph_thp``
      - 16,623
      - 2,061.6
@@ -374,9 +388,9 @@ been measured again.
      - 397.7
      - clk 1,696.9
    * - ``qph_tx_framer``
-     - 3,491
-     - 471.9
-     - clk 2,032.8
+     - 3,285
+     - 455.8
+     - clk 2,017.9
    * - ``qph_pcs_tx``
      - 18,161
      - 2,456.9
@@ -390,33 +404,61 @@ been measured again.
      - 806.0
      - clk 1,283.5
    * - ``qph_eq``
-     - 104,977
-     - 13,684.9
-     - clk 1,149.3
+     - 107,139
+     - 13,813.4
+     - clk 1,074.5
    * - ``qph_msd1``
      - 1,700
      - 2,297.2
      - clk 1,862.7
    * - ``qph_bch_dec``
-     - 40,133
-     - 5,990.5
+     - 40,653
+     - 7,042.7
      - clk 2,322.6
    * - ``qph_bch_chien``
      - 5,092
      - 782.1
      - clk 2,103.7
    * - ``qph_msd2``
-     - 6,343
-     - 937.4
-     - clk_rx 1,780.3, clk_client 6,257.6
+     - 36,945
+     - 5,047.0
+     - clk_rx 1,659.3, clk_client 5,733.7
    * - ``qph_link``
-     - 5,161
-     - 714.1
-     - clk 1,849.5
+     - 8,018
+     - 1,122.3
+     - clk 1,374.4
    * - ``qph_mgmt``
-     - 23,742
-     - 3,598.9
-     - clk_tx 2,135.5, clk_rx 2,096.9, clk_client 6,286.3
+     - 47,178
+     - 7,282.2
+     - clk_tx 2,041.1, clk_rx 1,797.2, clk_client 6,272.9
+   * - ``qph_regfile``
+     - 3,913
+     - 524.2
+     - clk 2,059.8
+   * - ``qph_mdio_slave``
+     - 414
+     - 63.1
+     - clk 2,249.6
+   * - ``qph_mgmt_coef``
+     - 9,137
+     - 1,354.2
+     - clk 1,948.6
+   * - ``qph_mgmt_eq_adapt``
+     - 12,013
+     - 1,810.5
+     - clk 1,858.7, clk_rx 1,804.4
+   * - ``qph_mgmt_eq_cfg``
+     - 593
+     - 52.2
+     - clk 1,694.8
+   * - ``qph_mgmt_timing``
+     - 2,390
+     - 373.4
+     - clk 1,989.4, clk_rx 2,063.3
+   * - ``qph_mgmt_stats``
+     - 7,956
+     - 1,286.7
+     - clk_tx 1,966.7, clk_rx 2,372.5, clk_client 6,272.9
    * - ``qph_rx_stats``
      - 1,145
      - 195.5
@@ -457,6 +499,20 @@ been measured again.
      - 1,760
      - 241.8
      - clk 1,764.7
+
+The clk_tx domain of both tops fails after synthesis on one path, from the
+tx reset synchronizer ``u_core.u_rst_tx`` to ``taps_set_q`` in
+``qph_mgmt_coef``. The synchronized tx reset drives 1,991 reset and 117 set
+pins, and ``qph_mgmt_coef`` also uses it as the synchronous reload select of
+``taps_q`` and ``taps_set_q``, which adds 9 data pins. Before placement the net
+is a single buffer with 2,117 loads (4.9 ns), and the data pins are timed
+although the reset pins are not. With the paths through that net left out, the
+worst clk_tx path is the THP chain, at 1,497.8 ps in ``qph_gmii_top`` and
+1,457.4 ps in ``qph_axis_top``. The unit run of ``qph_mgmt`` does not show
+the path, because there the reset is an input port with an ideal driver. The
+reload select must come from a local flop so that the reset net drives no data
+pin, and the row stays negative until that change is made (see
+:doc:`known_issues`).
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,
@@ -523,16 +579,65 @@ with the load on the machine.
      - 2 h 5 min
      - 5.9 GB
      - pass
+   * - ``qph_axis_tx_adapter``
+     - 1,787
+     - 0
+     - 0
+     - 1,724.2 / 1,790.3
+     - 60.0 / 36.9
+     - 19 min
+     - 1.5 GB
+     - pass
+   * - ``qph_mlcc_enc``
+     - 2,767
+     - 0
+     - 0
+     - 1,573.1 / 1,725.7
+     - 21.8 / 25.1
+     - 26 min
+     - 1.8 GB
+     - pass
+   * - ``qph_tx_framer``
+     - 4,022
+     - 0
+     - 0
+     - 2,070.0 / 2,273.6
+     - 27.1 / 32.6
+     - 30 min
+     - 2.0 GB
+     - pass
+   * - ``qph_regfile`` (in ``qph_mgmt``)
+     - 5,136
+     - 0
+     - 0
+     - 1,989.8 / 2,244.0
+     - 16.7 / 30.6
+     - 40 min
+     - 2.1 GB
+     - pass
+   * - ``qph_mdio_slave`` (in ``qph_mgmt``)
+     - 548
+     - 0
+     - 0
+     - 2,208.7 / 2,346.3
+     - 56.6 / 30.7
+     - 7 min
+     - 1.2 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
-No other unit has been laid out: ``qph_mlcc_enc``, ``qph_tx_framer``,
-``qph_acq``, ``qph_eq`` (the submodules listed under Running layout),
-``qph_axis_tx_adapter``, ``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
-``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``,
-``qph_mgmt``, the common units and ``qph_ram_1r1w``.
+No other unit has been laid out: ``qph_acq``, ``qph_eq`` and ``qph_mgmt``
+(the submodules listed under Running layout, apart from ``qph_regfile`` and
+``qph_mdio_slave``),
+``qph_bch_dec`` (``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien`` and
+``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``), ``qph_msd2``, ``qph_link``, the
+common units and ``qph_ram_1r1w``. The first run of ``qph_link`` stopped at pin
+placement, because its 2,565 port bits did not fit on the edge of a core at
+45 % utilization, and ``syn/config.mk`` now lays it out at 25 %. That setting
+has not been run yet.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
@@ -543,6 +648,23 @@ In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
 52.1 ps at WC and 2,477.5 and 85.8 ps at BC, and in ``qph_axis_rx_adapter``
 2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
 ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
+In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
+and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
+2,356.4 and 79.0 ps at BC, and in ``qph_tx_framer`` 2,144.5 and 26.1 ps at WC
+and 2,307.6 and 86.7 ps at BC, and in ``qph_regfile`` 2,097.9 and 20.5 ps at
+WC and 2,279.8 and 84.3 ps at BC, and in ``qph_mdio_slave`` 2,329.5 and
+80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
+ends at a remainder flop of the BCH encoder.
+
+Both adapters of variant B run on the client clock in ``qph_axis_top``, but
+their own clock port is ``clk_i``, so they are laid out at the line period of
+3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter``,
+``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile`` were made at commit
+34cfb69. The routed check of ``qph_regfile`` was started by hand with the
+command of ``syn/pnr.sh`` on the finished layout, because the script had been
+changed while the flow ran. ``qph_mdio_slave`` was laid out at commit
+fdfc9bb, whose RTL is that of 34cfb69, with the changed script from start to
+end.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
