@@ -78,7 +78,7 @@ module qph_mgmt_coef
   logic check_q;
   logic skip_q;
   logic check_skip_q;
-  logic lost_q;
+  logic tx_reset_q;
   logic accepted;
   thp_set_t stage_q;
   set_num_t stage_set_q;
@@ -106,7 +106,7 @@ module qph_mgmt_coef
   // free, because the partner's fallback waits for exactly this set. A word
   // sent again after a tx reset carries a number already taken.
   assign link_wait = link_valid_q && link_seq_q != link_done_q;
-  assign link_busy = commit_q || check_q || due_q || switch_pending_i || !rst_tx_ni;
+  assign link_busy = commit_q || check_q || due_q || switch_pending_i || tx_reset_q;
   assign link_commit = link_wait && !link_busy;
   assign thp_commit = (mdio_commit && !auto_start_i) || link_commit;
 
@@ -180,13 +180,11 @@ module qph_mgmt_coef
       check_q      <= 1'b0;
       skip_q       <= 1'b0;
       check_skip_q <= 1'b0;
-      lost_q       <= 1'b0;
     end else begin
       commit_q     <= thp_commit;
       skip_q       <= due_q;
       check_q      <= commit_q;
       check_skip_q <= skip_q;
-      lost_q       <= !rst_tx_ni;
     end
   end
 
@@ -204,7 +202,16 @@ module qph_mgmt_coef
     end
   end
 
-  assign accepted = check_q && !refused_i && !lost_q;
+  // Hold the tx reset in a flop of its own
+  // The synchronized tx reset fans out to thousands of reset pins and is
+  // buffered only at placement, so it must not reach a data pin here. The flop
+  // is set at once and cleared by the first clock edge after the release.
+  always_ff @(posedge clk_i or negedge rst_tx_ni) begin
+    if (!rst_tx_ni) tx_reset_q <= 1'b1;
+    else tx_reset_q <= 1'b0;
+  end
+
+  assign accepted = check_q && !refused_i && !tx_reset_q;
 
   // Hand an accepted set to THP at the next block start. A switch that went
   // live at the block start of the commit itself loads its taps later in that
@@ -223,9 +230,10 @@ module qph_mgmt_coef
 
   // Offer the live set again while the tx domain is in reset, because a tx
   // reset drops a pending switch and the partner still runs the live set.
-  // The tx reset asserts synchronously, so it reloads the taps on clock edges.
+  // The reload also takes the first edge after the release, where no switch
+  // can be due yet.
   always_ff @(posedge clk_i) begin
-    if (!rst_tx_ni) begin
+    if (tx_reset_q) begin
       taps_q     <= live_q;
       taps_set_q <= live_set_q;
     end else if (due_q && blk_start_i) begin
@@ -305,7 +313,7 @@ module qph_mgmt_coef
   assign eq_cfg_o = eq_cfg_q;
 
   `QPH_ASSERT(a_skipped_commit_refused, clk_i, rst_ni,
-              !(check_q && check_skip_q) || refused_i || lost_q)
+              !(check_q && check_skip_q) || refused_i || tx_reset_q)
   `QPH_ASSERT_NEVER(a_commit_while_checking, clk_i, rst_ni, thp_commit && (commit_q || check_q))
   `QPH_ASSERT_NEVER(a_link_commit_while_due, clk_i, rst_ni, link_commit && due_q)
   `QPH_ASSERT_NEVER(a_seq_zero_after_commit, clk_i, rst_ni, $past(ffe_commit)
