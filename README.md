@@ -36,7 +36,13 @@ own and claims no interoperability with 1000BASE-RH.
   at a block announced in the header.
 - Equalizer training on the S2 pilots as an MMSE-DFE by LMS with step gears,
   decision-directed tracking, a channel estimate and the THP set offered to the
-  partner. It is built in `qph_eq` but not yet driven by the startup machine.
+  partner.
+- Acquisition and timing recovery: AGC, S1 correlator at any sample phase,
+  coarse phase and frequency, and a second-order loop on pilot-aided and
+  decision-directed timing errors that steers the PLL frequency word.
+- Startup machine that links two ends up from reset without software (S1-only,
+  Train, Offer, Data), with the THP exchange in the headers, a link-quality
+  monitor with fallback under traffic, and relink.
 - Client FIFO and elastic buffer with idle insertion and deletion for clocks up
   to 200 ppm apart.
 - Clause 22 MDIO register file with coefficient shadows, counters and a C
