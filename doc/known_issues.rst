@@ -101,12 +101,6 @@ Limits of the design as built
      - ``tready`` falls when the link goes down or the transmitter is reset, so a
        packet that is open at that moment ends dry. ``top_axis/reset_rx`` and
        ``top_axis/reset_rx_a`` take the link down inside a packet.
-   * - Variant B software reset inside a packet
-     - ``CONTROL.SW_RESET`` resets both adapters without a reset on either
-       stream port. A packet open on ``m_axis`` at that moment ends without
-       ``tlast``, so a sink that is not reset joins it to the next packet.
-       ``top_axis/reset_sw`` holds the source between packets but not the
-       sink.
    * - Unit tests of the receive gating
      - Codewords received while the link is not up are decoded as failed and
        not counted. This is checked only by the top-level cases.
@@ -262,19 +256,6 @@ Failing tests
        ``acq_50m_4``, ``fallback_channel_full``, ``throughput_auto_15m``
      - Not run since the rule for breaks in block timing was built. They
        stay listed because the two acquisition cases that were run fail.
-   * - ``top_axis/reset_client``, ``top_axis/partner_reset``
-     - Both passed, with the statistics in range, on a design that cleared the
-       client reset chains at once at power-up. That clear also acted when
-       every reset of B fell under traffic and cut a frame without ``rx_er``
-       (``top/partner_reset``), so it was taken out. The power-up assertion is
-       now avoided by the testbench, which turns assertions on after eight
-       client periods. Neither case has been run on the design as it stands.
-   * - ``top_axis/reset_sw``
-     - The software reset of B resets its receive adapter while a packet is
-       open on ``m_axis``. The packet ends without ``tlast``, and the sink,
-       which is not reset, joins it to the next one, so frame 18 from A to B
-       arrives corrupted without ``rx_er`` (1,310 bytes for 1,162). See
-       *Variant B software reset inside a packet* above.
    * - ``top_axis/tuser_random``
      - A frame from B to A (249 bytes) that carries ``tuser`` is lost at
        1.40 ms. No codeword failed and B's line matches the model, but the
