@@ -170,7 +170,7 @@
     real zero;
     int c = 1 - rx;
     read_word(rx, EXT_TIM_TED_OFFSET, offset);
-    ted_target[c] = real'($signed(16'(offset))) / 4096.0;
+    ted_target[c] = real'($signed(14'(offset))) / 4096.0;
     ted_zero[c] = detector_point(chan_profile[c], table_lag(chan_profile[c]), ted_target[c]);
     read_word(rx, EXT_EQ_ADAPT_STATUS, status);
     lag = (status >> 12) & 15;
