@@ -385,11 +385,6 @@ equivalent by eqy and two are waived with an sby proof.
      - ``reset_value``
      - ``mgmt/mgmt_reset``
      - survived, equivalent (eqy)
-   * - M30
-     - ``qph_mgmt_coef.sv:128`` (now 155)
-     - ``drop_negation``
-     - ``mgmt/thp_commit``
-     - killed by the refused flag check
    * - M32
      - ``qph_msd1_l2buf.sv:75``
      - ``equality_swap``
@@ -410,6 +405,11 @@ equivalent by eqy and two are waived with an sby proof.
      - ``drop_term``
      - ``acq/dd_15m``
      - killed by the decision-directed error check
+   * - M36
+     - ``qph_mgmt_eq_cfg.sv:55``
+     - ``constant_step``
+     - ``mgmt/ffe_commit``
+     - killed by the ``FFE_COMMIT.LIVE`` check after the partner switch
 
 The lines of M15, M18 and M25 were gone when their units joined, so the rows
 left the table and M31 to M33 were drawn for ``qph_timing``, ``qph_msd1`` and
@@ -420,6 +420,10 @@ gears and the lock counts were added, the lines of M14 and M31 were gone
 (M31 now stands on two lines), the rows left with the proof of M31, and M34
 and M35 were drawn for ``qph_timing``. M35 runs ``acq/dd_15m``, because the
 default case of the unit does not turn the decision-directed detector on.
+When the tx reset of the THP shadows moved to a flop of its own, the line of
+M30 was gone, the row left, and M36 was drawn for ``qph_mgmt``. It survived
+its default case ``mgmt/regs_12m5``, which never commits an FFE set, and runs
+``mgmt/ffe_commit``, which reads the ``LIVE`` flag that the fault holds low.
 
 The five survivors cannot be caught by any stimulus:
 
