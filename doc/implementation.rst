@@ -354,7 +354,7 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
-of both tops, ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
+of ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
 ``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
 submodules of ``qph_mgmt``, ``qph_eq``, and ``qph_bch_dec`` with its three
 ``fakeram7_256x32`` macros, were measured at commit 34cfb69, with the elastic
@@ -370,15 +370,13 @@ other rows are older.
      - Area (um2)
      - Worst setup slack (ps)
    * - ``qph_gmii_top``
-     - 295,710
-     - 44,618.3
-     - clk_tx -3,427.2 (1,497.8 apart from the tx reset net), clk_rx 1,173.9,
-       clk_client 6,130.6
+     - 296,430
+     - 44,660.1
+     - clk_tx 1,447.2, clk_rx 1,004.6, clk_client 6,142.1
    * - ``qph_axis_top``
-     - 302,177
-     - 45,989.2
-     - clk_tx -3,429.3 (1,457.4 apart from the tx reset net), clk_rx 1,284.6,
-       clk_client 5,925.7
+     - 301,483
+     - 45,850.4
+     - clk_tx 1,464.7, clk_rx 1,019.3, clk_client 5,957.4
    * - ``qph_thp``
      - 16,623
      - 2,061.6
@@ -500,19 +498,14 @@ other rows are older.
      - 241.8
      - clk 1,764.7
 
-The clk_tx domain of both tops fails after synthesis on one path, from the
-tx reset synchronizer ``u_core.u_rst_tx`` to ``taps_set_q`` in
-``qph_mgmt_coef``. The synchronized tx reset drives 1,991 reset and 117 set
-pins, and ``qph_mgmt_coef`` also uses it as the synchronous reload select of
-``taps_q`` and ``taps_set_q``, which adds 9 data pins. Before placement the net
-is a single buffer with 2,117 loads (4.9 ns), and the data pins are timed
-although the reset pins are not. With the paths through that net left out, the
-worst clk_tx path is the THP chain, at 1,497.8 ps in ``qph_gmii_top`` and
-1,457.4 ps in ``qph_axis_top``. The unit run of ``qph_mgmt`` does not show
-the path, because there the reset is an input port with an ideal driver. The
-reload select must come from a local flop so that the reset net drives no data
-pin, and the row stays negative until that change is made (see
-:doc:`known_issues`).
+The synchronized tx reset drives about 2,100 reset and set pins, and before
+placement it is a single buffer (4.9 ns), so no data pin may hang on it.
+``qph_mgmt_coef`` once used it as the synchronous reload select of ``taps_q``
+and ``taps_set_q``, and both tops then failed clk_tx by 3.4 ns. The select now
+comes from a local flop that the tx reset sets, and the rows of both tops above
+were measured at commit 8ecde34 with that change. The unit run of ``qph_mgmt``
+never showed the path, because there the reset is an input port with an ideal
+driver.
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine. The cell count after layout includes the buffers of placement,

@@ -183,14 +183,6 @@ Layout and gate-level coverage
        ``qph_bch_dec`` and the hard-bit buffer of ``qph_bch_dec`` have not
        been laid out for lack of machine time. ``qph_msd2`` (36,945 cells)
        and ``qph_acq`` (15,690 cells) are under the limit and go whole.
-   * - Full-top synthesis slack
-     - After synthesis the clk_tx domain fails by 3,427.2 ps in
-       ``qph_gmii_top`` and 3,429.3 ps in ``qph_axis_top``, on the paths from
-       the synchronized tx reset to the synchronous reload of ``taps_q`` and
-       ``taps_set_q`` in ``qph_mgmt_coef``. The reset net has 2,117 loads and
-       no buffer tree before placement. Every other clk_tx path meets timing
-       with at least 1,457.4 ps to spare. The reload select needs a local flop
-       set by the tx reset, so that the reset net drives no data pin.
    * - Top-level case on the netlist
      - Not run yet. The reset check of ``make gates`` passes, but the
        Verilator model of the top-level testbench with the flattened netlist

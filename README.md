@@ -118,7 +118,7 @@ the three runs in CI. See `doc/implementation.rst`.
 | Layout of `qph_mdio_slave` (submodule of `qph_mgmt`), at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 548 cells, 0 DRC, 0 unrouted nets, setup +2,208.7 / +2,346.3 ps, hold +56.6 / +30.7 ps (commit fdfc9bb, same RTL as 34cfb69) | `make pnr PNR_TOP=qph_mdio_slave` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, control and data outputs known in all 4,000 samples (294,343 cells) | `make gates` |
 | One top-level case on the synthesized netlist | passes | not run, the Verilator model of the netlist needs more than 9.7 GB (see `doc/known_issues.rst`) | `make gates` |
-| Full top at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | missed in tx. `qph_gmii_top` (295,710 cells): tx -3,427 ps, rx +1,174 ps, client +6,131 ps. `qph_axis_top` (302,177 cells): tx -3,429 ps, rx +1,285 ps, client +5,926 ps. The failing tx paths all run through the unbuffered tx reset net into the tap reload of `qph_mgmt_coef`, and every other tx path has at least +1,457 ps (see `doc/known_issues.rst`). Commit 34cfb69 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
+| Full top at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465 ps, rx +1,019 ps, client +5,957 ps. THP loop +1,481 ps. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | `qph_eq` with its adaptation at the slow corner after synthesis | no negative slack | +1,075 ps (107,139 cells, commit 34cfb69) | `make synth SYNTH_TOP=qph_eq` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, back-to-back 64 and 1,522-byte frames, full size, 15 m at 25.01 dB | no frame lost or corrupted, fills inside the buffers | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's; client FIFO fill samples 20 to 24 of 32 entries, elastic buffer 39 to 41 of 64 | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | RMS timing error after lock, full size, 50 m, 100 ppm | at most 2% of a symbol | 0.10% with the decision-directed detector alone in Data, 1.7% with the pilot-aided detector alone, 1.9% with the pilot-aided detector and every loop register at reset (S2 errors only, measured from the phase where the detector reads `TED_OFFSET`) at -100 ppm, on the unit testbench | `make test`, `acq/dd_loop_full`, `acq/loop_full`, `acq/model_tim_full` |
