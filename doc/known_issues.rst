@@ -26,16 +26,19 @@ Features not built or not joined up
        below. The timing loop gains reset to the values of the block size, so
        the ``+auto`` runs write no register of the startup path.
    * - Acquisition and tracking targets at the top level
-     - Missed at full size. Of the eight seeds only ``top_full/acq_15m_1`` and
-       ``top_full/acq_50m_1`` have been run, so the worst case over four seeds
-       per channel is not known. On 15 m neither end reached Data within
-       16 blocks. On 50 m both ends were in Data at 9.02 blocks and the link
-       was up at 13.33, but the RMS timing error after lock was 0.301 and
-       0.314 symbol against 0.02. Nearly all of it is a constant offset
-       (mean -0.301 and -0.314, RMS about the mean 0.0010 and 0.0024 symbol)
-       between the phase the loop settles at and the channel's reference phase
-       in the testbench. The FFE main tap stayed at tap 6 in both receivers.
-       See *Failing tests*.
+     - Missed at full size. Of the eight seeds ``top_full/acq_15m_1``,
+       ``top_full/acq_50m_1`` and ``top_full/acq_50m_2`` have been run. Only
+       ``acq_50m_1`` reaches Data within 16 blocks (9.02 and 9.99 blocks, link
+       up at 14.31 and 13.33). In the other two the timing loop of one end
+       locks late (7.61 blocks) and the ends relink on state timeouts. The RMS
+       timing error after lock in ``acq_50m_1`` is 0.0277 symbol in A and
+       0.0171 in B against 0.02, nearly all of it a constant offset (mean
+       0.0269 and 0.0171, 0.0067 and 0.0012 about the mean) from the phase
+       where the detector reads ``TIM_TED_OFFSET`` on the channel pulse, which
+       leaves out the pilot sidelobes. The FFE main tap stayed at tap 6. The
+       tracking target (a ppm step under traffic without a lost frame) is
+       missed at the shortened size in ``top/ppm_step_auto`` and has no
+       full-size case with the loops closed. See *Failing tests*.
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -241,13 +244,18 @@ Failing tests
        blocks and it reaches Offer at 12.05. B locks at 2.75 blocks, stays in
        Train and relinks at 17.04. The run ends at 20 blocks.
    * - ``top_full/acq_50m_1``
-     - Both ends are in Data at 9.02 blocks and the link is up at 13.33, but
-       the RMS timing error after lock is 0.301 (A) and 0.314 (B) symbol
-       against 0.02 (see *Acquisition and tracking targets at the top level*).
-   * - ``top_full/acq_15m_2`` to ``acq_15m_4``, ``acq_50m_2`` to
+     - Both ends are in Data at 9.02 and 9.99 blocks and the link is up at
+       14.31 and 13.33, but the RMS timing error after lock of A is 0.0277
+       symbol against 0.02 (B 0.0171), see *Acquisition and tracking targets
+       at the top level*.
+   * - ``top_full/acq_50m_2``
+     - Neither end reaches Data within 16 blocks. The timing loops lock at
+       3.66 and 7.61 blocks, and the ends relink on state timeouts (A once,
+       B twice).
+   * - ``top_full/acq_15m_2`` to ``acq_15m_4``, ``acq_50m_3``,
        ``acq_50m_4``, ``fallback_channel_full``, ``throughput_auto_15m``
      - Not run since the rule for breaks in block timing was built. They
-       stay listed because the two acquisition cases that were run fail.
+       stay listed because the three acquisition cases that were run fail.
    * - ``top_axis/tuser_random``
      - A frame from B to A (249 bytes) that carries ``tuser`` is lost at
        1.40 ms. No codeword failed and B's line matches the model, but the
