@@ -49,7 +49,7 @@ not exist yet.
        against decisions on the THP-expanded lattice, which is blind to the
        post-cursors because the expanded symbols carry the same response as
        the FFE output. The FFE main tap stays anchored.
-     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/dd_15m`` and ``acq/dd_50m`` show the decision-directed error at zero where the FFE was designed, with b1 of 1.3 and 1.6. ``acq/loop_full`` and ``acq/dd_loop_full`` measure rms timing error on the unit. ``eq/tracking_50m`` runs 32 shortened blocks of decision-directed tracking and checks that the anchored main tap keeps its value and stays the largest tap. The two-instance acquisition runs ``top_full/acq_15m_1`` to ``acq_50m_4`` close both timing loops against trained FFEs and check that the main tap stays put, but they are listed failures: an assertion of the decoder stops them about one block after reset (see :doc:`known_issues`).
+     - ``acq/ted_15m`` and ``acq/ted_50m`` show the sign and zero of the pilot-aided detector on ADC words. ``acq/dd_15m`` and ``acq/dd_50m`` show the decision-directed error at zero where the FFE was designed, with b1 of 1.3 and 1.6. ``acq/loop_full`` and ``acq/dd_loop_full`` measure rms timing error on the unit. ``eq/tracking_50m`` runs 32 shortened blocks of decision-directed tracking and checks that the anchored main tap keeps its value and stays the largest tap. The two-instance acquisition runs ``top_full/acq_15m_1`` to ``acq_50m_4`` close both timing loops against trained FFEs and check that the main tap stays put. In ``top_full/acq_50m_1`` the main tap stayed at tap 6 in both receivers over 4 blocks after lock, and the RMS timing error was 0.0277 and 0.0171 symbol, so the 2% target is missed in one receiver (see :doc:`known_issues`).
    * - 4
      - medium
      - THP change under traffic. A commits a new THP set for block N and B's
