@@ -204,8 +204,8 @@ again as soon as there is room for their first beat.
 Resets
 ------
 
-Both adapters are reset from ``rst_client_n_i`` alone, through a pair of
-synchronizers of their own that match the client reset of the core. That reset
+Both adapters are reset from ``rst_client_n_i`` alone, through a four-stage
+synchronizer of their own that matches the client reset of the core. That reset
 takes hold four client edges after ``rst_client_n_i`` falls, so that the core
 can end a frame in flight with an error code. The software reset
 (``CONTROL.SW_RESET``) does not reset the adapters. The stream ports follow

@@ -51,7 +51,6 @@ module qph_axis_top
     output logic rx_frame_empty_o
 );
 
-  logic                              rst_adapter_request_n;
   logic                              rst_adapter_n;
   logic                              rst_port_n;
   logic                              unused_client_rst_n;
@@ -77,24 +76,15 @@ module qph_axis_top
       .rst_no  (rst_port_n)
   );
 
-  // Reset the adapters from rst_client_n_i alone, with the delay of the core
+  // Reset the adapters from rst_client_n_i alone, four edges late as in the core
   // The software reset leaves them running, so that a frame which the core ends
   // with an error byte leaves m_axis with tlast and tuser instead of being cut.
   qph_reset_sync #(
-      .SYNC_ASSERT(1'b1)
-  ) u_rst_adapter_request (
-      .clk_i   (clk_client_i),
-      .rst_ni  (rst_client_n_i),
-      .arst_ni (1'b1),
-      .sw_rst_i(1'b0),
-      .rst_no  (rst_adapter_request_n)
-  );
-
-  qph_reset_sync #(
+      .STAGES     (4),
       .SYNC_ASSERT(1'b1)
   ) u_rst_adapter (
       .clk_i   (clk_client_i),
-      .rst_ni  (rst_adapter_request_n),
+      .rst_ni  (rst_client_n_i),
       .arst_ni (1'b1),
       .sw_rst_i(1'b0),
       .rst_no  (rst_adapter_n)
