@@ -738,6 +738,15 @@ with the load on the machine.
      - 38 min
      - 4.5 GB
      - pass
+   * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
+     - 11,680
+     - 0
+     - 0
+     - 1,531.8 / 2,064.0
+     - 34.7 / 38.1
+     - 33 min
+     - 3.8 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
@@ -780,11 +789,27 @@ memory is that of the largest process of the flow.
      - 1,967.3 / 2,236.3
      - 67.8 / 93.7
 
+The layouts in the table below were made on the RTL and scripts of commit
+b2c23e4, each with two other layouts running beside it. Their run time is the
+wall time of ``make pnr`` at a load average of about 10 on 8 cores, and their
+peak memory is that of the largest step in the flow log.
+
+.. list-table:: Reset checks of the layouts at commit b2c23e4
+   :header-rows: 1
+
+   * - Unit
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+   * - ``qph_mgmt_coef``
+     - 1,799.6 / 2,172.7
+     - 37.4 / 85.8
+
 No other unit has been laid out: ``qph_acq``, ``qph_msd2``,
 ``qph_bch_bm``, the submodules of ``qph_eq`` other than ``qph_eq_pilot``,
 ``qph_eq_train`` and ``qph_eq_coef``, the submodules of ``qph_mgmt`` other
-than ``qph_regfile`` and ``qph_mdio_slave``, the common units and
-``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945 cells),
+than ``qph_regfile``, ``qph_mdio_slave`` and ``qph_mgmt_coef``, the common
+units and ``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945
+cells),
 ``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and
 ``qph_bch_bm`` (19,468), all under the 40,000 cells of one layout.
 
