@@ -738,6 +738,15 @@ with the load on the machine.
      - 38 min
      - 4.5 GB
      - pass
+   * - ``qph_acq``
+     - 15,817
+     - 0
+     - 0
+     - 1,215.5 / 1,892.6
+     - 48.6 / 24.6
+     - 36 min
+     - 5.1 GB
+     - pass
    * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
      - 11,680
      - 0
@@ -800,16 +809,18 @@ peak memory is that of the largest step in the flow log.
    * - Unit
      - Recovery WC / BC (ps)
      - Removal WC / BC (ps)
+   * - ``qph_acq``
+     - 2,251.6 / 2,381.3
+     - 49.2 / 92.5
    * - ``qph_mgmt_coef``
      - 1,799.6 / 2,172.7
      - 37.4 / 85.8
 
-No other unit has been laid out: ``qph_acq``, ``qph_msd2``,
-``qph_bch_bm``, the submodules of ``qph_eq`` other than ``qph_eq_pilot``,
-``qph_eq_train`` and ``qph_eq_coef``, the submodules of ``qph_mgmt`` other
-than ``qph_regfile``, ``qph_mdio_slave`` and ``qph_mgmt_coef``, the common
-units and ``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945
-cells),
+No other unit has been laid out: ``qph_msd2``, ``qph_bch_bm``, the submodules
+of ``qph_eq`` other than ``qph_eq_pilot``, ``qph_eq_train`` and
+``qph_eq_coef``, the submodules of ``qph_mgmt`` other than ``qph_regfile``,
+``qph_mdio_slave`` and ``qph_mgmt_coef``, the common units and
+``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945 cells),
 ``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and
 ``qph_bch_bm`` (19,468), all under the 40,000 cells of one layout.
 
