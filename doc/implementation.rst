@@ -138,7 +138,9 @@ core. The pin placer puts a pin on every second M4 or M5 track, about ten pins
 per um of edge, so a core of 1,100 um2 of cells at the default 45 %
 utilization offers about 2,000 positions. ``syn/config.mk`` lays out
 ``qph_link`` (2,565 port bits on 1,122 um2), ``qph_eq_bank`` (2,535 on
-1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead. In the tops
+1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead, and
+``qph_mgmt_eq_cfg`` (1,009 on 53 um2) at 6 %. At 45 % the pin placer offered
+468 positions for ``qph_mgmt_eq_cfg``, and at 20 % it would offer about 700. In the tops
 these ports are nets between units, so the lower utilization says nothing
 about the area of the chip. At 20 % the pin placer found 3,140 positions
 for the 2,565 port bits of ``qph_link`` and 1,764 for the 1,005 of

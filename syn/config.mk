@@ -50,10 +50,16 @@ export GDS_ALLOW_EMPTY = fake.*
 # qph_eq_bank 2,535 on 1,282 um2, qph_eq_train 1,005 on 351 um2). The pin
 # placer puts a pin on every second M4 or M5 track, about ten pins per um of
 # edge. Lower the utilization of these units so that the edge is long enough,
-# because their ports are internal nets in the top.
+# because their ports are internal nets in the top. qph_mgmt_eq_cfg has 1,009
+# port bits on 53 um2, where even 20 % leaves about 700 positions, so it goes
+# at 6 %.
 QPH_PIN_LIMITED = qph_link qph_eq_bank qph_eq_train
+QPH_PIN_BOUND = qph_mgmt_eq_cfg
 ifneq ($(filter $(QPH_PIN_LIMITED),$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 20
+endif
+ifneq ($(filter $(QPH_PIN_BOUND),$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 6
 endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
