@@ -758,6 +758,15 @@ with the load on the machine.
      - 33 min
      - 3.8 GB
      - pass
+   * - ``qph_mgmt_eq_adapt`` (in ``qph_mgmt``)
+     - 13,984
+     - 0
+     - 0
+     - clk 1,549.5 / 2,033.9, clk_rx 1,181.5 / 1,900.6
+     - clk 26.1 / 26.6, clk_rx 51.7 / 30.5
+     - 57 min
+     - 5.0 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
@@ -817,6 +826,9 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_coef``
      - 1,799.6 / 2,172.7
      - 37.4 / 85.8
+   * - ``qph_mgmt_eq_adapt``
+     - 1,907.0 / 2,201.9
+     - 23.8 / 74.9
 
 No other unit has been laid out: ``qph_msd2``, ``qph_bch_bm``, the submodules
 of ``qph_eq`` other than ``qph_eq_pilot``, ``qph_eq_train`` and
