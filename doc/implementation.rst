@@ -831,12 +831,13 @@ peak memory is that of the largest step in the flow log.
      - 23.8 / 74.9
 
 No other unit has been laid out: ``qph_msd2``, ``qph_bch_bm``, the submodules
-of ``qph_eq`` other than ``qph_eq_pilot``, ``qph_eq_train`` and
-``qph_eq_coef``, the submodules of ``qph_mgmt`` other than ``qph_regfile``,
-``qph_mdio_slave`` and ``qph_mgmt_coef``, the common units and
-``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945 cells),
-``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and
-``qph_bch_bm`` (19,468), all under the 40,000 cells of one layout.
+``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and
+``qph_eq_est`` of ``qph_eq``, the submodules ``qph_mgmt_eq_cfg``,
+``qph_mgmt_timing``, ``qph_mgmt_stats``, ``qph_stats_rx`` and
+``qph_stats_client`` of ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
+The largest of them are ``qph_msd2`` (36,945 cells), ``qph_eq_lms`` (34,634),
+``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and ``qph_bch_bm`` (19,468),
+all under the 40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
