@@ -767,6 +767,15 @@ with the load on the machine.
      - 57 min
      - 5.0 GB
      - pass
+   * - ``qph_mgmt_eq_cfg`` (in ``qph_mgmt``), 6 % utilization
+     - 147
+     - 0
+     - 0
+     - 1,614.5 / 1,735.6
+     - 83.5 / 37.0
+     - 3 min
+     - 1.3 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
@@ -810,7 +819,12 @@ memory is that of the largest process of the flow.
      - 67.8 / 93.7
 
 The layouts in the table below were made on the RTL and scripts of commit
-b2c23e4, each with two other layouts running beside it. Their run time is the
+b2c23e4, each with two other layouts running beside it, except
+``qph_mgmt_eq_cfg``, which was laid out at commit 9ca344d. That commit differs
+from b2c23e4 only in the utilization of ``qph_mgmt_eq_cfg`` in
+``syn/config.mk`` and in the documents. Its floorplan step removes the
+buffers that synthesis puts on the straight connections from input to output
+ports, so 593 cells after synthesis become 147. Their run time is the
 wall time of ``make pnr`` at a load average of about 10 on 8 cores, and their
 peak memory is that of the largest step in the flow log.
 
@@ -829,15 +843,18 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_eq_adapt``
      - 1,907.0 / 2,201.9
      - 23.8 / 74.9
+   * - ``qph_mgmt_eq_cfg``
+     - 2,504.1 / 2,485.5
+     - 89.3 / 116.4
 
 No other unit has been laid out: ``qph_msd2``, ``qph_bch_bm``, the submodules
 ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and
-``qph_eq_est`` of ``qph_eq``, the submodules ``qph_mgmt_eq_cfg``,
-``qph_mgmt_timing``, ``qph_mgmt_stats``, ``qph_stats_rx`` and
-``qph_stats_client`` of ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
-The largest of them are ``qph_msd2`` (36,945 cells), ``qph_eq_lms`` (34,634),
-``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and ``qph_bch_bm`` (19,468),
-all under the 40,000 cells of one layout.
+``qph_eq_est`` of ``qph_eq``, the submodules ``qph_mgmt_timing``,
+``qph_mgmt_stats``, ``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``,
+the common units and ``qph_ram_1r1w``. The largest of them are ``qph_msd2``
+(36,945 cells), ``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653),
+``qph_eq_ffe`` (20,080) and ``qph_bch_bm`` (19,468), all under the 40,000 cells
+of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
