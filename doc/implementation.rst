@@ -103,9 +103,10 @@ from a report that was not written in full. The path reports are in ``build_syn/
 takes far longer than they allow.
 
 About 30,000 cells route in an hour on two cores, and memory grows with the
-cell count (5 GB for the 17,000 cells of ``qph_thp``). A block past 40,000
-cells is therefore laid out unit by unit from the same configuration and
-constraints, and the tops are never laid out whole:
+cell count (5 GB for the 17,000 cells of ``qph_thp`` and 10.7 GB for the 37,000
+of ``qph_msd2``). A block past 40,000 cells is therefore laid out unit by unit
+from the same configuration and constraints, and the tops are never laid out
+whole:
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -749,6 +750,15 @@ with the load on the machine.
      - 36 min
      - 5.1 GB
      - pass
+   * - ``qph_msd2``
+     - 37,314
+     - 0
+     - 0
+     - clk_rx 1,734.8 / 2,163.6, clk_client 5,667.4 / 6,068.8
+     - clk_rx 59.8 / 25.5, clk_client 67.4 / 30.6
+     - 1 h 43 min
+     - 10.7 GB
+     - pass
    * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
      - 11,680
      - 0
@@ -837,6 +847,9 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_acq``
      - 2,251.6 / 2,381.3
      - 49.2 / 92.5
+   * - ``qph_msd2``
+     - 1,882.8 / 2,213.3
+     - 82.6 / 91.9
    * - ``qph_mgmt_coef``
      - 1,799.6 / 2,172.7
      - 37.4 / 85.8
@@ -847,14 +860,13 @@ peak memory is that of the largest step in the flow log.
      - 2,504.1 / 2,485.5
      - 89.3 / 116.4
 
-No other unit has been laid out: ``qph_msd2``, ``qph_bch_bm``, the submodules
-``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and
-``qph_eq_est`` of ``qph_eq``, the submodules ``qph_mgmt_timing``,
-``qph_mgmt_stats``, ``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``,
-the common units and ``qph_ram_1r1w``. The largest of them are ``qph_msd2``
-(36,945 cells), ``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653),
-``qph_eq_ffe`` (20,080) and ``qph_bch_bm`` (19,468), all under the 40,000 cells
-of one layout.
+No other unit has been laid out: ``qph_bch_bm``, the submodules ``qph_eq_ffe``,
+``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and ``qph_eq_est`` of
+``qph_eq``, the submodules ``qph_mgmt_timing``, ``qph_mgmt_stats``,
+``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``, the common units and
+``qph_ram_1r1w``. The largest of them are ``qph_eq_lms`` (34,634 cells),
+``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080), ``qph_bch_bm`` (19,468) and
+``qph_eq_bank`` (10,259), all under the 40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
