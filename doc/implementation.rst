@@ -795,6 +795,15 @@ with the load on the machine.
      - 15 min
      - 3.7 GB
      - pass
+   * - ``qph_eq_est`` (in ``qph_eq``)
+     - 7,343
+     - 0
+     - 0
+     - 1,247.5 / 1,937.1
+     - 79.3 / 36.8
+     - 18 min
+     - 2.7 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
@@ -871,14 +880,17 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_timing``
      - 2,225.6 / 2,328.8
      - 25.2 / 88.5
+   * - ``qph_eq_est``
+     - 2,181.6 / 2,325.9
+     - 19.0 / 86.0
 
 No other unit has been laid out: ``qph_bch_bm``, the submodules ``qph_eq_ffe``,
-``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and ``qph_eq_est`` of
-``qph_eq``, the submodules ``qph_mgmt_stats``, ``qph_stats_rx`` and
-``qph_stats_client`` of ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
-The largest of them are ``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653),
-``qph_eq_ffe`` (20,080), ``qph_bch_bm`` (19,468) and ``qph_eq_bank`` (10,259),
-all under the 40,000 cells of one layout.
+``qph_eq_fbf``, ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the
+submodules ``qph_mgmt_stats``, ``qph_stats_rx`` and ``qph_stats_client`` of
+``qph_mgmt``, the common units and ``qph_ram_1r1w``. The largest of them are
+``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe``
+(20,080), ``qph_bch_bm`` (19,468) and ``qph_eq_bank`` (10,259), all under the
+40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

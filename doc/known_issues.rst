@@ -227,10 +227,10 @@ Layout and gate-level coverage
        (``qph_ram_1p``, 741 x 8), ``qph_bch_syndrome``, ``qph_bch_chien``,
        ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef``, ``qph_link``,
        ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
-       ``qph_mgmt_eq_cfg`` and ``qph_mgmt_timing``, with the macros in place
-       (see :doc:`implementation`). ``qph_bch_bm``, the submodules
-       ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms``, ``qph_eq_bank`` and
-       ``qph_eq_est``, and the other submodules of ``qph_mgmt`` have not been
+       ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing`` and ``qph_eq_est``, with the
+       macros in place (see :doc:`implementation`). ``qph_bch_bm``, the
+       submodules ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms`` and
+       ``qph_eq_bank``, and the other submodules of ``qph_mgmt`` have not been
        laid out for lack of machine time. Every one of them is under the limit
        of 40,000 cells and goes whole.
    * - Top-level case on the netlist
