@@ -795,6 +795,16 @@ with the load on the machine.
      - 15 min
      - 3.7 GB
      - pass
+   * - ``qph_mgmt_stats`` (in ``qph_mgmt``)
+     - 7,883
+     - 0
+     - 0
+     - clk_tx 1,431.8 / 1,998.5, clk_rx 1,937.6 / 2,224.7, clk_client
+       5,306.0 / 5,894.3
+     - clk_tx 43.9 / 26.8, clk_rx 67.8 / 30.4, clk_client 66.7 / 29.4
+     - 32 min
+     - 3.8 GB
+     - pass
    * - ``qph_eq_est`` (in ``qph_eq``)
      - 7,343
      - 0
@@ -880,17 +890,20 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_timing``
      - 2,225.6 / 2,328.8
      - 25.2 / 88.5
+   * - ``qph_mgmt_stats``
+     - 1,972.3 / 2,211.5
+     - 14.6 / 75.6
    * - ``qph_eq_est``
      - 2,181.6 / 2,325.9
      - 19.0 / 86.0
 
 No other unit has been laid out: ``qph_bch_bm``, the submodules ``qph_eq_ffe``,
 ``qph_eq_fbf``, ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the
-submodules ``qph_mgmt_stats``, ``qph_stats_rx`` and ``qph_stats_client`` of
-``qph_mgmt``, the common units and ``qph_ram_1r1w``. The largest of them are
-``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe``
-(20,080), ``qph_bch_bm`` (19,468) and ``qph_eq_bank`` (10,259), all under the
-40,000 cells of one layout.
+submodules ``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``, the
+common units and ``qph_ram_1r1w``. The largest of them are ``qph_eq_lms``
+(34,634 cells), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080),
+``qph_bch_bm`` (19,468) and ``qph_eq_bank`` (10,259), all under the 40,000
+cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

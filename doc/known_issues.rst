@@ -227,8 +227,8 @@ Layout and gate-level coverage
        (``qph_ram_1p``, 741 x 8), ``qph_bch_syndrome``, ``qph_bch_chien``,
        ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef``, ``qph_link``,
        ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
-       ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing`` and ``qph_eq_est``, with the
-       macros in place (see :doc:`implementation`). ``qph_bch_bm``, the
+       ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``, ``qph_mgmt_stats`` and
+       ``qph_eq_est``, with the macros in place (see :doc:`implementation`). ``qph_bch_bm``, the
        submodules ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms`` and
        ``qph_eq_bank``, and the other submodules of ``qph_mgmt`` have not been
        laid out for lack of machine time. Every one of them is under the limit
