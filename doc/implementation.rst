@@ -805,6 +805,15 @@ with the load on the machine.
      - 32 min
      - 3.8 GB
      - pass
+   * - ``qph_bch_bm`` (in ``qph_bch_dec``)
+     - 19,045
+     - 0
+     - 0
+     - 1,665.2 / 2,036.6
+     - 37.5 / 46.8
+     - 53 min
+     - 5.9 GB
+     - pass
    * - ``qph_eq_est`` (in ``qph_eq``)
      - 7,343
      - 0
@@ -893,17 +902,19 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_stats``
      - 1,972.3 / 2,211.5
      - 14.6 / 75.6
+   * - ``qph_bch_bm``
+     - 2,474.5 / 2,487.4
+     - 64.2 / 92.4
    * - ``qph_eq_est``
      - 2,181.6 / 2,325.9
      - 19.0 / 86.0
 
-No other unit has been laid out: ``qph_bch_bm``, the submodules ``qph_eq_ffe``,
-``qph_eq_fbf``, ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the
-submodules ``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``, the
-common units and ``qph_ram_1r1w``. The largest of them are ``qph_eq_lms``
-(34,634 cells), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080),
-``qph_bch_bm`` (19,468) and ``qph_eq_bank`` (10,259), all under the 40,000
-cells of one layout.
+No other unit has been laid out: the submodules ``qph_eq_ffe``, ``qph_eq_fbf``,
+``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the submodules
+``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``, the common units and
+``qph_ram_1r1w``. The largest of them are ``qph_eq_lms`` (34,634 cells),
+``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and ``qph_eq_bank`` (10,259),
+all under the 40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
