@@ -805,6 +805,15 @@ with the load on the machine.
      - 32 min
      - 3.8 GB
      - pass
+   * - ``qph_stats_rx`` (in ``qph_mgmt``)
+     - 2,462
+     - 0
+     - 0
+     - 2,123.1 / 2,304.1
+     - 15.2 / 37.1
+     - 14 min
+     - 1.6 GB
+     - pass
    * - ``qph_bch_bm`` (in ``qph_bch_dec``)
      - 19,045
      - 0
@@ -902,6 +911,9 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_mgmt_stats``
      - 1,972.3 / 2,211.5
      - 14.6 / 75.6
+   * - ``qph_stats_rx``
+     - 2,150.7 / 2,311.4
+     - 20.2 / 83.0
    * - ``qph_bch_bm``
      - 2,474.5 / 2,487.4
      - 64.2 / 92.4
@@ -910,11 +922,11 @@ peak memory is that of the largest step in the flow log.
      - 19.0 / 86.0
 
 No other unit has been laid out: the submodules ``qph_eq_ffe``, ``qph_eq_fbf``,
-``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the submodules
-``qph_stats_rx`` and ``qph_stats_client`` of ``qph_mgmt``, the common units and
-``qph_ram_1r1w``. The largest of them are ``qph_eq_lms`` (34,634 cells),
-``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and ``qph_eq_bank`` (10,259),
-all under the 40,000 cells of one layout.
+``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the submodule
+``qph_stats_client`` of ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
+The largest of them are ``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653),
+``qph_eq_ffe`` (20,080) and ``qph_eq_bank`` (10,259), all under the 40,000
+cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

@@ -228,10 +228,10 @@ Layout and gate-level coverage
        ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef``, ``qph_link``,
        ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
        ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``, ``qph_mgmt_stats``,
-       ``qph_bch_bm`` and ``qph_eq_est``, with the macros in place (see
-       :doc:`implementation`). Every submodule of ``qph_bch_dec`` is therefore
-       laid out. The submodules ``qph_eq_ffe``, ``qph_eq_fbf``, ``qph_eq_lms``
-       and ``qph_eq_bank`` of ``qph_eq``, the submodules ``qph_stats_rx`` and
+       ``qph_stats_rx``, ``qph_bch_bm`` and ``qph_eq_est``, with the macros in
+       place (see :doc:`implementation`). Every submodule of ``qph_bch_dec`` is
+       therefore laid out. The submodules ``qph_eq_ffe``, ``qph_eq_fbf``,
+       ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the submodule
        ``qph_stats_client`` of ``qph_mgmt`` and ``qph_ram_1r1w`` have not been
        laid out for lack of machine time. Every one of them is under the limit
        of 40,000 cells and goes whole.
