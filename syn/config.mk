@@ -61,5 +61,13 @@ endif
 ifneq ($(filter $(QPH_PIN_BOUND),$(DESIGN_NAME)),)
   export CORE_UTILIZATION = 6
 endif
+
+# A fakeregfile_128x64 with its halo is 37.6 um tall, more than the side of
+# the square core of qph_ram_1r1w at 45 % (35.4 um), so the wrapper alone goes
+# at 25 %.
+QPH_MACRO_BOUND = qph_ram_1r1w
+ifneq ($(filter $(QPH_MACRO_BOUND),$(DESIGN_NAME)),)
+  export CORE_UTILIZATION = 25
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
