@@ -814,6 +814,15 @@ with the load on the machine.
      - 14 min
      - 1.6 GB
      - pass
+   * - ``qph_stats_client`` (in ``qph_mgmt``)
+     - 3,406
+     - 0
+     - 0
+     - 6,078.5 / 6,250.4
+     - 90.5 / 40.8
+     - 17 min
+     - 1.7 GB
+     - pass
    * - ``qph_bch_bm`` (in ``qph_bch_dec``)
      - 19,045
      - 0
@@ -822,6 +831,15 @@ with the load on the machine.
      - 37.5 / 46.8
      - 53 min
      - 5.9 GB
+     - pass
+   * - ``qph_eq_ffe`` (in ``qph_eq``)
+     - 20,009
+     - 0
+     - 0
+     - 751.2 / 1,690.8
+     - 47.0 / 25.2
+     - 44 min
+     - 5.7 GB
      - pass
    * - ``qph_eq_est`` (in ``qph_eq``)
      - 7,343
@@ -914,19 +932,23 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_stats_rx``
      - 2,150.7 / 2,311.4
      - 20.2 / 83.0
+   * - ``qph_stats_client``
+     - 5,960.4 / 6,194.0
+     - 265.1 / 332.5
    * - ``qph_bch_bm``
      - 2,474.5 / 2,487.4
      - 64.2 / 92.4
+   * - ``qph_eq_ffe``
+     - 2,242.0 / 2,353.7
+     - 56.6 / 95.2
    * - ``qph_eq_est``
      - 2,181.6 / 2,325.9
      - 19.0 / 86.0
 
-No other unit has been laid out: the submodules ``qph_eq_ffe``, ``qph_eq_fbf``,
-``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq``, the submodule
-``qph_stats_client`` of ``qph_mgmt``, the common units and ``qph_ram_1r1w``.
-The largest of them are ``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653),
-``qph_eq_ffe`` (20,080) and ``qph_eq_bank`` (10,259), all under the 40,000
-cells of one layout.
+No other unit has been laid out: the submodules ``qph_eq_fbf``, ``qph_eq_lms``
+and ``qph_eq_bank`` of ``qph_eq``, the common units and ``qph_ram_1r1w``. The
+largest of them are ``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653) and
+``qph_eq_bank`` (10,259), all under the 40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
