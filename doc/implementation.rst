@@ -141,7 +141,10 @@ utilization offers about 2,000 positions. ``syn/config.mk`` lays out
 ``qph_link`` (2,565 port bits on 1,122 um2), ``qph_eq_bank`` (2,535 on
 1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead, and
 ``qph_mgmt_eq_cfg`` (1,009 on 53 um2) at 6 %. At 45 % the pin placer offered
-468 positions for ``qph_mgmt_eq_cfg``, and at 20 % it would offer about 700. In the tops
+468 positions for ``qph_mgmt_eq_cfg``, and at 20 % it would offer about 700.
+A ``fakeregfile_128x64`` with its halo is 37.6 um tall, which is more than the
+side of the square core of ``qph_ram_1r1w`` alone at 45 % (35.4 um), so the
+macro placer stops. ``syn/config.mk`` lays that wrapper out at 25 %. In the tops
 these ports are nets between units, so the lower utilization says nothing
 about the area of the chip. At 20 % the pin placer found 3,140 positions
 for the 2,565 port bits of ``qph_link`` and 1,764 for the 1,005 of
@@ -823,6 +826,15 @@ with the load on the machine.
      - 17 min
      - 1.7 GB
      - pass
+   * - ``qph_ram_1r1w``, 2 ``fakeregfile_128x64``, 25 % utilization
+     - 358
+     - 0
+     - 0
+     - 2,069.2 / 2,152.9
+     - 80.8 / 65.4
+     - 5 min
+     - 1.7 GB
+     - pass
    * - ``qph_bch_bm`` (in ``qph_bch_dec``)
      - 19,045
      - 0
@@ -893,10 +905,10 @@ memory is that of the largest process of the flow.
      - 67.8 / 93.7
 
 The layouts in the table below were made on the RTL and scripts of commit
-b2c23e4, each with two other layouts running beside it, except
-``qph_mgmt_eq_cfg``, which was laid out at commit 9ca344d. That commit differs
-from b2c23e4 only in the utilization of ``qph_mgmt_eq_cfg`` in
-``syn/config.mk`` and in the documents. Its floorplan step removes the
+b2c23e4, each with one or two other layouts running beside it, except
+``qph_mgmt_eq_cfg`` and ``qph_ram_1r1w``, which were laid out at commits
+9ca344d and be7ad45. These commits differ from b2c23e4 only in the
+utilization of the two units in ``syn/config.mk`` and in the documents. Its floorplan step removes the
 buffers that synthesis puts on the straight connections from input to output
 ports, so 593 cells after synthesis become 147. Their run time is the
 wall time of ``make pnr`` at a load average of about 10 on 8 cores, and their
@@ -935,6 +947,9 @@ peak memory is that of the largest step in the flow log.
    * - ``qph_stats_client``
      - 5,960.4 / 6,194.0
      - 265.1 / 332.5
+   * - ``qph_ram_1r1w``
+     - no reset
+     - no reset
    * - ``qph_bch_bm``
      - 2,474.5 / 2,487.4
      - 64.2 / 92.4
@@ -946,9 +961,9 @@ peak memory is that of the largest step in the flow log.
      - 19.0 / 86.0
 
 No other unit has been laid out: the submodules ``qph_eq_fbf``, ``qph_eq_lms``
-and ``qph_eq_bank`` of ``qph_eq``, the common units and ``qph_ram_1r1w``. The
-largest of them are ``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653) and
-``qph_eq_bank`` (10,259), all under the 40,000 cells of one layout.
+and ``qph_eq_bank`` of ``qph_eq`` and the common units. The largest of them are
+``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653) and ``qph_eq_bank``
+(10,259), all under the 40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

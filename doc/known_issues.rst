@@ -228,13 +228,13 @@ Layout and gate-level coverage
        ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef``, ``qph_link``,
        ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
        ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``, ``qph_mgmt_stats``,
-       ``qph_stats_rx``, ``qph_stats_client``, ``qph_bch_bm``, ``qph_eq_ffe``
-       and ``qph_eq_est``, with the macros in place (see
-       :doc:`implementation`). Every submodule of ``qph_bch_dec`` and
-       ``qph_mgmt`` is therefore laid out. The submodules ``qph_eq_fbf``,
-       ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq`` and ``qph_ram_1r1w``
-       have not been laid out for lack of machine time. Every one of them is
-       under the limit of 40,000 cells and goes whole.
+       ``qph_stats_rx``, ``qph_stats_client``, ``qph_ram_1r1w``,
+       ``qph_bch_bm``, ``qph_eq_ffe`` and ``qph_eq_est``, with the macros in
+       place (see :doc:`implementation`). Every submodule of ``qph_bch_dec``
+       and ``qph_mgmt`` is therefore laid out. The submodules ``qph_eq_fbf``,
+       ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq`` have not been laid out
+       for lack of machine time. Every one of them is under the limit of 40,000
+       cells and goes whole.
    * - Top-level case on the netlist
      - Not run yet. The reset check of ``make gates`` passes, but the
        Verilator model of the top-level testbench with the flattened netlist
