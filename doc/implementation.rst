@@ -914,7 +914,7 @@ ports, so 593 cells after synthesis become 147. Their run time is the
 wall time of ``make pnr`` at a load average of about 10 on 8 cores, and their
 peak memory is that of the largest step in the flow log.
 
-.. list-table:: Reset checks of the layouts at commit b2c23e4
+.. list-table:: Reset checks of the layouts on the RTL of b2c23e4
    :header-rows: 1
 
    * - Unit
