@@ -908,11 +908,12 @@ The layouts in the table below were made on the RTL and scripts of commit
 b2c23e4, each with one or two other layouts running beside it, except
 ``qph_mgmt_eq_cfg`` and ``qph_ram_1r1w``, which were laid out at commits
 9ca344d and be7ad45. These commits differ from b2c23e4 only in the
-utilization of the two units in ``syn/config.mk`` and in the documents. Its floorplan step removes the
-buffers that synthesis puts on the straight connections from input to output
-ports, so 593 cells after synthesis become 147. Their run time is the
-wall time of ``make pnr`` at a load average of about 10 on 8 cores, and their
-peak memory is that of the largest step in the flow log.
+utilization of the two units in ``syn/config.mk`` and in the documents. Their
+run time is the wall time of ``make pnr`` at a load average of about 10 on 8
+cores, and their peak memory is that of the largest step in the flow log. The
+floorplan step of ``qph_mgmt_eq_cfg`` removes the buffers that synthesis puts
+on the straight connections from input to output ports, so its 593 cells after
+synthesis become 147.
 
 .. list-table:: Reset checks of the layouts on the RTL of b2c23e4
    :header-rows: 1
