@@ -1,5 +1,12 @@
 // Top-level testbench: two instances back to back
 
+// B has stream ports in variant B and in the mixed pair, where A keeps GMII
+`ifdef QPH_VARIANT_B
+`define QPH_STREAM_B
+`elsif QPH_VARIANT_MIXED
+`define QPH_STREAM_B
+`endif
+
 module tb_top;
 
   import qph_pkg::*;
@@ -118,7 +125,7 @@ module tb_top;
   logic rx_dv[2];
   logic rx_er[2];
 
-`ifdef QPH_VARIANT_B
+`ifdef QPH_STREAM_B
   // Stream ports, with tx_en and rx_dv standing for a packet open on each side
   logic [63:0] s_tdata[2];
   logic [7:0] s_tkeep[2];
@@ -137,7 +144,20 @@ module tb_top;
   logic rx_packet_drop[2];
   logic rx_frame_empty[2];
 
-  for (genvar i = 0; i < 2; i++) begin : g_stream_flags
+`ifdef QPH_VARIANT_MIXED
+  localparam int FIRST_STREAM = 1;
+  logic [7:0] gmii_rxd[2];
+  logic gmii_rx_dv[2];
+  logic gmii_rx_er[2];
+
+  assign rxd[0] = gmii_rxd[0];
+  assign rx_dv[0] = gmii_rx_dv[0];
+  assign rx_er[0] = gmii_rx_er[0];
+`else
+  localparam int FIRST_STREAM = 0;
+`endif
+
+  for (genvar i = FIRST_STREAM; i < 2; i++) begin : g_stream_flags
     assign tx_en[i] = s_tvalid[i];
     assign rx_dv[i] = m_tvalid[i];
     assign rx_er[i] = m_tvalid[i] & m_tuser[i];
@@ -169,8 +189,7 @@ module tb_top;
       .mdio_i        (mdio_line),
       .mdio_o        (phy_mdio),
       .mdio_oe_o     (phy_oe),
-      .phy_addr_i    (phy_addr),
-`ifdef QPH_VARIANT_B
+`ifdef QPH_STREAM_B
       .s_axis_tdata_i  (s_tdata),
       .s_axis_tkeep_i  (s_tkeep),
       .s_axis_tlast_i  (s_tlast),
@@ -186,15 +205,25 @@ module tb_top;
       .tx_packet_dry_o (tx_packet_dry),
       .rx_packet_cut_o (rx_packet_cut),
       .rx_packet_drop_o(rx_packet_drop),
-      .rx_frame_empty_o(rx_frame_empty)
+      .rx_frame_empty_o(rx_frame_empty),
+`endif
+`ifdef QPH_VARIANT_MIXED
+      .gmii_txd_i    (txd),
+      .gmii_tx_en_i  (tx_en),
+      .gmii_tx_er_i  (tx_er),
+      .gmii_rxd_o    (gmii_rxd),
+      .gmii_rx_dv_o  (gmii_rx_dv),
+      .gmii_rx_er_o  (gmii_rx_er),
+`elsif QPH_VARIANT_B
 `else
       .gmii_txd_i    (txd),
       .gmii_tx_en_i  (tx_en),
       .gmii_tx_er_i  (tx_er),
       .gmii_rxd_o    (rxd),
       .gmii_rx_dv_o  (rx_dv),
-      .gmii_rx_er_o  (rx_er)
+      .gmii_rx_er_o  (rx_er),
 `endif
+      .phy_addr_i    (phy_addr)
   );
 
   for (genvar i = 0; i < 2; i++) begin : g_mdio_line
@@ -218,8 +247,8 @@ module tb_top;
       .mdio_i   (mdio_line[1])
   );
 
-`ifdef QPH_VARIANT_B
   // The stream models keep the GMII instance names, so every scenario drives either variant
+`ifdef QPH_VARIANT_B
   qph_axis_tx_bfm u_gmii_tx_a (
       .clk_i   (clk_client[0]),
       .rst_n_i (rst_client_n[0]),
@@ -231,17 +260,6 @@ module tb_top;
       .tready_i(s_tready[0])
   );
 
-  qph_axis_tx_bfm u_gmii_tx_b (
-      .clk_i   (clk_client[1]),
-      .rst_n_i (rst_client_n[1]),
-      .tdata_o (s_tdata[1]),
-      .tkeep_o (s_tkeep[1]),
-      .tlast_o (s_tlast[1]),
-      .tuser_o (s_tuser[1]),
-      .tvalid_o(s_tvalid[1]),
-      .tready_i(s_tready[1])
-  );
-
   qph_axis_rx_bfm u_gmii_rx_a (
       .clk_i   (clk_client[0]),
       .rst_n_i (rst_client_n[0]),
@@ -251,6 +269,33 @@ module tb_top;
       .tuser_i (m_tuser[0]),
       .tvalid_i(m_tvalid[0]),
       .tready_o(m_tready[0])
+  );
+`else
+  qph_gmii_tx_bfm u_gmii_tx_a (
+      .clk_i  (clk_client[0]),
+      .txd_o  (txd[0]),
+      .tx_en_o(tx_en[0]),
+      .tx_er_o(tx_er[0])
+  );
+
+  qph_gmii_rx_bfm u_gmii_rx_a (
+      .clk_i  (clk_client[0]),
+      .rxd_i  (rxd[0]),
+      .rx_dv_i(rx_dv[0]),
+      .rx_er_i(rx_er[0])
+  );
+`endif
+
+`ifdef QPH_STREAM_B
+  qph_axis_tx_bfm u_gmii_tx_b (
+      .clk_i   (clk_client[1]),
+      .rst_n_i (rst_client_n[1]),
+      .tdata_o (s_tdata[1]),
+      .tkeep_o (s_tkeep[1]),
+      .tlast_o (s_tlast[1]),
+      .tuser_o (s_tuser[1]),
+      .tvalid_o(s_tvalid[1]),
+      .tready_i(s_tready[1])
   );
 
   qph_axis_rx_bfm u_gmii_rx_b (
@@ -264,25 +309,11 @@ module tb_top;
       .tready_o(m_tready[1])
   );
 `else
-  qph_gmii_tx_bfm u_gmii_tx_a (
-      .clk_i  (clk_client[0]),
-      .txd_o  (txd[0]),
-      .tx_en_o(tx_en[0]),
-      .tx_er_o(tx_er[0])
-  );
-
   qph_gmii_tx_bfm u_gmii_tx_b (
       .clk_i  (clk_client[1]),
       .txd_o  (txd[1]),
       .tx_en_o(tx_en[1]),
       .tx_er_o(tx_er[1])
-  );
-
-  qph_gmii_rx_bfm u_gmii_rx_a (
-      .clk_i  (clk_client[0]),
-      .rxd_i  (rxd[0]),
-      .rx_dv_i(rx_dv[0]),
-      .rx_er_i(rx_er[0])
   );
 
   qph_gmii_rx_bfm u_gmii_rx_b (
@@ -549,6 +580,7 @@ module tb_top;
 
   `include "tb_top_stats.svh"
   `include "tb_top_client.svh"
+  `include "tb_top_decoder.svh"
 
   // Frequency and gain words of a receiver, and how far its sampling instant has moved
   function automatic void show_receiver(int inst);
@@ -1331,6 +1363,7 @@ module tb_top;
     `include "tb_top_stats_steps.svh"
     `include "tb_top_startup_steps.svh"
     `include "tb_top_client_steps.svh"
+    `include "tb_top_decoder_steps.svh"
 
     // Case
     static task automatic run();
@@ -1519,6 +1552,12 @@ module tb_top;
         if (directions & 1) run_traffic(0);
         if (directions & 2) run_traffic(1);
       join_none
+      if (decoder_check) begin
+        decoder_busy = 1'b1;
+        fork
+          check_decoder();
+        join_none
+      end
       if (step_at >= 0.0) begin
         fill_watch = 1'b1;
         fork
@@ -1547,6 +1586,8 @@ module tb_top;
       drain();
       fill_watch = 1'b0;
       wait (fill_watchers == 0);
+
+      wait (!decoder_busy);
 
       // Read back what runs and the counters
       if (auto_start) begin
