@@ -76,11 +76,13 @@
     stat_frame_t rx_frame;
 
     always @(posedge clk_client[i]) begin
-`ifdef QPH_VARIANT_B
+`ifdef QPH_STREAM_B
       int count;
 
       // Ports in reset count nothing and may show random initial values
-      if (!rst_client_n[i]) begin
+      if (i < FIRST_STREAM) begin
+        // The GMII end of the mixed pair is counted below
+      end else if (!rst_client_n[i]) begin
         // Keep the packet open at the reset and a frame that the core may
         // still have been passing to the adapter, both as records that the
         // reset window lets count in part or not at all
@@ -178,7 +180,8 @@
           $display("[tb] %0t: %s delivered no packet from a frame (rx_frame_empty)", $realtime, inst_name(i));
         end
       end
-`else
+      if (i < FIRST_STREAM) begin
+`endif
       // Frames on the GMII ports
       if (tx_en[i]) begin
         if (!tx_open) tx_frame = stat_open(0);
@@ -208,11 +211,13 @@
         stat_rx[i].push_back(rx_frame);
         rx_open = 1'b0;
       end
+`ifdef QPH_STREAM_B
+      end
 `endif
     end
   end
 
-`ifdef QPH_VARIANT_B
+`ifdef QPH_STREAM_B
   // Hold tready low while the transmitter or the receiver is in reset and before the first link up.
   // The first client cycles after power-up are skipped, as the assertions are, because a
   // flop whose reset has seen no edge yet keeps its random value.
@@ -222,7 +227,7 @@
   realtime ready_since[2] = '{-1.0, -1.0};
   localparam realtime READY_MARGIN = 100.0 * CLIENT_PERIOD_PS;
 
-  for (genvar i = 0; i < 2; i++) begin : g_ready_check
+  for (genvar i = FIRST_STREAM; i < 2; i++) begin : g_ready_check
     int tx_low;
     int rx_low;
     int client_low;
