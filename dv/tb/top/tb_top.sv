@@ -1425,7 +1425,7 @@ module tb_top;
         $display("TEST FAILED");
         $finish;
       end
-      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none";
+      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures;
 
       block_cycles = int'(block_len(cw_per_sb));
       if (client_match)

@@ -27,6 +27,7 @@
 
   bit decoder_check;
   bit decoder_busy;
+  bit dec_failures;
   int dec_windows = 3;
   int dec_model;
   longint dec_edges;
@@ -38,7 +39,18 @@
 
   initial begin
     decoder_check = $test$plusargs("decoder_check");
+    dec_failures = $test$plusargs("dec_failures");
     void'($value$plusargs("dec_windows=%d", dec_windows));
+  end
+
+  // Failed codewords show as false carrier between frames and mark the frames around them
+  initial begin
+    wait (scoreboard[0] != null && scoreboard[1] != null);
+    if (dec_failures)
+      for (int d = 0; d < 2; d++) begin
+        scoreboard[d].bad_is_error = 1'b0;
+        scoreboard[d].false_carrier_is_error = 1'b0;
+      end
   end
 
   function automatic realtime dec_period();

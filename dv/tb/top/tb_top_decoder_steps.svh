@@ -228,6 +228,7 @@
       $display("[tb] RESULT decoder of B: %0d windows (%0d exact), %0d bits corrected and %0d codewords failed by the model, %0d figures compared (%0d below 255)",
                dec_windows, exact, expected_bits, expected_fails, compared, below);
       if (expected_bits == 0) fail("the model corrected no bit between the snapshots, so the counts were not tested");
+      if (dec_failures && expected_fails == 0) fail("the model failed no codeword between the snapshots");
       if (below == 0) fail("no link-quality figure below 255 was compared");
       decoder_busy = 1'b0;
     endtask
