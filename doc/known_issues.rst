@@ -51,13 +51,22 @@ Features not built or not joined up
        startup*).
    * - Variant B at the top level
      - ``tb_top`` built with ``QPH_VARIANT_B`` runs two ``qph_axis_top``
-       instances through the channel model (see :doc:`verification`). No case links a variant A instance
-       with a variant B instance.
+       instances through the channel model (see :doc:`verification`).
+       ``top_mixed/ideal_random`` links a ``qph_gmii_top`` with a
+       ``qph_axis_top`` on the ideal line with random frames and error marks
+       both ways. The mixed pair runs no case with noise, resets or link
+       events.
    * - Client statistics at the top level
      - Every top-level case with traffic compares the statistics snapshot with
-       the testbench's port records and scoreboards. The link-quality figure is
-       printed but not checked, and the PRBS statistics are checked only in
-       ``top/prbs_errors``.
+       the testbench's port records and scoreboards. The decoder counts and
+       the link-quality figure are compared with the model's receive chain
+       only for B on 50 m, in ``top/dec_stats_50m`` (25.01 dB, no failed
+       codeword) and ``top/dec_fail_50m`` (23.8 dB, no traffic). Elsewhere the
+       figure is printed, not checked, and the counts are only checked to lie
+       between the counter readings around the snapshot. The timing of those
+       comparisons rests on pipeline latencies from the unit documents,
+       because the specification bounds when a codeword is counted only from
+       below. The PRBS statistics are checked only in ``top/prbs_errors``.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
 

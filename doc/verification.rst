@@ -187,6 +187,13 @@ their own offsets in ppm.
    * - client statistics check
      - ``dv/tb/top/tb_top_stats.svh``, ``dv/tb/top/tb_top_stats_steps.svh``
      - port records, snapshot read and comparison at the end of a case
+   * - decoder count check
+     - ``dv/tb/top/tb_top_decoder.svh``, ``dv/tb/top/tb_top_decoder_steps.svh``
+     - the model's receive chain on the ADC words of B, timed snapshots and
+       their comparison
+   * - ``tb_top_pair`` of the mixed pair
+     - ``dv/tb/top/tb_top_pair_mixed.sv``
+     - ``qph_gmii_top`` as A and ``qph_axis_top`` as B
 
 Every task of a case is a static method of the class ``steps``, which is
 declared inside ``tb_top`` and reaches its signals, instances and variables
@@ -239,6 +246,24 @@ end of every read of ``LINK_STATUS`` that shows the link down, unless it rose
 less than 100 client cycles before the read began. The first
 10 client periods after power-up are not checked, for the same reason as the
 assertions are held off.
+
+Mixed pair
+~~~~~~~~~~
+
+The model in ``dv/tb/top_mixed`` is ``tb_top`` built with the define
+``QPH_VARIANT_MIXED``. Its file list takes ``rtl/qph_axis_top.f`` with
+``rtl/top/qph_gmii_top.sv`` added, and ``dv/tb/top/tb_top_pair_mixed.sv`` in
+place of ``tb_top_pair.sv``, which instantiates ``qph_gmii_top`` as A and
+``qph_axis_top`` as B. A has the GMII driver and monitor, B has the stream
+models, and the statistics records and the ``tready`` checks follow the port of
+each end. The scoreboards and the line checkers are those of the other
+builds, so a frame that A sends with ``tx_er`` must leave B's source with
+``tuser`` on its last beat, and a packet that B takes with ``tuser`` must leave
+A with ``rx_er``. Reset, link-event and reset-beat scenarios are not set up
+for this pair. You build and run it with::
+
+   make build/top_mixed/Vtb
+   python3 dv/run_tests.py --jobs 2 top_mixed
 
 Startup
 ~~~~~~~
@@ -364,11 +389,12 @@ the ports, following the rules of the register map (Statistics):
    * - ``STAT_CW_CORRECTED``, ``STAT_CW_FAIL``
      - between the readings of ``CW_CORRECTED`` and ``CW_FAIL`` before and
        after the snapshot. ``STAT_CW_CORRECTED`` is 0 on the ideal channel and
-       above 0 with noise.
+       above 0 with noise. With ``+decoder_check`` B's counts are compared with
+       the model as well (see below).
    * - ``STAT_PRBS_ERRORS``, ``STAT_PRBS_BITS``
      - 0
    * - ``STAT_LINK_QUALITY``
-     - printed, not checked
+     - printed, and compared with the model only with ``+decoder_check``
 
 A frame that overlaps a client or management reset of its instance, widened by
 40 client cycles on each side, may be counted in part or not at all, and a
@@ -380,6 +406,71 @@ checker decoded from the DAC words, and the frames and bad frames that reached
 the scoreboard of the other direction. A frame received with ``rx_er`` that
 was not sent with an error requires a failed codeword or an elastic-buffer
 fault in the counters.
+
+Decoder counts and link quality
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+decoder_check`` the testbench runs the model's receive chain (the
+streaming receiver of the C model in fixed point) on the ADC words that B
+takes, with the FFE, main-tap delay and feedback set that B is loaded with.
+The model starts 16 samples ahead of the first block start that the line
+checker of A finds. For every codeword it gives the failure flag and the
+corrected-bit count, which the testbench keeps with the cycle in which B took
+the sample of the codeword's last symbol. It also keeps the cycle in which B
+took the sample of S1 symbol 0 of every block. The model is bit-exact with the
+receive chain at every unit boundary (``rxchain``), so these are the counts
+that B must show.
+
+Once the link is up, the testbench takes ``+dec_windows`` + 1 snapshots of B one
+block apart. From each it reads ``STAT_CW_CORRECTED``, ``STAT_CW_FAIL`` and
+``STAT_LINK_QUALITY``, and then ``LINK_MONITOR.QUALITY``. The rise of the two
+counts between consecutive snapshots and every figure are compared with the
+model.
+
+A bank value is one that its counter held in the microsecond before the
+snapshot (register map, Statistics), and the snapshot is taken when the write
+of ``STATS_CONTROL.SNAPSHOT`` takes effect, within 16 tx cycles of the MDC edge
+of its last bit. The testbench bounds the cycle in which a codeword is counted,
+after B took the sample of its last symbol, by the documented pipeline:
+
+.. list-table:: Bounds of the comparison
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Event
+     - rx cycles
+     - Source
+   * - codeword counted, earliest
+     - 600
+     - release at least 600 cycles after the equalizer output (specification,
+       Link up)
+   * - codeword counted, latest
+     - 740
+     - acquisition 11, FFE 21, level-1 detector 2, decoder at most 700, counter
+   * - block start tag at the equalizer output, latest
+     - 40
+     - acquisition 11, FFE 21
+
+A codeword is in a snapshot when its count window closes before the bank's
+window opens, and out when it opens after the bank's window closes. The
+testbench places the last MDC edge of each snapshot write where no codeword
+count and no block start tag of the schedule can fall into the bank's window,
+and then takes the window from the MDC edge that was seen. A codeword whose
+window still met the bank's would widen the expected rise by its bits, and the
+log reports how many windows were exact.
+
+The expected figure follows the specification (Fallback). The sum ``E`` over the
+codewords released from one block start tag up to the cycle before the next,
+with 32 for each failed codeword, gives ``255 - min(255, floor(E / 16))``. A
+figure is compared only when the block that it sums began after the link was
+up. The bank holds the figure of the last block start before its moment, and
+``LINK_MONITOR.QUALITY`` that of the last one before the read.
+
+The check fails when the model is not running once the link is up, when the
+model corrected no bit between the first and the last snapshot, when no figure
+below 255 was compared, and with ``+dec_failures`` when the model failed no
+codeword. ``+dec_failures`` also lets frames arrive marked and false carrier
+appear, and lets ``CW_FAIL`` rise under traffic.
 
 Resets under traffic
 ~~~~~~~~~~~~~~~~~~~~
@@ -791,6 +882,19 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - test patterns 4, 1, 3, 2 and 0 on A: zeros, S1 at the block start, the S1
        generator from its seed on every symbol, and the model comparison of
        the normal stream in patterns 2 and 0
+   * - ``dec_stats_50m``
+     - 1
+     - 50 m, 25.01 dB
+     - random traffic both ways and ``+decoder_check``: the rise of
+       ``STAT_CW_CORRECTED`` and ``STAT_CW_FAIL`` of B over three windows of
+       one block, and the figures of the blocks that began after link up,
+       against the model (about 8 bits corrected a codeword)
+   * - ``dec_fail_50m``
+     - 1
+     - 50 m, 23.8 dB
+     - ``+decoder_check`` with ``+dec_failures`` and no traffic, four windows in
+       which some codewords fail, so that the failure count and the weight
+       of 32 in the figure are compared too
 
 The full-size cases are in ``dv/tb/top_full/cases.txt``, marked
 ``suite=long``. They run under ``make test-long`` and are left out of ``make
@@ -853,6 +957,11 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
        must still be taken, the packet offered next must be taken whole, and
        no packet taken after the reset may arrive marked bad. A cut frame
        that arrived without its mark would fail the scoreboard as corrupted
+
+The mixed pair has one case, ``top_mixed/ideal_random``, with the plusargs of
+``ideal_random``: random frames of 64 to 1,522 bytes both ways on the ideal
+line, 3 % of them sent with ``tx_er`` at A or ``tuser`` at B, transmit clocks
+100 ppm apart, beat gaps at B's source and backpressure at its sink.
 
 At the end of ``reset_tx``, ``reset_client``, ``reset_sw`` (both variants),
 ``reset_tx_short``, ``thp_reset_tx``, ``reset_tx_first`` and ``reset_tx_last``, the frames that
@@ -1105,6 +1214,37 @@ The latency runs from the ADC sample that carries the main cursor of the
 first symbol of a frame's start block to the client edge at which the monitor
 samples the frame's first byte, so it includes one client cycle of sampling.
 The specification's limit is 3,250 rx cycles (10 µs).
+
+The decoder-count cases and the mixed pair were run under ``dv/run_tests.py``
+on the design as it stands, and all three passed, with 32 s
+(``dec_stats_50m``), 38 s (``dec_fail_50m``) and 35 s (``top_mixed``) of CPU
+time. The ``top_mixed`` model adds one Verilator build to ``make test``.
+
+.. list-table:: Decoder counts and link quality of B against the model
+   :header-rows: 1
+
+   * - Case
+     - Rise of ``STAT_CW_CORRECTED`` per window
+     - Rise of ``STAT_CW_FAIL``
+     - Figures compared
+   * - ``top/dec_stats_50m``
+     - 226, 226, 221, equal to the model, every window exact
+     - 0, 0, 0
+     - 5 (241, 242), equal to the model
+   * - ``top/dec_fail_50m``
+     - 525, 557, 528, 500, equal to the model, every window exact
+     - 0, 0, 1, 3
+     - 7 (218 to 222), equal to the model
+
+``top_mixed/ideal_random`` delivered 72 frames from A to B and 79 from B to A,
+2 of each marked as they were sent, and every statistic of both ends equalled
+the port records and the scoreboards. Each comparison was also run once on a
+copy of the testbench with a fault in the expected values, and each failed
+there: the model's count raised by one in one codeword of 50 (one window of
+``STAT_CW_CORRECTED``), the failure flag set in one codeword of 50 (both
+counts and two figures), the figure computed with ``E / 15`` (four figures),
+and in the mixed pair a source at B that never sets ``tuser`` (two frames
+unmarked at A and ``STAT_TX_BAD_FRAMES`` of B against the scoreboard).
 
 Run time
 --------
