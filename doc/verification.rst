@@ -753,6 +753,9 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
    * - ``+prbs_case``, ``+pattern_case``
      - run the payload PRBS case or the framer pattern case after link up
        instead of traffic
+   * - ``+decoder_check``, ``+dec_windows=N``, ``+dec_failures``
+     - compare the decoder counts and the link-quality figure of B with the
+       model over N windows of one block, and allow failed codewords
    * - ``+ffe_shift=K``, ``+acq_threshold=N``
      - move the FFE along its delay line by K taps, write ``ACQ_THRESHOLD``
        (for isolating receive faults)

@@ -116,7 +116,13 @@
       ext_lock[1].get();
       c22_write(1, C22_IND_ADDR, EXT_STATS_CONTROL);
       target = $realtime + to_edge + 64 * period;
-      while (!dec_clear(target - BANK_AGE, target + (WRITE_LAST + 1) * tx_period_b)) target += 8 * period;
+      while (!dec_clear(target - BANK_AGE, target + (WRITE_LAST + 1) * tx_period_b)) begin
+        target += 8 * period;
+        if (target > $realtime + block_time) begin
+          fail("no place for an exact snapshot within a block");
+          break;
+        end
+      end
       #(target - to_edge - $realtime);
       c22_write(1, C22_IND_DATA, 16'h0001);
       edge_time = tx_rise_at_mdc[1];
