@@ -54,14 +54,16 @@ Features not built or not joined up
        instances through the channel model (see :doc:`verification`).
        ``top_mixed/ideal_random`` links a ``qph_gmii_top`` with a
        ``qph_axis_top`` on the ideal line with random frames and error marks
-       both ways. The mixed pair runs no case with noise, resets or link
-       events.
+       both ways, and ``top_mixed/dec_stats_50m`` (``make test-long``) the
+       same on 50 m at 25.01 dB. The mixed pair runs no case with resets or
+       link events.
    * - Client statistics at the top level
      - Every top-level case with traffic compares the statistics snapshot with
        the testbench's port records and scoreboards. The decoder counts and
        the link-quality figure are compared with the model's receive chain
        only for B on 50 m, in ``top/dec_stats_50m`` (25.01 dB, no failed
-       codeword) and ``top/dec_fail_50m`` (23.8 dB, no traffic). Elsewhere the
+       codeword), ``top/dec_fail_50m`` (23.8 dB, no traffic) and
+       ``top_mixed/dec_stats_50m`` (B with AXI4-Stream). Elsewhere the
        figure is printed, not checked, and the counts are only checked to lie
        between the counter readings around the snapshot. The timing of those
        comparisons rests on pipeline latencies from the unit documents,

@@ -910,9 +910,9 @@ instance or arming point are marked ``suite=long`` too: ``ch15_clean``,
 ``ch15_snr``, ``ch50_clean``, ``hdr_crc_50m``, ``reset_rx_a``,
 ``thp_change_a``, ``thp_change_c``, ``thp_reset_tx``, ``apart_8``,
 ``auto_partner_reset``, ``silence_b_to_a``, ``fallback_channel``,
-``thp_exchange``, ``thp_exchange_mdio`` and ``ppm_step_auto`` of ``top``, and
-``reset_rx_a`` of ``top_axis``. The README lists every top-level case with
-the target that runs it.
+``thp_exchange``, ``thp_exchange_mdio`` and ``ppm_step_auto`` of ``top``,
+``reset_rx_a`` of ``top_axis`` and ``dec_stats_50m`` of ``top_mixed``. The
+README lists every top-level case with the target that runs it.
 
 The variant B cases in ``dv/tb/top_axis/cases.txt`` take the plusargs of the
 variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
@@ -961,10 +961,13 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
        no packet taken after the reset may arrive marked bad. A cut frame
        that arrived without its mark would fail the scoreboard as corrupted
 
-The mixed pair has one case, ``top_mixed/ideal_random``, with the plusargs of
+The mixed pair has two cases. ``top_mixed/ideal_random`` takes the plusargs of
 ``ideal_random``: random frames of 64 to 1,522 bytes both ways on the ideal
 line, 3 % of them sent with ``tx_er`` at A or ``tuser`` at B, transmit clocks
 100 ppm apart, beat gaps at B's source and backpressure at its sink.
+``top_mixed/dec_stats_50m``, marked ``suite=long``, sends the same kind of
+traffic on 50 m at 25.01 dB and compares the decoder counts and the figure of
+B, the AXI4-Stream end, with the model.
 
 At the end of ``reset_tx``, ``reset_client``, ``reset_sw`` (both variants),
 ``reset_tx_short``, ``thp_reset_tx``, ``reset_tx_first`` and ``reset_tx_last``, the frames that
@@ -1219,9 +1222,10 @@ samples the frame's first byte, so it includes one client cycle of sampling.
 The specification's limit is 3,250 rx cycles (10 µs).
 
 The decoder-count cases and the mixed pair were run under ``dv/run_tests.py``
-on the design as it stands, and all three passed, with 32 s
-(``dec_stats_50m``), 38 s (``dec_fail_50m``) and 35 s (``top_mixed``) of CPU
-time. The ``top_mixed`` model adds one Verilator build to ``make test``.
+on the design as it stands, and all passed, with 32 s (``dec_stats_50m``),
+38 s (``dec_fail_50m``), 35 s (``top_mixed/ideal_random``) and 31 s
+(``top_mixed/dec_stats_50m``) of CPU time. The ``top_mixed`` model adds one
+Verilator build to ``make test``.
 
 .. list-table:: Decoder counts and link quality of B against the model
    :header-rows: 1
@@ -1241,7 +1245,9 @@ time. The ``top_mixed`` model adds one Verilator build to ``make test``.
 
 ``top_mixed/ideal_random`` delivered 72 frames from A to B and 79 from B to A,
 2 of each marked as they were sent, and every statistic of both ends equalled
-the port records and the scoreboards. Each comparison was also run once on a
+the port records and the scoreboards. ``top_mixed/dec_stats_50m`` passed with
+rises of 220, 223 and 221 corrected bits and no failed codeword, and five
+figures (241 and 242), all equal to the model. Each comparison was also run once on a
 copy of the testbench with a fault in the expected values, and each failed
 there: the model's count raised by one in one codeword of 50 (one window of
 ``STAT_CW_CORRECTED``), the failure flag set in one codeword of 50 (both

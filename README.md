@@ -116,7 +116,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Kind | `make test` | `make test-long` |
 |---|---|---|
 | Random frames, 3% sent with an error | `top/ideal_random`, `top_axis/ideal_random` | |
-| Variant A linked with variant B, random frames, error marks both ways | `top_mixed/ideal_random` | |
+| Variant A linked with variant B, random frames, error marks both ways | `top_mixed/ideal_random` | `top_mixed/dec_stats_50m` |
 | 64-byte frames at 125 MHz client clocks | `top/short_frames`, `top_axis/short_frames` | |
 | Packets of 6 to 72 bytes with backpressure, `tuser` on 20% of the packets | `top_axis/small_packets`, `top_axis/tuser_random` | |
 | Frames with `tx_er` followed back to back by a frame in the same group | `top/er_pairs` | |
@@ -133,7 +133,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Relink after a silent line | | `top/silence_b_to_a` |
 | Test modes | `prbs_errors` and `framer_patterns` of `top` and `top_axis` | |
 | Client statistics against the scoreboard | every case with traffic | every case with traffic |
-| Corrected bits, failed codewords and link-quality figure against the model's receive chain, 50 m | `top/dec_stats_50m`, `top/dec_fail_50m` | |
+| Corrected bits, failed codewords and link-quality figure against the model's receive chain, 50 m | `top/dec_stats_50m`, `top/dec_fail_50m` | `top_mixed/dec_stats_50m` |
 | ADC-to-client latency | | `top_full/latency_full` |
 
 ## Tools
