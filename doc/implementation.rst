@@ -193,6 +193,25 @@ outputs 1 ps after each falling rx edge, when no clock moves. Note that
 bit is known, so the testbench looks for unknown bits with a reduction XOR
 compared against ``x``. Do not go back to ``$isunknown`` there.
 
+For the Verilator model the script reads the cell libraries of the slow
+corner with Yosys (``read_liberty``). The ASAP7 functions are written as sums
+of minterms, which turns ``AOI222xp33`` into 47 gates, so every combinational
+cell is reduced on its own by abc and then proved equal to its Liberty
+function by SAT on a miter. The flop and latch cells are kept as read, less
+the inverted state that Yosys builds for them and nothing reads. The netlist
+is then flattened, and ``opt_clean -purge`` removes the wires that only rename
+a net at a former cell port and any gate that drives nothing. No cell of the
+netlist is changed. The flattened netlist is renamed ``qph_gmii_top_netlist``
+and verilated with the flags of the ``Makefile``, and the C++ is compiled in a
+second step so that Verilator has freed its memory before the compiler
+starts.
+
+Every step runs with its address space capped at ``QPH_GATE_MEM_KB`` (6,300,000
+kB unless you set it), so that a step that runs short fails on its own. Note
+that the cap applies to each process, and the two compiler jobs of the C++
+build can together use up to twice as much. The script prints the time and
+the largest process of every step.
+
 Constraints
 -----------
 
@@ -818,9 +837,10 @@ end.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized ``qph_gmii_top`` with ``CW_PER_SB = 1`` to 294,343
-cells and 44,413.2 um2, with 6 ``fakeram7_128x64`` and 3 ``fakeram7_256x32``
-macros. The synthesis took 45 min on the shared machine.
+``make gates`` synthesized ``qph_gmii_top`` of commit b2c23e4 with
+``CW_PER_SB = 1`` to 298,373 cells and 44,929.0 um2, with 6
+``fakeram7_128x64`` and 3 ``fakeram7_256x32`` macros. The synthesis took
+15.6 min on the shared machine, and Yosys used at most 1.32 GB.
 
 .. list-table:: Gate-level checks, ``make gates``
    :header-rows: 1
@@ -835,8 +855,51 @@ macros. The synthesis took 45 min on the shared machine.
        with 6 unknown samples.
    * - ``top/b2b_short`` with instance A from the netlist
      - the case passes
-     - not run, because the Verilator model with the netlist grew past
-       9.7 GB during verilation and was stopped
+     - pass: 51 frames from A to B and 55 from B to A, all intact, and 15
+       blocks of A's line words equal to the C model. A copy of the
+       converted netlist with one flop of ``u_dec65.data_q`` taking its data
+       inverted fails the case with all 55 frames from B to A corrupted.
+
+The steps of ``make gates`` after synthesis took the time and memory below,
+each under the default cap of ``QPH_GATE_MEM_KB``. The flattened netlist has
+671,031 gates and flops. The earlier conversion kept the sums of minterms and
+a wire at every cell port, and its Verilator model grew past 9.7 GB. On the
+netlist of ``qph_msd2`` alone (37,180 cells from
+``make synth SYNTH_TOP=qph_msd2``) Verilator took 1,205 MB with that
+conversion and 357 MB with this one.
+
+.. list-table:: Steps of ``make gates`` on the netlist of 298,373 cells
+   :header-rows: 1
+
+   * - Step
+     - Time (s)
+     - Largest process (MB)
+   * - Icarus build (``iverilog``)
+     - 30
+     - 3,407
+   * - reset run (``vvp``)
+     - 648
+     - 1,272
+   * - cells reduced and proved (three Yosys runs)
+     - 14
+     - 88
+   * - netlist flattened (Yosys)
+     - 99
+     - 4,329
+   * - verilation of ``dv/tb/top`` with the netlist
+     - 231
+     - 3,612
+   * - C++ compile, two jobs
+     - 345
+     - 879
+   * - ``top/b2b_short`` (2.4 ms of simulated time)
+     - 186
+     - 20
+
+At no time did the processes of the run use more than 4.5 GB together. That
+peak was reached while Verilator waited on the compiler in a build with
+``--binary``, which the script no longer uses. The largest single process
+is now the Yosys run that flattens the netlist.
 
 THP loop
 ~~~~~~~~

@@ -232,12 +232,13 @@ Layout and gate-level coverage
        the other submodules of ``qph_mgmt`` have not been laid out for lack of
        machine time. Every one of them is under the limit of 40,000 cells and
        goes whole.
-   * - Top-level case on the netlist
-     - Not run yet. The reset check of ``make gates`` passes, but the
-       Verilator model of the top-level testbench with the flattened netlist
-       of 294,343 cells grew past 9.7 GB within 8 minutes of verilation and
-       was stopped before it was built. Run ``make gates`` when that much
-       memory is free.
+   * - Gate-level coverage
+     - ``make gates`` runs one top-level case (``top/b2b_short``) with
+       instance A taken from the netlist of ``qph_gmii_top`` at
+       ``CW_PER_SB = 1``, and it passes. ``qph_axis_top``, the full size and
+       the other cases are not simulated at gate level. The cells have no
+       delays, so the gate-level runs check function and reset, and timing is
+       left to STA.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

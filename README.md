@@ -72,7 +72,8 @@ On two cores of a machine whose other cores were busy, `bash .ci/run` took
 37 minutes (`doc/verification.rst`, *Run time*).
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
-`make gates` checks the synthesized GMII top from unknown state. The design is
+`make gates` checks the synthesized GMII top from unknown state and runs one
+top-level case with it in place of one end. The design is
 too large for one layout, so it is laid out unit by unit from one
 configuration and one constraint file (see `doc/implementation.rst`). None of
 these runs in CI.
@@ -97,8 +98,8 @@ these runs in CI.
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by the 17 units and submodules listed in `doc/implementation.rst`, each with its figures and commit. Not yet laid out: `qph_acq`, `qph_msd2`, `qph_bch_bm`, five submodules of `qph_eq` and the rest of `qph_mgmt` | `make pnr PNR_TOP=<unit>` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 294,343 cells | `make gates` |
-| One top-level case on the synthesized netlist | passes | not run (the Verilator model needs more than 9.7 GB) | `make gates` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 298,373 cells, commit b2c23e4 | `make gates` |
+| One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells, 186 s run, model built in 10 min with at most 3.6 GB in one process, commit b2c23e4 | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
