@@ -860,13 +860,13 @@ Gate-level results
        converted netlist with one flop of ``u_dec65.data_q`` taking its data
        inverted fails the case with all 55 frames from B to A corrupted.
 
-The steps of ``make gates`` after synthesis took the time and memory below,
-each under the default cap of ``QPH_GATE_MEM_KB``. The flattened netlist has
-671,031 gates and flops. The earlier conversion kept the sums of minterms and
-a wire at every cell port, and its Verilator model grew past 9.7 GB. On the
-netlist of ``qph_msd2`` alone (37,180 cells from
-``make synth SYNTH_TOP=qph_msd2``) Verilator took 1,205 MB with that
-conversion and 357 MB with this one.
+The steps of ``make gates`` after synthesis took the time and memory below
+(second full run, netlist reused), each under the default cap of
+``QPH_GATE_MEM_KB``. The flattened netlist has 671,031 gates and flops. The
+earlier conversion kept the sums of minterms and a wire at every cell port,
+and its Verilator model grew past 9.7 GB. On the netlist of ``qph_msd2``
+alone (37,180 cells from ``make synth SYNTH_TOP=qph_msd2``) Verilator took
+1,205 MB with that conversion and 357 MB with this one.
 
 .. list-table:: Steps of ``make gates`` on the netlist of 298,373 cells
    :header-rows: 1
@@ -875,31 +875,34 @@ conversion and 357 MB with this one.
      - Time (s)
      - Largest process (MB)
    * - Icarus build (``iverilog``)
-     - 30
+     - 41
      - 3,407
    * - reset run (``vvp``)
-     - 648
+     - 628
      - 1,272
    * - cells reduced and proved (three Yosys runs)
-     - 14
+     - 13
      - 88
    * - netlist flattened (Yosys)
-     - 99
-     - 4,329
+     - 110
+     - 4,323
    * - verilation of ``dv/tb/top`` with the netlist
-     - 231
+     - 227
      - 3,612
    * - C++ compile, two jobs
-     - 345
-     - 879
+     - 343
+     - 858
    * - ``top/b2b_short`` (2.4 ms of simulated time)
-     - 186
+     - 225
      - 20
 
-At no time did the processes of the run use more than 4.5 GB together. That
-peak was reached while Verilator waited on the compiler in a build with
-``--binary``, which the script no longer uses. The largest single process
-is now the Yosys run that flattens the netlist.
+Sampled every 10 s, the processes of the run never used more than 4.4 GB
+together, during the flattening in Yosys. The first run built the model with
+``--binary``, in which Verilator holds its 3.6 GB while the compiler runs,
+and reached 4.5 GB together. The synthesized netlist is reused while it is
+newer than every file of ``rtl/``, ``syn/config.mk`` and
+``syn/constraints.sdc``, so a run without changes there
+takes about 26 min.
 
 THP loop
 ~~~~~~~~

@@ -21,13 +21,15 @@ fail() {
 }
 
 # Run one step under a cap on the address space of each of its processes, so
-# that a step short of memory fails on its own instead of starving the machine
+# that a step short of memory fails on its own instead of starving the machine.
+# The command goes to the head of the step's log.
 mem_kb=${QPH_GATE_MEM_KB:-6300000}
 exec 3>&1
 run() {
   local status=0 start=$SECONDS
   (
     ulimit -v "$mem_kb"
+    echo "+ $*"
     exec /usr/bin/time -f '%M' -o "$out/step.time" nice -n 10 "$@"
   ) || status=$?
   echo "gates:   $(basename "$1") took $((SECONDS - start)) s, largest process" \
@@ -61,7 +63,7 @@ else
   run "${flow[@]}" synth >> "$out/flow.log" 2>&1 || { tail -30 "$out/flow.log"; fail "in synthesis"; }
 fi
 [ -s "$netlist" ] || fail "no netlist at $netlist"
-echo "gates: $top netlist of $(grep -c '_ASAP7_75t_R ' "$netlist") cells"
+echo "gates: $top netlist of $(grep -c '_ASAP7_75t_R ' "$netlist") standard cells"
 
 # Reset from unknown state in Icarus
 echo "gates: reset from X in Icarus, log in $out/reset.log"
