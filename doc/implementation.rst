@@ -857,8 +857,9 @@ Gate-level results
      - the case passes
      - pass: 51 frames from A to B and 55 from B to A, all intact, and 15
        blocks of A's line words equal to the C model. A copy of the
-       converted netlist with one flop of ``u_dec65.data_q`` taking its data
-       inverted fails the case with all 55 frames from B to A corrupted.
+       converted netlist in which the flop of ``u_dec65.data_q[20]`` takes
+       its data inverted, built and run by hand with the commands of the
+       script, fails the case with all 55 frames from B to A corrupted.
 
 The steps of ``make gates`` after synthesis took the time and memory below
 (second full run, netlist reused), each under the default cap of
@@ -901,8 +902,7 @@ together, during the flattening in Yosys. The first run built the model with
 ``--binary``, in which Verilator holds its 3.6 GB while the compiler runs,
 and reached 4.5 GB together. The synthesized netlist is reused while it is
 newer than every file of ``rtl/``, ``syn/config.mk`` and
-``syn/constraints.sdc``, so a run without changes there
-takes about 26 min.
+``syn/constraints.sdc``, so a run without changes there takes about 26 min.
 
 THP loop
 ~~~~~~~~

@@ -99,7 +99,7 @@ these runs in CI.
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by the 17 units and submodules listed in `doc/implementation.rst`, each with its figures and commit. Not yet laid out: `qph_acq`, `qph_msd2`, `qph_bch_bm`, five submodules of `qph_eq` and the rest of `qph_mgmt` | `make pnr PNR_TOP=<unit>` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 298,373 cells, commit b2c23e4 | `make gates` |
-| One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells, 225 s run, model built in 10 min with at most 3.6 GB in one process, commit b2c23e4 | `make gates` |
+| One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells (run 225 s, model built in 10 min, at most 4.4 GB in use at a time), commit b2c23e4 | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
