@@ -5,6 +5,10 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Run the compiled kernels of galois on one thread. Numba otherwise starts a
+# thread per core in every job that make and the test runner run side by side.
+export NUMBA_NUM_THREADS ?= 1
+
 TOPS := qph_gmii_top qph_axis_top
 TOP_LISTS := $(wildcard $(addprefix rtl/,$(addsuffix .f,$(TOPS))))
 UNIT_LIST := rtl/qph_units.f

@@ -748,6 +748,13 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - least intact frames per direction, least intact frames after a reset
        window, least frames crossing each kind of small sub-block, latency
        bound in rx cycles
+   * - ``+countdown=N``
+     - ``MODE.COUNTDOWN_LEN`` of the register load, 4 unless the case says
+       otherwise
+   * - ``+readback_in_traffic``
+     - read the sets and the status registers back under traffic once the
+       reset, THP change or link event of the case is over, and read
+       ``LINK_STATUS`` once more after the drain
    * - ``+max_cycles=N``
      - watchdog in tx cycles of A
    * - ``+prbs_case``, ``+pattern_case``

@@ -530,6 +530,13 @@ module tb_top;
   int fill_reads[2];
 
   //--------------------------------------------------------------------------
+  // Register read-back under traffic, once the event of the case is over
+  //--------------------------------------------------------------------------
+  bit readback_in_traffic;
+  bit event_over;
+  bit readback_done;
+
+  //--------------------------------------------------------------------------
   // Read-back of what runs and of the counters
   //--------------------------------------------------------------------------
   longint counters[2][string];
@@ -1412,6 +1419,7 @@ module tb_top;
       void'($value$plusargs("client_ppm_step=%f", client_ppm_step));
       void'($value$plusargs("client_step_inst=%d", client_step_inst));
       auto_start = $test$plusargs("auto");
+      readback_in_traffic = $test$plusargs("readback_in_traffic");
       void'($value$plusargs("startup_blocks=%d", startup_blocks));
       void'($value$plusargs("lead=%d", lead));
       start_phase = '{-1.0, -1.0};
@@ -1566,18 +1574,36 @@ module tb_top;
           ppm_step();
         join_none
       end
+      if (readback_in_traffic && !auto_start) begin
+        fork
+          begin
+            wait (event_over);
+            fork
+              check_registers(0);
+              check_registers(1);
+            join
+            readback_done = 1'b1;
+          end
+        join_none
+      end
       if (thp_arm != "none") begin
         fork
-          thp_change();
+          begin
+            thp_change();
+            event_over = 1'b1;
+          end
           #(traffic_blocks * block_time);
         join
       end else if (reset_kind != "none") begin
         reset_under_traffic();
+        event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else if (link_event != "none") begin
         link_event_under_traffic();
+        event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else begin
+        event_over = 1'b1;
         #(traffic_blocks * block_time);
       end
       traffic_on = 1'b0;
@@ -1589,8 +1615,15 @@ module tb_top;
 
       wait (!decoder_busy);
 
-      // Read back what runs and the counters
+      // Read back what runs and the counters. After a read-back under traffic
+      // LINK_STATUS is read once more, because its link-up bit latches low.
       if (auto_start) begin
+        fork
+          check_link(0);
+          check_link(1);
+        join
+      end else if (readback_in_traffic) begin
+        wait (readback_done);
         fork
           check_link(0);
           check_link(1);
