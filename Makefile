@@ -22,6 +22,15 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
+# The top-level models run most of the cycles of make test, and at -O2 they
+# run about a quarter faster. The DPI wrappers of the reference model copy
+# large fixed-size arrays one element at a time and take GCC 1.9 GB at -O2, so
+# they stay at -O1, without the precompiled header that GCC then rejects.
+DPI_PARTS := 0 1
+TOP_VFLAGS := -MAKEFLAGS OPT_FAST=-O2 \
+  $(foreach part,$(DPI_PARTS),-MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:CXXFLAGS+=-O1 \
+    -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:VK_PCH_I_FAST=)
+
 TB_LISTS := $(wildcard dv/tb/*/files.f)
 CASE_LISTS := $(wildcard dv/tb/*/cases.txt)
 TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
@@ -72,7 +81,7 @@ $(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) \
   $$(filter-out $(CASE_LISTS),$$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call tb_dirs,$$*))))
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
-	@$(VERILATOR) $(VFLAGS) -f dv/tb/$*/files.f \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter top%,$*),$(TOP_VFLAGS)) -f dv/tb/$*/files.f \
 	  --top-module $$(sed -n 's|^// top: ||p' dv/tb/$*/files.f | grep . || echo tb_$*) \
 	  '-DQPH_TB_BUILD_DIR="$(BUILD)/$*"' \
 	  -Mdir $(BUILD)/$* -o Vtb > $(BUILD)/$*/build.log 2>&1 \

@@ -911,15 +911,17 @@ The full-size cases are in ``dv/tb/top_full/cases.txt``, marked
 test``, because each simulates two instances for several full blocks: ``latency_full``, ``throughput_15m``,
 ``throughput_50m``, ``ppm_step_full`` and ``ppm_step_full_a``.
 
-``make test`` keeps at least one shortened case of every kind in each
-variant. The shortened cases that repeat a kind on another channel, seed,
-instance or arming point are marked ``suite=long`` too: ``ch15_clean``,
-``ch15_snr``, ``ch50_clean``, ``hdr_crc_50m``, ``reset_rx_a``,
-``thp_change_a``, ``thp_change_c``, ``thp_reset_tx``, ``apart_8``,
-``auto_partner_reset``, ``silence_b_to_a``, ``fallback_channel``,
-``thp_exchange``, ``thp_exchange_mdio`` and ``ppm_step_auto`` of ``top``,
-``reset_rx_a`` of ``top_axis`` and ``dec_stats_50m`` of ``top_mixed``. The
-README lists every top-level case with the target that runs it.
+``make test`` keeps at least one shortened case of every kind, and in
+variant B every kind that the client edge takes part in. The shortened cases
+that repeat a kind on another channel, seed, instance, arming point or variant
+are marked ``suite=long`` too: ``ch15_clean``, ``ch15_snr``, ``ch50_clean``,
+``hdr_crc_50m``, ``reset_rx_a``, ``thp_change_a``, ``thp_change_c``,
+``thp_reset_tx``, ``apart_8``, ``auto_partner_reset``, ``silence_b_to_a``,
+``fallback_channel``, ``thp_exchange``, ``thp_exchange_mdio`` and
+``ppm_step_auto`` of ``top``, ``reset_rx_a``, ``thp_change_b``, ``apart_4``,
+``fallback_snr``, ``prbs_errors`` and ``framer_patterns`` of ``top_axis``, and
+``dec_stats_50m`` of ``top_mixed``. The README lists every top-level case with
+the target that runs it.
 
 The variant B cases in ``dv/tb/top_axis/cases.txt`` take the plusargs of the
 variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of

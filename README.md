@@ -127,12 +127,12 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Each domain reset alone in mid-traffic, with a first-cycle access and the dropped-frame count | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
-| THP change under traffic | `top/thp_change_b`, `top_axis/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx` |
+| THP change under traffic | `top/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx`, `top_axis/thp_change_b` |
 | Clock step under traffic | `top/ppm_step`, `top_axis/ppm_step`, `top/ppm_step_20_mid` | `top/ppm_step_auto`, `top/ppm_step_20_hi`, `top/ppm_sweep`, `top_full/ppm_step_*`, `top_full/ppm_sweep_full` |
-| Startup from reset | `top/apart_4`, `top_axis/apart_4` | `top/apart_8`, `top_full/acq_*` |
-| Fallback under traffic | `top/fallback_snr`, `top_axis/fallback_snr`, `top/abandon_fallback` | `top/fallback_channel`, `top/thp_exchange`, `top/thp_exchange_mdio`, `top_full/fallback_channel_full` |
+| Startup from reset | `top/apart_4` | `top/apart_8`, `top_axis/apart_4`, `top_full/acq_*` |
+| Fallback under traffic | `top/fallback_snr`, `top/abandon_fallback` | `top/fallback_channel`, `top/thp_exchange`, `top/thp_exchange_mdio`, `top_full/fallback_channel_full`, `top_axis/fallback_snr` |
 | Relink after a silent line | | `top/silence_b_to_a` |
-| Test modes | `prbs_errors` and `framer_patterns` of `top` and `top_axis` | |
+| Test modes | `top/prbs_errors`, `top/framer_patterns` | `top_axis/prbs_errors`, `top_axis/framer_patterns` |
 | Client statistics against the scoreboard | every case with traffic | every case with traffic |
 | Corrected bits, failed codewords and link-quality figure against the model's receive chain, 50 m | `top/dec_stats_50m`, `top/dec_fail_50m` | `top_mixed/dec_stats_50m` |
 | ADC-to-client latency | | `top_full/latency_full` |
