@@ -1272,64 +1272,75 @@ design. A profile of ``top/b2b_short`` with ``perf`` puts 65 % of the samples
 in the generated code of the processes, 17 % in the scheduler of the Verilator
 runtime, 8 % in the sampling and control of the assertions and 6 % in the
 commit of unpacked arrays written with non-blocking assignments. The testbench
-classes, the C model and the channel model take about 2 % together. The case
-simulates 796,145 transmit cycles of A, about 24.8 shortened blocks. The
-register load over MDIO, the THP countdown of the load and the link-up take
-the first 12.8 blocks, the traffic 4, and the drain and the read-back of the
-registers, counters and statistics over MDIO at 12.5 MHz the last 8.
+classes, the C model and the channel model take about 2 % together, so the
+cost of a case follows its simulated cycles. ``top/b2b_short`` simulates
+582,381 transmit cycles of A, about 18.1 shortened blocks. The register load
+over MDIO and the THP countdown take the first 5.5 blocks, the link-up 4, the
+traffic 4, and the drain and the read-back of the counters and statistics the
+last 4.5. MDIO runs at 12.5 MHz, the fastest MDC that the specification
+allows.
 
-The table gives the parts of ``make test`` with the top-level cases as listed
-here and the ``acq`` and ``mgmt`` testbenches as they were before their steps
-became class methods, so their models and cases took longer than they do now.
-It was run from an
-empty build folder with ``taskset -c 0,1`` on an 8-core machine that other jobs
-kept busy (load average 10 to 20), so the two cores were shared and every part
-took longer than it would on two cores of its own. The CPU column is the user
-and system time of every process of the part, which depends little on the
-sharing.
+Four measures keep ``make test`` short:
 
-.. list-table:: Parts of ``make test`` on two shared cores
+* The forced-Data cases of ``make test`` load their sets with a one-block
+  countdown (``+countdown=1``) where no load or THP change falls under
+  traffic, and read the sets and the status back while the traffic runs
+  (``+readback_in_traffic``) where no fill samples are taken over MDIO. The
+  traffic, the checks and the pass criteria stay as they were, and
+  ``top/b2b_short`` runs 27 % fewer cycles (796,145 before).
+* ``top``, ``top_axis`` and ``top_mixed``, and the full-size models, are
+  compiled at -O2, which makes their cases run about a quarter faster and
+  their compile take about a quarter longer. The DPI wrappers of the
+  reference model stay at -O1.
+* galois runs its kernels on one thread (``NUMBA_NUM_THREADS``), which takes
+  ``model/galois`` from 139 s to 23 s of CPU time.
+* Cases that repeat a kind of ``make test`` in variant B or with other MDC
+  phases (``mgmt/regs_skewed``) run under ``make test-long``.
+
+The table gives the parts of ``bash .ci/run`` on a clean clone with an empty
+HOME, pinned with ``taskset -c 0,1``. The other six cores of the machine ran
+layouts and other test runs (load average 7 to 9), so the two cores were
+shared, and every CPU figure is higher than on an idle machine (the same
+``mgmt`` cases took up to 50 % more CPU time than in a quieter run). The CPU
+column is the user and system time of every process of the part.
+
+.. list-table:: Parts of ``bash .ci/run`` on two shared cores
    :header-rows: 1
 
    * - Part
      - Wall-clock (s)
      - CPU (s)
-   * - Verilator models ``top`` and ``top_axis``
-     - 279 and 294 each
-     - 290
-   * - Verilator models of the 16 other testbenches
-     - 29 to 216 each
-     - 725
-   * - all 18 models, two at a time
-     - 1,015
-     - 1,016
-   * - test vectors and reference model
-     - 36
-     - 36
-   * - 35 top-level cases, 36 to 57 s of CPU time each
-     -
-     - 1,602
-   * - 263 unit, chain and model cases
-     -
-     - 1,233
-   * - all 298 cases on two jobs
-     - 3,176
-     - 2,834
-   * - ``make test``
-     - 4,228
-     - 3,886
+   * - packages, ``make lint elab``
+     - 32
+     - 45
+   * - 19 Verilator models, test vectors and reference model
+     - 531
+     - 1,022 in the models
+   * - 319 cases of ``make test`` on two jobs
+     - 952
+     - 1,816
+   * - ``make mutants``, 30 rows
+     - 432
+     - 646 with the vectors and the reference model
+   * - ``bash .ci/run``
+     - 1,948
+     - 3,529
 
-The 16 shortened top-level cases of ``make test-long`` took 1,022 s of CPU
-time together in a run with four jobs on the same machine, and
-``top_full/latency_full`` took 68 s.
+The run took 32.5 minutes and passed. Every case of ``make test`` passed
+except the seven listed in ``dv/known_failures.txt``, which failed as listed,
+and ``make mutants`` ended with 25 killed, 3 proved equivalent and 2 waived.
+On the shared cores it misses the aim of half an hour. Its CPU time,
+3,529 s, is 29.4 minutes on two cores of their own, just inside the aim, and
+the run stays under the limit of 60 minutes.
+The lint and elaboration CPU figure was taken in a separate run, and the
+mutants figure is the rest of the total. In this run the first build of each
+testbench in ``make mutants`` found few of its files in the compiler cache
+(114 s for the first ``mgmt`` row against 17 s for the second), so that part
+took about twice as long as in a run where the cache served them.
 
-A later run of the whole of ``bash .ci/run``, on a clean clone with an empty
-HOME, pinned with ``taskset -c 0,1`` while the other six cores of the machine
-ran ``make test-long``, took 2,219 s (37 minutes) of wall-clock time. It
-installed the packages, ran ``make lint elab``, built every model, ran the 326
-cases of ``make test`` on two jobs in 1,530 s (3,034 s of CPU time, every
-case passing but one listed failure) and ran ``make mutants`` (25 killed, 3
-proved equivalent, 2 waived). That tree still held a timing loop with pull-in
-gears and four more ``acq`` cases, which were taken out afterwards, so the
-figure of the tree as it stands is close to it but was not measured again.
-It misses the aim of 30 minutes and stays under the limit of 60.
+Before these measures, and before the decoder and mixed-pair cases were
+added, ``make test`` took 3,439 s of CPU time on two jobs: 803 s for 18 models
+built without the compiler cache and 2,603 s for 322 cases, of which 1,803 s
+in the 45 top-level cases. The 43 top-level cases of ``make test`` in the run
+above, three of them new, took 1,086 s. Its models took longer because of
+-O2, the new ``top_mixed`` model and the shared cores.
