@@ -66,7 +66,7 @@ Cases that fail on the design as it stands are listed in
 `dv/known_failures.txt` and `doc/known_issues.rst` and do not fail the run.
 `make test-long` runs the cases marked `suite=long`, which are the full-size
 runs that measure the targets and the shortened cases that repeat a kind of
-`make test` on another channel or seed. `bash .ci/run` installs galois, NumPy
+`make test` on another channel, seed or variant. `bash .ci/run` installs galois, NumPy
 and ccache and runs `make lint elab`, `make test` and `make mutants`.
 On two cores shared with the other jobs of the machine, `bash .ci/run` took
 32.5 minutes and 3,529 s of CPU time (`doc/verification.rst`, *Run time*).
