@@ -51,13 +51,24 @@ Features not built or not joined up
        startup*).
    * - Variant B at the top level
      - ``tb_top`` built with ``QPH_VARIANT_B`` runs two ``qph_axis_top``
-       instances through the channel model (see :doc:`verification`). No case links a variant A instance
-       with a variant B instance.
+       instances through the channel model (see :doc:`verification`).
+       ``top_mixed/ideal_random`` links a ``qph_gmii_top`` with a
+       ``qph_axis_top`` on the ideal line with random frames and error marks
+       both ways, and ``top_mixed/dec_stats_50m`` (``make test-long``) the
+       same on 50 m at 25.01 dB. The mixed pair runs no case with resets or
+       link events.
    * - Client statistics at the top level
      - Every top-level case with traffic compares the statistics snapshot with
-       the testbench's port records and scoreboards. The link-quality figure is
-       printed but not checked, and the PRBS statistics are checked only in
-       ``top/prbs_errors``.
+       the testbench's port records and scoreboards. The decoder counts and
+       the link-quality figure are compared with the model's receive chain
+       only for B on 50 m, in ``top/dec_stats_50m`` (25.01 dB, no failed
+       codeword), ``top/dec_fail_50m`` (23.8 dB, no traffic) and
+       ``top_mixed/dec_stats_50m`` (B with AXI4-Stream). Elsewhere the
+       figure is printed, not checked, and the counts are only checked to lie
+       between the counter readings around the snapshot. The timing of those
+       comparisons rests on pipeline latencies from the unit documents,
+       because the specification bounds when a codeword is counted only from
+       below. The PRBS statistics are checked only in ``top/prbs_errors``.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
 
@@ -235,12 +246,13 @@ Layout and gate-level coverage
        ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq`` have not been laid out
        for lack of machine time. Every one of them is under the limit of 40,000
        cells and goes whole.
-   * - Top-level case on the netlist
-     - Not run yet. The reset check of ``make gates`` passes, but the
-       Verilator model of the top-level testbench with the flattened netlist
-       of 294,343 cells grew past 9.7 GB within 8 minutes of verilation and
-       was stopped before it was built. Run ``make gates`` when that much
-       memory is free.
+   * - Gate-level coverage
+     - ``make gates`` runs one top-level case (``top/b2b_short``) with
+       instance A taken from the netlist of ``qph_gmii_top`` at
+       ``CW_PER_SB = 1``, and it passes. ``qph_axis_top``, the full size and
+       the other cases are not simulated at gate level. The cells have no
+       delays, so the gate-level runs check function and reset, and timing is
+       left to STA.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

@@ -66,13 +66,14 @@ Cases that fail on the design as it stands are listed in
 `dv/known_failures.txt` and `doc/known_issues.rst` and do not fail the run.
 `make test-long` runs the cases marked `suite=long`, which are the full-size
 runs that measure the targets and the shortened cases that repeat a kind of
-`make test` on another channel or seed. `bash .ci/run` installs galois, NumPy
+`make test` on another channel, seed or variant. `bash .ci/run` installs galois, NumPy
 and ccache and runs `make lint elab`, `make test` and `make mutants`.
-On two cores of a machine whose other cores were busy, `bash .ci/run` took
-37 minutes (`doc/verification.rst`, *Run time*).
+On two cores shared with the other jobs of the machine, `bash .ci/run` took
+32.5 minutes and 3,529 s of CPU time (`doc/verification.rst`, *Run time*).
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
-`make gates` checks the synthesized GMII top from unknown state. The design is
+`make gates` checks the synthesized GMII top from unknown state and runs one
+top-level case with it in place of one end. The design is
 too large for one layout, so it is laid out unit by unit from one
 configuration and one constraint file (see `doc/implementation.rst`). None of
 these runs in CI.
@@ -97,8 +98,8 @@ these runs in CI.
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by the 30 units and submodules listed in `doc/implementation.rst`, each with its figures and commit. Not yet laid out: `qph_eq_fbf`, `qph_eq_lms` and `qph_eq_bank` | `make pnr PNR_TOP=<unit>` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 294,343 cells | `make gates` |
-| One top-level case on the synthesized netlist | passes | not run (the Verilator model needs more than 9.7 GB) | `make gates` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 298,373 cells, commit b2c23e4 | `make gates` |
+| One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells (run 225 s, model built in 10 min, at most 4.4 GB in use at a time), commit b2c23e4 | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
@@ -106,8 +107,9 @@ their best figures.
 ## Top-level cases
 
 `qph_core` takes the number of codewords per data sub-block as a parameter,
-8 in every shipped file list. The cases of `dv/tb/top` (variant A) and
-`dv/tb/top_axis` (variant B) use 1, which gives 32,144-symbol blocks and about
+8 in every shipped file list. The cases of `dv/tb/top` (variant A),
+`dv/tb/top_axis` (variant B) and `dv/tb/top_mixed` (A with GMII, B with
+AXI4-Stream) use 1, which gives 32,144-symbol blocks and about
 0.88 Gb/s of client data, so they run the client clocks at the shortened
 line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 8 and measure the targets.
@@ -115,6 +117,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Kind | `make test` | `make test-long` |
 |---|---|---|
 | Random frames, 3% sent with an error | `top/ideal_random`, `top_axis/ideal_random` | |
+| Variant A linked with variant B, random frames, error marks both ways | `top_mixed/ideal_random` | `top_mixed/dec_stats_50m` |
 | 64-byte frames at 125 MHz client clocks | `top/short_frames`, `top_axis/short_frames` | |
 | Packets of 6 to 72 bytes with backpressure, `tuser` on 20% of the packets | `top_axis/small_packets`, `top_axis/tuser_random` | |
 | Frames with `tx_er` followed back to back by a frame in the same group | `top/er_pairs` | |
@@ -124,13 +127,14 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Each domain reset alone in mid-traffic, with a first-cycle access and the dropped-frame count | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
-| THP change under traffic | `top/thp_change_b`, `top_axis/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx` |
+| THP change under traffic | `top/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx`, `top_axis/thp_change_b` |
 | Clock step under traffic | `top/ppm_step`, `top_axis/ppm_step`, `top/ppm_step_20_mid` | `top/ppm_step_auto`, `top/ppm_step_20_hi`, `top/ppm_sweep`, `top_full/ppm_step_*`, `top_full/ppm_sweep_full` |
-| Startup from reset | `top/apart_4`, `top_axis/apart_4` | `top/apart_8`, `top_full/acq_*` |
-| Fallback under traffic | `top/fallback_snr`, `top_axis/fallback_snr`, `top/abandon_fallback` | `top/fallback_channel`, `top/thp_exchange`, `top/thp_exchange_mdio`, `top_full/fallback_channel_full` |
+| Startup from reset | `top/apart_4` | `top/apart_8`, `top_axis/apart_4`, `top_full/acq_*` |
+| Fallback under traffic | `top/fallback_snr`, `top/abandon_fallback` | `top/fallback_channel`, `top/thp_exchange`, `top/thp_exchange_mdio`, `top_full/fallback_channel_full`, `top_axis/fallback_snr` |
 | Relink after a silent line | | `top/silence_b_to_a` |
-| Test modes | `prbs_errors` and `framer_patterns` of `top` and `top_axis` | |
+| Test modes | `top/prbs_errors`, `top/framer_patterns` | `top_axis/prbs_errors`, `top_axis/framer_patterns` |
 | Client statistics against the scoreboard | every case with traffic | every case with traffic |
+| Corrected bits, failed codewords and link-quality figure against the model's receive chain, 50 m | `top/dec_stats_50m`, `top/dec_fail_50m` | `top_mixed/dec_stats_50m` |
 | ADC-to-client latency | | `top_full/latency_full` |
 
 ## Tools
