@@ -140,15 +140,16 @@ per um of edge, so a core of 1,100 um2 of cells at the default 45 %
 utilization offers about 2,000 positions. ``syn/config.mk`` lays out
 ``qph_link`` (2,565 port bits on 1,122 um2), ``qph_eq_bank`` (2,535 on
 1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead, and
-``qph_mgmt_eq_cfg`` (1,009 on 53 um2) at 6 %. At 45 % the pin placer offered
-468 positions for ``qph_mgmt_eq_cfg``, and at 20 % it would offer about 700.
+``qph_mgmt_eq_cfg`` (1,009 on 53 um2) at 6 %. In the tops these ports are nets
+between units, so the lower utilization says nothing about the area of the
+chip. At 20 % the pin placer found 3,140 positions for the 2,565 port bits of
+``qph_link``, 3,356 for the 2,535 of ``qph_eq_bank`` and 1,764 for the 1,005
+of ``qph_eq_train``. For ``qph_mgmt_eq_cfg`` it offered 468 positions at 45 %,
+and 20 % would give about 700, so it found 1,248 at 6 %.
+
 A ``fakeregfile_128x64`` with its halo is 37.6 um tall, which is more than the
 side of the square core of ``qph_ram_1r1w`` alone at 45 % (35.4 um), so the
-macro placer stops. ``syn/config.mk`` lays that wrapper out at 25 %. In the tops
-these ports are nets between units, so the lower utilization says nothing
-about the area of the chip. At 20 % the pin placer found 3,140 positions
-for the 2,565 port bits of ``qph_link`` and 1,764 for the 1,005 of
-``qph_eq_train``.
+macro placer stops there. ``syn/config.mk`` lays that wrapper out at 25 %.
 
 A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
 changes only a few counters and compares. The wiring between units, and the
@@ -872,6 +873,15 @@ with the load on the machine.
      - 44 min
      - 5.7 GB
      - pass
+   * - ``qph_eq_bank`` (in ``qph_eq``), 20 % utilization
+     - 13,083
+     - 0
+     - 0
+     - 1,727.1 / 2,138.5
+     - 36.1 / 41.2
+     - 36 min
+     - 5.3 GB
+     - pass
    * - ``qph_eq_est`` (in ``qph_eq``)
      - 7,343
      - 0
@@ -976,14 +986,17 @@ synthesis become 147.
    * - ``qph_eq_ffe``
      - 2,242.0 / 2,353.7
      - 56.6 / 95.2
+   * - ``qph_eq_bank``
+     - 2,078.5 / 2,299.2
+     - 69.1 / 85.9
    * - ``qph_eq_est``
      - 2,181.6 / 2,325.9
      - 19.0 / 86.0
 
-No other unit has been laid out: the submodules ``qph_eq_fbf``, ``qph_eq_lms``
-and ``qph_eq_bank`` of ``qph_eq`` and the common units. The largest of them are
-``qph_eq_lms`` (34,634 cells), ``qph_eq_fbf`` (22,653) and ``qph_eq_bank``
-(10,259), all under the 40,000 cells of one layout.
+No other unit has been laid out: the submodules ``qph_eq_fbf`` and
+``qph_eq_lms`` of ``qph_eq`` and the common units. The largest of them are
+``qph_eq_lms`` (34,634 cells) and ``qph_eq_fbf`` (22,653), both under the
+40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

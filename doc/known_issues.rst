@@ -240,12 +240,13 @@ Layout and gate-level coverage
        ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
        ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``, ``qph_mgmt_stats``,
        ``qph_stats_rx``, ``qph_stats_client``, ``qph_ram_1r1w``,
-       ``qph_bch_bm``, ``qph_eq_ffe`` and ``qph_eq_est``, with the macros in
-       place (see :doc:`implementation`). Every submodule of ``qph_bch_dec``
-       and ``qph_mgmt`` is therefore laid out. The submodules ``qph_eq_fbf``,
-       ``qph_eq_lms`` and ``qph_eq_bank`` of ``qph_eq`` have not been laid out
-       for lack of machine time. Every one of them is under the limit of 40,000
-       cells and goes whole.
+       ``qph_bch_bm``, ``qph_eq_ffe``, ``qph_eq_bank`` and ``qph_eq_est``, with
+       the macros in place (see :doc:`implementation`). Every submodule of
+       ``qph_bch_dec`` and ``qph_mgmt`` is therefore laid out. The submodules
+       ``qph_eq_fbf`` and ``qph_eq_lms`` of ``qph_eq`` have not been laid out
+       for lack of machine time. Both are under the limit of 40,000 cells and
+       go whole. Judged by ``qph_eq_ffe`` and ``qph_msd2``, they need about
+       6.5 GB for 50 min and 10 GB for 1.5 h on two cores.
    * - Gate-level coverage
      - ``make gates`` runs one top-level case (``top/b2b_short``) with
        instance A taken from the netlist of ``qph_gmii_top`` at
