@@ -103,9 +103,10 @@ from a report that was not written in full. The path reports are in ``build_syn/
 takes far longer than they allow.
 
 About 30,000 cells route in an hour on two cores, and memory grows with the
-cell count (5 GB for the 17,000 cells of ``qph_thp``). A block past 40,000
-cells is therefore laid out unit by unit from the same configuration and
-constraints, and the tops are never laid out whole:
+cell count (5 GB for the 17,000 cells of ``qph_thp`` and 10.7 GB for the 37,000
+of ``qph_msd2``). A block past 40,000 cells is therefore laid out unit by unit
+from the same configuration and constraints, and the tops are never laid out
+whole:
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -138,11 +139,17 @@ core. The pin placer puts a pin on every second M4 or M5 track, about ten pins
 per um of edge, so a core of 1,100 um2 of cells at the default 45 %
 utilization offers about 2,000 positions. ``syn/config.mk`` lays out
 ``qph_link`` (2,565 port bits on 1,122 um2), ``qph_eq_bank`` (2,535 on
-1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead. In the tops
-these ports are nets between units, so the lower utilization says nothing
-about the area of the chip. At 20 % the pin placer found 3,140 positions
-for the 2,565 port bits of ``qph_link`` and 1,764 for the 1,005 of
-``qph_eq_train``.
+1,282 um2) and ``qph_eq_train`` (1,005 on 351 um2) at 20 % instead, and
+``qph_mgmt_eq_cfg`` (1,009 on 53 um2) at 6 %. In the tops these ports are nets
+between units, so the lower utilization says nothing about the area of the
+chip. At 20 % the pin placer found 3,140 positions for the 2,565 port bits of
+``qph_link``, 3,356 for the 2,535 of ``qph_eq_bank`` and 1,764 for the 1,005
+of ``qph_eq_train``. For ``qph_mgmt_eq_cfg`` it offered 468 positions at 45 %,
+and 20 % would give about 700, so it found 1,248 at 6 %.
+
+A ``fakeregfile_128x64`` with its halo is 37.6 um tall, which is more than the
+side of the square core of ``qph_ram_1r1w`` alone at 45 % (35.4 um), so the
+macro placer stops there. ``syn/config.mk`` lays that wrapper out at 25 %.
 
 A smaller ``CW_PER_SB`` does not bring a top under the limit, because it
 changes only a few counters and compares. The wiring between units, and the
@@ -757,6 +764,133 @@ with the load on the machine.
      - 38 min
      - 4.5 GB
      - pass
+   * - ``qph_acq``
+     - 15,817
+     - 0
+     - 0
+     - 1,215.5 / 1,892.6
+     - 48.6 / 24.6
+     - 36 min
+     - 5.1 GB
+     - pass
+   * - ``qph_msd2``
+     - 37,314
+     - 0
+     - 0
+     - clk_rx 1,734.8 / 2,163.6, clk_client 5,667.4 / 6,068.8
+     - clk_rx 59.8 / 25.5, clk_client 67.4 / 30.6
+     - 1 h 43 min
+     - 10.7 GB
+     - pass
+   * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
+     - 11,680
+     - 0
+     - 0
+     - 1,531.8 / 2,064.0
+     - 34.7 / 38.1
+     - 33 min
+     - 3.8 GB
+     - pass
+   * - ``qph_mgmt_eq_adapt`` (in ``qph_mgmt``)
+     - 13,984
+     - 0
+     - 0
+     - clk 1,549.5 / 2,033.9, clk_rx 1,181.5 / 1,900.6
+     - clk 26.1 / 26.6, clk_rx 51.7 / 30.5
+     - 57 min
+     - 5.0 GB
+     - pass
+   * - ``qph_mgmt_eq_cfg`` (in ``qph_mgmt``), 6 % utilization
+     - 147
+     - 0
+     - 0
+     - 1,614.5 / 1,735.6
+     - 83.5 / 37.0
+     - 3 min
+     - 1.3 GB
+     - pass
+   * - ``qph_mgmt_timing`` (in ``qph_mgmt``)
+     - 2,813
+     - 0
+     - 0
+     - clk 1,992.3 / 2,253.1, clk_rx 2,136.2 / 2,321.0
+     - clk 66.9 / 30.5, clk_rx 59.3 / 25.6
+     - 15 min
+     - 3.7 GB
+     - pass
+   * - ``qph_mgmt_stats`` (in ``qph_mgmt``)
+     - 7,883
+     - 0
+     - 0
+     - clk_tx 1,431.8 / 1,998.5, clk_rx 1,937.6 / 2,224.7, clk_client
+       5,306.0 / 5,894.3
+     - clk_tx 43.9 / 26.8, clk_rx 67.8 / 30.4, clk_client 66.7 / 29.4
+     - 32 min
+     - 3.8 GB
+     - pass
+   * - ``qph_stats_rx`` (in ``qph_mgmt``)
+     - 2,462
+     - 0
+     - 0
+     - 2,123.1 / 2,304.1
+     - 15.2 / 37.1
+     - 14 min
+     - 1.6 GB
+     - pass
+   * - ``qph_stats_client`` (in ``qph_mgmt``)
+     - 3,406
+     - 0
+     - 0
+     - 6,078.5 / 6,250.4
+     - 90.5 / 40.8
+     - 17 min
+     - 1.7 GB
+     - pass
+   * - ``qph_ram_1r1w``, 2 ``fakeregfile_128x64``, 25 % utilization
+     - 358
+     - 0
+     - 0
+     - 2,069.2 / 2,152.9
+     - 80.8 / 65.4
+     - 5 min
+     - 1.7 GB
+     - pass
+   * - ``qph_bch_bm`` (in ``qph_bch_dec``)
+     - 19,045
+     - 0
+     - 0
+     - 1,665.2 / 2,036.6
+     - 37.5 / 46.8
+     - 53 min
+     - 5.9 GB
+     - pass
+   * - ``qph_eq_ffe`` (in ``qph_eq``)
+     - 20,009
+     - 0
+     - 0
+     - 751.2 / 1,690.8
+     - 47.0 / 25.2
+     - 44 min
+     - 5.7 GB
+     - pass
+   * - ``qph_eq_bank`` (in ``qph_eq``), 20 % utilization
+     - 13,083
+     - 0
+     - 0
+     - 1,727.1 / 2,138.5
+     - 36.1 / 41.2
+     - 36 min
+     - 5.3 GB
+     - pass
+   * - ``qph_eq_est`` (in ``qph_eq``)
+     - 7,343
+     - 0
+     - 0
+     - 1,247.5 / 1,937.1
+     - 79.3 / 36.8
+     - 18 min
+     - 2.7 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
@@ -799,13 +933,70 @@ memory is that of the largest process of the flow.
      - 1,967.3 / 2,236.3
      - 67.8 / 93.7
 
-No other unit has been laid out: ``qph_acq``, ``qph_msd2``,
-``qph_bch_bm``, the submodules of ``qph_eq`` other than ``qph_eq_pilot``,
-``qph_eq_train`` and ``qph_eq_coef``, the submodules of ``qph_mgmt`` other
-than ``qph_regfile`` and ``qph_mdio_slave``, the common units and
-``qph_ram_1r1w``. The largest of them are ``qph_msd2`` (36,945 cells),
-``qph_eq_lms`` (34,634), ``qph_eq_fbf`` (22,653), ``qph_eq_ffe`` (20,080) and
-``qph_bch_bm`` (19,468), all under the 40,000 cells of one layout.
+The layouts in the table below were made on the RTL and scripts of commit
+b2c23e4, each with one or two other layouts running beside it, except
+``qph_mgmt_eq_cfg`` and ``qph_ram_1r1w``, which were laid out at commits
+9ca344d and be7ad45. These commits differ from b2c23e4 only in the
+utilization of the two units in ``syn/config.mk`` and in the documents. Their
+run time is the wall time of ``make pnr`` at a load average of about 10 on 8
+cores, and their peak memory is that of the largest step in the flow log. The
+floorplan step of ``qph_mgmt_eq_cfg`` removes the buffers that synthesis puts
+on the straight connections from input to output ports, so its 593 cells after
+synthesis become 147.
+
+.. list-table:: Reset checks of the layouts on the RTL of b2c23e4
+   :header-rows: 1
+
+   * - Unit
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+   * - ``qph_acq``
+     - 2,251.6 / 2,381.3
+     - 49.2 / 92.5
+   * - ``qph_msd2``
+     - 1,882.8 / 2,213.3
+     - 82.6 / 91.9
+   * - ``qph_mgmt_coef``
+     - 1,799.6 / 2,172.7
+     - 37.4 / 85.8
+   * - ``qph_mgmt_eq_adapt``
+     - 1,907.0 / 2,201.9
+     - 23.8 / 74.9
+   * - ``qph_mgmt_eq_cfg``
+     - 2,504.1 / 2,485.5
+     - 89.3 / 116.4
+   * - ``qph_mgmt_timing``
+     - 2,225.6 / 2,328.8
+     - 25.2 / 88.5
+   * - ``qph_mgmt_stats``
+     - 1,972.3 / 2,211.5
+     - 14.6 / 75.6
+   * - ``qph_stats_rx``
+     - 2,150.7 / 2,311.4
+     - 20.2 / 83.0
+   * - ``qph_stats_client``
+     - 5,960.4 / 6,194.0
+     - 265.1 / 332.5
+   * - ``qph_ram_1r1w``
+     - no reset
+     - no reset
+   * - ``qph_bch_bm``
+     - 2,474.5 / 2,487.4
+     - 64.2 / 92.4
+   * - ``qph_eq_ffe``
+     - 2,242.0 / 2,353.7
+     - 56.6 / 95.2
+   * - ``qph_eq_bank``
+     - 2,078.5 / 2,299.2
+     - 69.1 / 85.9
+   * - ``qph_eq_est``
+     - 2,181.6 / 2,325.9
+     - 19.0 / 86.0
+
+No other unit has been laid out: the submodules ``qph_eq_fbf`` and
+``qph_eq_lms`` of ``qph_eq`` and the common units. The largest of them are
+``qph_eq_lms`` (34,634 cells) and ``qph_eq_fbf`` (22,653), both under the
+40,000 cells of one layout.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
