@@ -181,12 +181,12 @@ Missed targets
      - Best figure and reason
    * - CI time on a 2-core machine
      - CI should finish within 30 minutes on a 2-core machine. The best
-       figure is 37 minutes for the whole of ``bash .ci/run`` on two cores of
-       a machine whose other cores were busy (see :doc:`verification`, *Run
-       time*), down from at least 90 before the testbenches stopped inlining
-       their scenario tasks and ``make mutants`` compiled through ccache. The
-       326 cases of ``make test`` take 1,530 s of it on two jobs, the 37
-       top-level cases about half of their CPU time.
+       figure is 31.3 minutes for the whole of ``bash .ci/run`` on two cores
+       kept free of the machine's other jobs (see :doc:`verification`, *Run
+       time*), down from 37 minutes on shared cores and from at least 90
+       before the testbenches stopped inlining their scenario tasks. The 319
+       cases of ``make test`` take 1,020 s of it on two jobs, and the 19
+       Verilator models about 1,000 s of CPU time before any case runs.
    * - Timing loop: static offset, pull-in, lock and a 20 ppm clock step
      - Missed after two attempts. The second was a loop with two pull-in gears
        at reset, lock allowed only in the last gear with a limited error

@@ -1329,14 +1329,23 @@ column is the user and system time of every process of the part.
 The run took 32.5 minutes and passed. Every case of ``make test`` passed
 except the seven listed in ``dv/known_failures.txt``, which failed as listed,
 and ``make mutants`` ended with 25 killed, 3 proved equivalent and 2 waived.
-On the shared cores it misses the aim of half an hour. Its CPU time,
-3,529 s, is 29.4 minutes on two cores of their own, just inside the aim, and
-the run stays under the limit of 60 minutes.
 The lint and elaboration CPU figure was taken in a separate run, and the
-mutants figure is the rest of the total. In this run the first build of each
-testbench in ``make mutants`` found few of its files in the compiler cache
-(114 s for the first ``mgmt`` row against 17 s for the second), so that part
-took about twice as long as in a run where the cache served them.
+mutants figure is the rest of the total.
+
+A second run on the same tree with the decoder, mixed-pair and gate-level
+work merged (commit 8c63a4c) kept every other job of the machine on the other
+six cores (``taskset -c 2-7``), so the two cores were its own, although memory
+and caches were still shared. It took 1,880 s (31.3 minutes) and passed. The
+319 cases of ``make test`` took 1,020 s on two jobs and 2,020 s of CPU time,
+312 passed and the seven listed cases failed as listed, and ``make mutants``
+again ended with 25 killed, 3 proved equivalent and 2 waived. The run misses
+the aim of half an hour by 1.3 minutes and stays under the limit of 60.
+
+The compiler cache serves a mutant build with the objects of ``make test``
+wherever the generated code is the same. A build of the unchanged ``axis``
+testbench in a mutant folder after that run took all 32 of its objects from
+the cache. Why the first ``mgmt`` row of the first run took 114 s against 17 s
+for the second was not found.
 
 Before these measures, and before the decoder and mixed-pair cases were
 added, ``make test`` took 3,439 s of CPU time on two jobs: 803 s for 18 models
