@@ -16,20 +16,25 @@ UNITS := $(shell sed -n 's/^\/\/ unit: //p' $(UNIT_LIST))
 RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
 
 VERILATOR ?= verilator
+MODEL_BUILD_JOBS ?= 2
+# The DPI wrappers of the reference model copy large fixed-size arrays one
+# element at a time. They take a quarter of the compile time of a model at -O1
+# and hardly any of its run time, so they are compiled at -O0, without the
+# precompiled header that GCC rejects under other optimization flags.
+DPI_PARTS := 0 1 2 3
+DPI_VFLAGS := $(foreach part,$(DPI_PARTS), \
+  -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:CXXFLAGS+=-O0 \
+  -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:VK_PCH_I_FAST=)
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/common \
-  --build-jobs 2 --output-groups 0 -LDFLAGS "-lm" \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+  --build-jobs $(MODEL_BUILD_JOBS) --output-groups 0 -LDFLAGS "-lm" \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 $(DPI_VFLAGS)
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
-# The top-level models run most of the cycles of make test, and at -O2 they
-# run about a quarter faster. The DPI wrappers of the reference model copy
-# large fixed-size arrays one element at a time and take GCC 1.9 GB at -O2, so
-# they stay at -O1, without the precompiled header that GCC then rejects.
-DPI_PARTS := 0 1
-TOP_VFLAGS := -MAKEFLAGS OPT_FAST=-O2 \
-  $(foreach part,$(DPI_PARTS),-MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:CXXFLAGS+=-O1 \
-    -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:VK_PCH_I_FAST=)
+# The models of the long top-level cases run about a quarter faster at -O2.
+# top_mixed has one short case and is compiled at -O1 like the unit models.
+O2_TBS := top top_axis top_full top_axis_full
+TOP_VFLAGS := -MAKEFLAGS OPT_FAST=-O2
 
 TB_LISTS := $(wildcard dv/tb/*/files.f)
 CASE_LISTS := $(wildcard dv/tb/*/cases.txt)
@@ -81,7 +86,7 @@ $(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) \
   $$(filter-out $(CASE_LISTS),$$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call tb_dirs,$$*))))
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
-	@$(VERILATOR) $(VFLAGS) $(if $(filter top%,$*),$(TOP_VFLAGS)) -f dv/tb/$*/files.f \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter $(O2_TBS),$*),$(TOP_VFLAGS)) -f dv/tb/$*/files.f \
 	  --top-module $$(sed -n 's|^// top: ||p' dv/tb/$*/files.f | grep . || echo tb_$*) \
 	  '-DQPH_TB_BUILD_DIR="$(BUILD)/$*"' \
 	  -Mdir $(BUILD)/$* -o Vtb > $(BUILD)/$*/build.log 2>&1 \
@@ -123,15 +128,22 @@ $(BUILD)/model/libqph_model.so: $(MODEL_DEPS)
 	@mkdir -p $(@D)
 	@gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_SRCS) -lm
 
-# Top-level models first, because they take longest to build and the unit
-# models fill in around them under make -j
-test: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS)))) \
-  $(VECTORS) model
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(SHORT_TBS)
+# Everything that the cases of one testbench need, for the test runner
+$(addprefix tb-,$(TBS)): tb-%: $(BUILD)/%/Vtb
+$(addprefix tb-,$(VECTOR_TBS)): tb-%: $(BUILD)/%/vectors.done
+tb-model: model
+
+# The runner builds the models on the jobs of the cases, one compile each,
+# top-level models first because they take longest. Cases start as soon as
+# their model is built, so no job idles while the last models compile.
+test:
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --make \
+	  $(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS))
 
 # Full-size target measurements and repeated kinds, marked suite=long in cases.txt
-test-long: $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(LONG_TBS)) $(addsuffix /vectors.done,$(filter $(VECTOR_TBS),$(LONG_TBS))))
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --suite long $(LONG_TBS)
+test-long:
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --make --suite long \
+	  $(filter top%,$(LONG_TBS)) $(filter-out top%,$(LONG_TBS))
 
 # Mutation testing of the units marked for CI in dv/mutants/units.txt
 MUTANT_UNITS ?= $(shell awk '!/^\#/ && $$7 == "yes" {print $$1}' dv/mutants/units.txt)

@@ -2,11 +2,11 @@
 """Run the testbench cases listed in dv/tb/*/cases.txt."""
 
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -88,6 +88,115 @@ def run_case(build, case):
     return name, passed, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
+def make_env():
+    """Environment of a model build: MAKEFLAGS without the job server of the calling make."""
+    env = dict(os.environ)
+    flags = [flag for flag in env.get("MAKEFLAGS", "").split()
+             if not flag.startswith(("-j", "--jobserver"))]
+    env["MAKEFLAGS"] = " ".join(flags)
+    env.pop("MFLAGS", None)
+    return env
+
+
+def build_model(build, tb):
+    """Build the model of one testbench and its inputs with make, one compile at a time.
+
+    Returns whether the build passed, its wall-clock and CPU seconds."""
+    log = build / tb / "make.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    cmd = ["make", "--no-print-directory", f"BUILD={os.path.relpath(build, ROOT)}",
+           "MODEL_BUILD_JOBS=1", f"tb-{tb}"]
+    start = time.time()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                env=make_env())
+        _, status, usage = os.wait4(proc.pid, 0)
+    passed = os.waitstatus_to_exitcode(status) == 0
+    return passed, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+class Scheduler:
+    """Model builds and cases on a fixed number of jobs.
+
+    Builds go first, in the order given, and a case starts once its model is
+    built, so the cases fill the jobs that the last builds leave idle."""
+
+    def __init__(self, build, jobs, cases, builds):
+        self.build, self.jobs = build, jobs
+        self.builds = list(builds)
+        self.built = {tb: True for tb in {c[0].split("/", 1)[0] for c in cases}
+                      if tb not in self.builds}
+        self.pending = list(cases)
+        self.lock = threading.Condition()
+        self.results = []
+        self.build_cpu = 0.0
+
+    def next_task(self):
+        """Next build, else the longest case whose model is ready, else None when all is done."""
+        with self.lock:
+            while True:
+                if self.builds:
+                    return "build", self.builds.pop(0)
+                for index, case in enumerate(self.pending):
+                    if case[0].split("/", 1)[0] in self.built:
+                        return "case", self.pending.pop(index)
+                if not self.pending:
+                    return None
+                self.lock.wait()
+
+    def worker(self):
+        while True:
+            task = self.next_task()
+            if task is None:
+                return
+            kind, item = task
+            if kind == "build":
+                print(f"build: {item}", flush=True)
+                passed, secs, cpu = build_model(self.build, item)
+                log = (self.build / item / "make.log").relative_to(ROOT)
+                word = "built" if passed else "BUILD FAILED"
+                print(f"{word} {item} {secs:6.1f}s cpu {cpu:6.1f}s"
+                      + ("" if passed else f" (log {log})"), flush=True)
+                with self.lock:
+                    self.build_cpu += cpu
+                    self.built[item] = passed
+                    self.lock.notify_all()
+                continue
+            tb = item[0].split("/", 1)[0]
+            if self.built[tb]:
+                result = run_case(self.build, item)
+            else:
+                result = (item[0], False, 0.0, 0.0, self.build / tb / "make.log")
+            with self.lock:
+                self.results.append(result)
+                report(result)
+
+    def run(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(self.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        return self.results
+
+
+KNOWN = {}
+COUNTS = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
+
+
+def report(result):
+    name, passed, secs, cpu, log = result
+    if name in KNOWN:
+        tag = "XPASS" if passed else "XFAIL"
+        COUNTS["xpass" if passed else "xfail"] += 1
+        note = f" (known issue: {KNOWN[name]})"
+    else:
+        tag = "PASS" if passed else "FAIL"
+        COUNTS["pass" if passed else "fail"] += 1
+        note = "" if passed else f" (log {log.relative_to(ROOT)})"
+    print(f"{tag:5} {name} {secs:6.1f}s cpu {cpu:6.1f}s{note}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -95,39 +204,38 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--suite", default="short", choices=["short", "long", "all"],
                         help="cases marked suite=long in cases.txt run only with long or all")
+    parser.add_argument("--make", action="store_true",
+                        help="build each model with make tb-<name> on the same jobs as the cases")
     parser.add_argument("tbs", nargs="+")
     opts = parser.parse_args()
     build = (ROOT / opts.build).resolve()
-    known = load_known()
+    KNOWN.update(load_known())
     cases = [c for tb in opts.tbs for c in load_cases(tb)
              if (not opts.only or opts.only in c[0])
              and opts.suite in ("all", c[3])]
     # Start the longest cases first, so that short ones fill the gaps
     cases.sort(key=lambda c: -c[2])
-    print(f"running {len(cases)} cases on {opts.jobs} jobs", flush=True)
-    results = {"pass": 0, "fail": 0, "xfail": 0, "xpass": 0}
+    builds = [tb for tb in opts.tbs if any(c[0].startswith(tb + "/") for c in cases)] \
+        if opts.make else []
+    print(f"running {len(cases)} cases on {opts.jobs} jobs"
+          + (f" after {len(builds)} model builds" if builds else ""), flush=True)
     start = time.time()
-    cpu_total = 0.0
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for name, passed, secs, cpu, log in pool.map(lambda c: run_case(build, c), cases):
-            cpu_total += cpu
-            if name in known:
-                tag = "XPASS" if passed else "XFAIL"
-                results["xpass" if passed else "xfail"] += 1
-                note = f" (known issue: {known[name]})"
-            else:
-                tag = "PASS" if passed else "FAIL"
-                results["pass" if passed else "fail"] += 1
-                note = "" if passed else f" (log {log.relative_to(ROOT)})"
-            print(f"{tag:5} {name} {secs:6.1f}s cpu {cpu:6.1f}s{note}", flush=True)
-    if results["xfail"] or results["xpass"]:
-        print(f"known issues: {results['xfail']} still failing, "
-              f"{results['xpass']} now passing (see dv/known_failures.txt)")
-    total_pass = results["pass"] + results["xpass"]
-    print(f"{len(cases)} cases in {time.time() - start:.0f} s on {opts.jobs} jobs, "
-          f"{cpu_total:.0f} s of CPU time")
-    print(f"{total_pass} passed, {results['fail']} failed")
-    return 1 if results["fail"] else 0
+    scheduler = Scheduler(build, opts.jobs, cases, builds)
+    results = scheduler.run()
+    cpu_total = sum(result[3] for result in results)
+    if COUNTS["xfail"] or COUNTS["xpass"]:
+        print(f"known issues: {COUNTS['xfail']} still failing, "
+              f"{COUNTS['xpass']} now passing (see dv/known_failures.txt)")
+    total_pass = COUNTS["pass"] + COUNTS["xpass"]
+    models = f" and {len(builds)} models" if builds else ""
+    print(f"{len(cases)} cases{models} in {time.time() - start:.0f} s on {opts.jobs} jobs, "
+          f"{cpu_total:.0f} s of CPU time in the cases"
+          + (f", {scheduler.build_cpu:.0f} s in the builds" if builds else ""))
+    print(f"{total_pass} passed, {COUNTS['fail']} failed")
+    failed_builds = [tb for tb, passed in scheduler.built.items() if not passed]
+    if failed_builds:
+        print(f"models not built: {' '.join(failed_builds)}")
+    return 1 if COUNTS["fail"] or failed_builds else 0
 
 
 if __name__ == "__main__":
