@@ -163,10 +163,13 @@ class Scheduler:
                     self.lock.notify_all()
                 continue
             tb = item[0].split("/", 1)[0]
+            result = (item[0], False, 0.0, 0.0, self.build / tb / "make.log")
             if self.built[tb]:
-                result = run_case(self.build, item)
-            else:
-                result = (item[0], False, 0.0, 0.0, self.build / tb / "make.log")
+                try:
+                    result = run_case(self.build, item)
+                except OSError as exc:
+                    print(f"{item[0]}: {exc}", flush=True)
+                    result = (item[0], False, 0.0, 0.0, self.build / tb / f"{item[0].split('/')[1]}.log")
             with self.lock:
                 self.results.append(result)
                 report(result)
