@@ -152,7 +152,11 @@ class Scheduler:
             kind, item = task
             if kind == "build":
                 print(f"build: {item}", flush=True)
-                passed, secs, cpu = build_model(self.build, item)
+                try:
+                    passed, secs, cpu = build_model(self.build, item)
+                except OSError as exc:
+                    print(f"build: {item}: {exc}", flush=True)
+                    passed, secs, cpu = False, 0.0, 0.0
                 log = (self.build / item / "make.log").relative_to(ROOT)
                 word = "built" if passed else "BUILD FAILED"
                 print(f"{word} {item} {secs:6.1f}s cpu {cpu:6.1f}s"
