@@ -1280,7 +1280,7 @@ traffic 4, and the drain and the read-back of the counters and statistics the
 last 4.5. MDIO runs at 12.5 MHz, the fastest MDC that the specification
 allows.
 
-Four measures keep ``make test`` short:
+Six measures keep ``make test`` short:
 
 * The forced-Data cases of ``make test`` load their sets with a one-block
   countdown (``+countdown=1``) where no load or THP change falls under
@@ -1288,68 +1288,78 @@ Four measures keep ``make test`` short:
   (``+readback_in_traffic``) where no fill samples are taken over MDIO. The
   traffic, the checks and the pass criteria stay as they were, and
   ``top/b2b_short`` runs 27 % fewer cycles (796,145 before).
-* ``top``, ``top_axis`` and ``top_mixed``, and the full-size models, are
-  compiled at -O2, which makes their cases run about a quarter faster and
-  their compile take about a quarter longer. The DPI wrappers of the
-  reference model stay at -O1.
+* ``top`` and ``top_axis``, and the full-size models, are compiled at -O2,
+  which makes their cases run about a quarter faster and their compile take
+  about a quarter longer. ``top_mixed`` has one short case in ``make test``
+  and is compiled at -O1 like the unit models.
+* The DPI wrappers of the reference model (``qph_model_dpi``) are compiled at
+  -O0 in every model. GCC spends 6 s on them in the ``top`` model, against
+  24 s at -O1 out of 155 s for the whole model. They cost little at run time.
+  In ``acq/model_loop_full``, which calls the model every cycle, they take
+  4.7 % of the ``perf`` samples at -O0 and 1.0 % at -O1, and in
+  ``top/b2b_short`` 0.16 % and 0.07 %.
+* ``make test`` leaves the model builds to ``dv/run_tests.py --make``, which
+  runs them on the jobs of the cases, one compiler process each and the
+  top-level models first. A case starts once its model is built, so no job
+  waits while the last models compile. The test vectors and the C model are
+  built with the models of ``bch_dec``, ``mlcc_enc`` and ``model``
+  (``make tb-<name>``).
 * galois runs its kernels on one thread (``NUMBA_NUM_THREADS``), which takes
   ``model/galois`` from 139 s to 23 s of CPU time.
 * Cases that repeat a kind of ``make test`` in variant B or with other MDC
   phases (``mgmt/regs_skewed``) run under ``make test-long``.
 
-The table gives the parts of ``bash .ci/run`` on a clean clone with an empty
-HOME, pinned with ``taskset -c 0,1``. The other six cores of the machine ran
-layouts and other test runs (load average 7 to 9), so the two cores were
-shared, and every CPU figure is higher than on an idle machine (the same
-``mgmt`` cases took up to 50 % more CPU time than in a quieter run). The CPU
-column is the user and system time of every process of the part.
+The table gives the parts of ``bash .ci/run`` as it prints them, on a clean
+clone of commit f9912bf with an empty HOME. The run was started as
+``taskset -c 6,7 bash .ci/run`` inside the clone while every other job of
+the machine was kept on its other six cores, so the two cores were its own,
+but memory and caches were shared with layouts and test runs. The CPU column
+is the user and system time of every process of the part.
 
-.. list-table:: Parts of ``bash .ci/run`` on two shared cores
+.. list-table:: Parts of ``bash .ci/run`` on two cores of a shared machine
    :header-rows: 1
 
    * - Part
      - Wall-clock (s)
      - CPU (s)
-   * - packages, ``make lint elab``
-     - 32
-     - 45
-   * - 19 Verilator models, test vectors and reference model
-     - 531
-     - 1,022 in the models
-   * - 319 cases of ``make test`` on two jobs
-     - 952
-     - 1,816
+   * - packages
+     - 2
+     - 1
+   * - ``make lint elab``
+     - 29
+     - 46
+   * - ``make test``, 19 models and 319 cases on two jobs
+     - 1,329
+     - 2,633 (865 in the builds, 1,766 in the cases)
    * - ``make mutants``, 30 rows
-     - 432
-     - 646 with the vectors and the reference model
+     - 155
+     - 294
    * - ``bash .ci/run``
-     - 1,948
-     - 3,529
+     - 1,515
+     - 2,974
 
-The run took 32.5 minutes and passed. Every case of ``make test`` passed
+The run took 25.2 minutes and passed. Every case of ``make test`` passed
 except the seven listed in ``dv/known_failures.txt``, which failed as listed,
 and ``make mutants`` ended with 25 killed, 3 proved equivalent and 2 waived.
-The lint and elaboration CPU figure was taken in a separate run, and the
-mutants figure is the rest of the total.
+The processes of the run held about 1.2 GB at most.
 
-A second run on the same tree with the decoder, mixed-pair and gate-level
-work merged (commit 8c63a4c) kept every other job of the machine on the other
-six cores (``taskset -c 2-7``), so the two cores were its own, although memory
-and caches were still shared. It took 1,880 s (31.3 minutes) and passed. The
-319 cases of ``make test`` took 1,020 s on two jobs and 2,020 s of CPU time,
-312 passed and the seven listed cases failed as listed, and ``make mutants``
-again ended with 25 killed, 3 proved equivalent and 2 waived. The run misses
-the aim of half an hour by 1.3 minutes and stays under the limit of 60.
+The same command on a clean clone of commit c26ca0e, before the last three
+measures, took 1,767 s (29.4 minutes) and 3,471 s of CPU time and passed with
+the same results. Its models, vectors and C model took 523 s before the first
+case started, the 319 cases 1,032 s and 2,041 s of CPU time, and
+``make mutants`` 179 s. Note that the two runs are not a clean comparison.
+The cases of the second run took 13 % less CPU time although their models
+changed only in ``top_mixed`` and in the DPI wrappers, so a good part of the
+difference comes from the load on the other cores. An earlier run of commit
+8c63a4c under the same conditions took 31.3 minutes.
 
-The compiler cache serves a mutant build with the objects of ``make test``
-wherever the generated code is the same. A build of the unchanged ``axis``
-testbench in a mutant folder after that run took all 32 of its objects from
-the cache. Why the first ``mgmt`` row of the first run took 114 s against 17 s
-for the second was not found.
-
-Before these measures, and before the decoder and mixed-pair cases were
-added, ``make test`` took 3,439 s of CPU time on two jobs: 803 s for 18 models
-built without the compiler cache and 2,603 s for 322 cases, of which 1,803 s
-in the 45 top-level cases. The 43 top-level cases of ``make test`` in the run
-above, three of them new, took 1,086 s. Its models took longer because of
--O2, the new ``top_mixed`` model and the shared cores.
+A mutant is built in a folder of its own under the paths of ``make test``,
+so ccache serves every file whose generated code has not changed. Most rows
+build in under 12 s, and the first row of a testbench is no slower than the
+next (the ``mgmt`` rows build in 8 to 10 s, while the ``mgmt`` model of
+``make test`` takes 96 to 114 s). A row takes longer when its line changes a
+class header that Verilator generates. The precompiled header includes every
+class header, so every file compiled against it misses the cache. ``M11``
+(``valid_d`` of ``qph_acq`` held at 0) and ``M35`` both change two headers of
+the ``acq`` bench. 30 of the 50 compiles of ``M11`` miss, and the two rows
+build in 32 to 43 s.
