@@ -18,9 +18,10 @@ RTL_SRCS := $(shell find rtl -name '*.sv' -o -name '*.svh')
 VERILATOR ?= verilator
 MODEL_BUILD_JOBS ?= 2
 # The DPI wrappers of the reference model copy large fixed-size arrays one
-# element at a time. They take a quarter of the compile time of a model at -O1
-# and hardly any of its run time, so they are compiled at -O0, without the
-# precompiled header that GCC rejects under other optimization flags.
+# element at a time. At -O1 they take a sixth of the compile time of the top
+# model and under 5 % of the run time of a case that calls the model every
+# cycle, so they are compiled at -O0, without the precompiled header that GCC
+# rejects under other optimization flags.
 DPI_PARTS := 0 1 2 3
 DPI_VFLAGS := $(foreach part,$(DPI_PARTS), \
   -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:CXXFLAGS+=-O0 \
