@@ -987,8 +987,8 @@ and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
      - 7:0
      - ``QUALITY``
      - ro
-     - 0x00
-     - Own link-quality figure of the last receive block (0 worst; 255 best)
+     - 0xFF
+     - Own link-quality figure of the last receive block (0 worst; 255 best and after a reset)
    * -
      -
      - 10:8
@@ -1220,8 +1220,8 @@ otherwise.
      - 15:12
      - ``LAG``
      - ro
-     - 0x0
-     - Lag in use
+     - 0x2
+     - Lag in use (MAIN_LAG until a channel estimate replaces it)
    * - 0x0411
      - ``EQ_ERR_POWER``
      - 15:0
