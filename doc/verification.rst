@@ -534,6 +534,93 @@ one nanosecond after tx edge 40. The read after it returns ``CONTROL`` with
      - ``partner_reset``
      - GMII frame start and MDIO read
 
+Register reset values
+~~~~~~~~~~~~~~~~~~~~~
+
+``reg_resets`` reads every address of the register map at both ends after
+each kind of reset. No channel is connected, so every ADC word is 0, neither
+end leaves S1-only and no client frame is sent. The expected values come from
+``sw/qph_regs.csv``, which the testbench reads when the case starts, with the
+shortened reset values of the model's block size. A table that cannot be
+opened or parsed fails the case, and ``+regs_csv`` names another table.
+
+A sweep reads ``IND_ADDR`` and both windows first, which must show the
+extended register at ``IND_ADDR``, then the other Clause 22 registers and the
+extended map in ``IND_DATA_INC`` bursts. Each end runs these steps:
+
+#. The power-on reset of all four inputs and a sweep.
+#. A write to every listed address, every unlisted Clause 22 address, the gaps
+   of up to four unlisted addresses in the extended map, the address after
+   each run of listed ones and the addresses 0x00FF, 0x0600, 0x1000, 0x7FFF,
+   0x8000, 0xFFFE and 0xFFFF. Each rw field gets a value that
+   differs from its reset value and from address to address, read-only
+   fields, bits without a field and unlisted addresses get ones, and cmd and
+   sc fields get 0. ``MODE.FORCE_DATA`` and ``MODE.LOOP_HOLD`` stay 0 and
+   ``MODE.COUNTDOWN_LEN`` is 15. ``LINK_CTRL.AUTO_START`` is then 0.
+#. The domain resets named for the end, each held for 300 tx cycles and
+   released 1 ns ahead of the first MDC rising edge of the sweep that follows.
+   The first of these sweeps also reads the unlisted addresses that were
+   written, which must read 0, so it checks that the writes to read-only fields
+   and unlisted addresses were ignored. Its read at 0xFFFF must wrap
+   ``IND_ADDR`` to 0. Before the first reset of the tx datapath (tx or software) the end
+   commits a THP set. ``THP_COMMIT`` must then read ``PENDING`` 1 and
+   ``LAST_SET`` equal to ``THP_SET``, and ``TX_STATUS.SWITCH_PENDING`` 1. The
+   reset drops the switch, so ``PENDING`` and ``TX_STATUS`` read 0 after it.
+   The read of ``CONTROL`` in the frame after the software reset write must
+   show ``SW_RESET`` at 0.
+#. The management reset, after which every register must read its reset value
+   again. Its sweep starts in the first tx cycle after the release.
+
+A read must return the last written value in rw fields and the table's reset
+value elsewhere, with the exceptions below.
+
+.. list-table:: Fields not taken from the table
+   :header-rows: 1
+
+   * - Field
+     - Expected value
+     - Reason
+   * - ``PHY_ID1``, ``PHY_ID2``
+     - 0x5150A001 at A, 0x5150B002 at B
+     - the ``PHY_ID`` parameter that the testbench gives each top
+   * - ``EQ_ADAPT_STATUS.LAG``
+     - ``MAIN_LAG``
+     - the lag in use while no channel estimate has been published
+   * - ``THP_COMMIT.PENDING``, ``LAST_SET``
+     - as set by the THP commit of step 3
+     - the commit of the case
+   * - ``TX_BLOCK_COUNT``
+     - the whole blocks since the tx datapath last left reset, within one
+     - the framer counts blocks from its reset
+   * - ``TX_FILL``
+     - not checked
+     - the transmitter samples the client FIFO fill every data sub-block, and
+       the FIFO takes the idle bytes of the client port too
+   * - ``TX_IDLE_INSERT_LO`` to ``TX_IDLE_DELETE_HI``
+     - not checked
+     - the transmitter inserts and deletes idle bytes among the idle bytes of
+       the client port as the client and line clocks drift
+
+A sweep takes about 1.3 ms at the 12.5 MHz MDC, so each end runs two of the
+four domain resets, and the variants swap them. Every reset kind is thus run
+at each end in one of the two variants.
+
+.. list-table:: Domain resets of ``reg_resets``
+   :header-rows: 1
+
+   * - Case
+     - A
+     - B
+   * - ``top/reg_resets``
+     - tx, client
+     - rx, software
+   * - ``top_axis/reg_resets``
+     - rx, software
+     - tx, client
+
+Each mismatch names the end, the reset, the register and every field that
+differs, and the case ends with the list of all of them.
+
 THP change under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -763,6 +850,10 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
    * - ``+decoder_check``, ``+dec_windows=N``, ``+dec_failures``
      - compare the decoder counts and the link-quality figure of B with the
        model over N windows of one block, and allow failed codewords
+   * - ``+regs_case``, ``+regs_a=KINDS``, ``+regs_b=KINDS``, ``+regs_csv=FILE``
+     - run the register reset case instead of a link, with the domain resets of
+       each end (``tx``, ``rx``, ``client``, ``sw``, comma-separated) and the
+       table to read
    * - ``+ffe_shift=K``, ``+acq_threshold=N``
      - move the FFE along its delay line by K taps, write ``ACQ_THRESHOLD``
        (for isolating receive faults)
@@ -817,6 +908,12 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 1
      - 15 m, no noise
      - software reset of B under traffic
+   * - ``reg_resets``
+     - 1
+     - none
+     - every register of both ends after power-on, writes, two domain resets
+       of each end and a management reset, against ``sw/qph_regs.csv`` (see
+       Register reset values)
    * - ``link_down_relink``, ``link_down_mute``
      - 1
      - 15 m, no noise
@@ -950,6 +1047,9 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
        ``reset_mgmt``, ``reset_sw``, ``partner_reset``
      - the resets of the variant A cases in the middle of a packet, with a beat
        offered in the first cycle after the reset ends
+   * - ``reg_resets``
+     - no traffic, the register reset case with the domain resets of the two
+       ends swapped
    * - ``straddle``, ``thp_change_b``, ``ppm_step``, ``apart_4``,
        ``fallback_snr``, ``prbs_errors``, ``framer_patterns``
      - the variant A cases of the same name with the stream models

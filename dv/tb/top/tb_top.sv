@@ -600,6 +600,7 @@ module tb_top;
   endfunction
 
   `include "tb_top_startup.svh"
+  `include "tb_top_regs.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
   // functions of their own instead of inlining them into one process
@@ -1371,6 +1372,7 @@ module tb_top;
     `include "tb_top_startup_steps.svh"
     `include "tb_top_client_steps.svh"
     `include "tb_top_decoder_steps.svh"
+    `include "tb_top_regs_steps.svh"
 
     // Case
     static task automatic run();
@@ -1447,6 +1449,11 @@ module tb_top;
                cw_per_sb, block_cycles, traffic, traffic_blocks, reset_kind);
       $display("[tb] clocks: tx A %0.1f ppm, tx B %0.1f ppm, client A %0.1f ppm, client B %0.1f ppm of %0.3f MHz",
                tx_ppm[0], tx_ppm[1], client_ppm[0], client_ppm[1], 125.0 * client_rate);
+
+      if (regs_case) begin
+        run_regs_case();
+        return;
+      end
 
       // Models, checkers and scoreboards
       design_sets();

@@ -125,6 +125,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | 15 m and 50 m channels, counters read as zero | `top/ch50_snr` | `top/ch15_clean`, `top/ch15_snr`, `top/ch50_clean`, `top/hdr_crc_50m` |
 | Frames straddling pilots, headers and block boundaries | `top/straddle`, `top_axis/straddle` | |
 | Each domain reset alone in mid-traffic, with a first-cycle access and the dropped-frame count | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
+| Every register after power-on, writes, each domain reset, the software reset and a management reset, against `sw/qph_regs.csv` | `top/reg_resets`, `top_axis/reg_resets` | |
 | Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
 | THP change under traffic | `top/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx`, `top_axis/thp_change_b` |
