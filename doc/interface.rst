@@ -185,7 +185,8 @@ read 0. Every register is 16 bits wide. The access types are:
    * - ll
      - Read only and latching low (see ``STATUS.LINK``).
    * - win
-     - Window onto the extended register at ``IND_ADDR``.
+     - Window onto the extended register at ``IND_ADDR``. A read returns that
+       register, so a window reads ``MODE`` (0x0400) after a reset.
 
 The map is kept in ``sw/qph_regs.csv``. ``sw/gen_regs.py`` writes the C header
 ``sw/qph_regs.h`` (addresses, reset values, and a mask and shift for every
