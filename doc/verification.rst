@@ -552,24 +552,33 @@ extended map in ``IND_DATA_INC`` bursts. Each end runs these steps:
 #. A write to every listed address, every unlisted Clause 22 address, the gaps
    of up to four unlisted addresses in the extended map, the address after
    each run of listed ones and the addresses 0x00FF, 0x0600, 0x1000, 0x7FFF,
-   0x8000, 0xFFFE and 0xFFFF. Each rw field gets a value that
-   differs from its reset value and from address to address, read-only
-   fields, bits without a field and unlisted addresses get ones, and cmd and
-   sc fields get 0. ``MODE.FORCE_DATA`` and ``MODE.LOOP_HOLD`` stay 0 and
+   0x8000, 0xFFFE and 0xFFFF. Each rw field gets a value that differs from
+   its reset value and from address to address, read-only fields, bits
+   without a field and unlisted addresses get ones, and cmd and sc fields get
+   0. ``MODE.FORCE_DATA`` and ``MODE.LOOP_HOLD`` stay 0 and
    ``MODE.COUNTDOWN_LEN`` is 15. ``LINK_CTRL.AUTO_START`` is then 0.
 #. The domain resets named for the end, each held for 300 tx cycles and
    released 1 ns ahead of the first MDC rising edge of the sweep that follows.
    The first of these sweeps also reads the unlisted addresses that were
-   written, which must read 0, so it checks that the writes to read-only fields
-   and unlisted addresses were ignored. Its read at 0xFFFF must wrap
-   ``IND_ADDR`` to 0. Before the first reset of the tx datapath (tx or software) the end
-   commits a THP set. ``THP_COMMIT`` must then read ``PENDING`` 1 and
-   ``LAST_SET`` equal to ``THP_SET``, and ``TX_STATUS.SWITCH_PENDING`` 1. The
-   reset drops the switch, so ``PENDING`` and ``TX_STATUS`` read 0 after it.
-   The read of ``CONTROL`` in the frame after the software reset write must
-   show ``SW_RESET`` at 0.
+   written, which must read 0, so it checks that the writes to read-only
+   fields and unlisted addresses were ignored. Its read at 0xFFFF must wrap
+   ``IND_ADDR`` to 0. Before the first reset of the tx datapath (tx or
+   software) the end commits a THP set. ``THP_COMMIT`` must then read
+   ``PENDING`` 1 and ``LAST_SET`` equal to ``THP_SET``, and
+   ``TX_STATUS.SWITCH_PENDING`` 1. The reset drops the switch, so ``PENDING``
+   and ``TX_STATUS`` read 0 after it. Before the first reset of the rx
+   datapath (rx or software) the end commits the FFE and feedback shadows
+   with ``APPLY``, which the equalizer runs at once because it has no block
+   timing. ``FFE_COMMIT`` and ``EQ_STATUS`` must then read commit 1 live, and
+   ``EQ_LIVE_FFE_TAP`` and ``EQ_LIVE_FB_TAP`` the shadows. The reset must bring
+   the same set back. The read of ``CONTROL`` in the frame after the software
+   reset write must show ``SW_RESET`` at 0.
+#. A statistics snapshot. ``STATS_CONTROL.SEQ`` must read 1, and the bank
+   must hold 255 in ``STAT_LINK_QUALITY``, the link-quality figure after a
+   reset, and 0 in every count.
 #. The management reset, after which every register must read its reset value
-   again. Its sweep starts in the first tx cycle after the release.
+   again, the statistics bank and ``SEQ`` included. Its sweep starts in the
+   first tx cycle after the release.
 
 A read must return the last written value in rw fields and the table's reset
 value elsewhere, with the exceptions below.
@@ -589,6 +598,16 @@ value elsewhere, with the exceptions below.
    * - ``THP_COMMIT.PENDING``, ``LAST_SET``
      - as set by the THP commit of step 3
      - the commit of the case
+   * - ``FFE_COMMIT``, ``EQ_STATUS``, ``EQ_LIVE_FFE_TAP``, ``EQ_LIVE_FB_TAP``
+     - commit 1 live with the shadows from the FFE commit of step 3.
+       ``EQ_STATUS.ACTIVE_SEQ`` and the live taps keep it after the
+       management reset, and ``LIVE`` of both registers is not checked then
+     - the commit of the case, and the equalizer keeps the sets it runs
+       through a management reset. The register map does not say whether
+       ``LIVE`` counts such a set as the last commit
+   * - ``STATS_CONTROL.SEQ``, ``STAT_LINK_QUALITY``
+     - 1 and 255 from the snapshot of step 4 to the management reset
+     - the snapshot of the case
    * - ``TX_BLOCK_COUNT``
      - the whole blocks since the tx datapath last left reset, within one
      - the framer counts blocks from its reset

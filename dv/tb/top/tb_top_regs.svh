@@ -243,6 +243,7 @@
   endclass
 
   tb_reg_model regs[2];
+  bit regs_ffe_live[2];
   realtime regs_tx_start[2];
   int regs_reads[2];
   int regs_mismatches[2];

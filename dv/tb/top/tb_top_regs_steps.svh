@@ -1,5 +1,7 @@
 // Register reset steps, included in the steps class of tb_top
 
+    static string regs_live_names[2] = '{"FFE_COMMIT", "EQ_STATUS"};
+
     // Unlisted addresses far from the map, read and written on top of the gaps inside it
     static int regs_probes[7] = '{'h00FF, 'h0600, 'h1000, 'h7FFF, 'h8000, 'hFFFE, 'hFFFF};
 
@@ -190,6 +192,60 @@
       $display("[regs] %0t: %s: THP set %0d committed and pending", $realtime, inst_name(inst), set);
     endtask
 
+    // The equalizer runs the FFE and feedback sets of the commit, shown in the live tap registers
+    static function automatic void regs_ffe_running(int inst, logic [15:0] ffe[16], logic [15:0] feedback[16]);
+      int ffe_live = regs_key("EQ_LIVE_FFE_TAP0");
+      int fb_live = regs_key("EQ_LIVE_FB_TAP0");
+      int status = regs_key("EQ_STATUS");
+      for (int i = 0; i < 16; i++) begin
+        regs[inst].status[ffe_live + i] = ffe[i];
+        regs[inst].status[fb_live + i] = feedback[i];
+      end
+      regs_set_status(inst, status, "ACTIVE_SEQ", 1);
+    endfunction
+
+    // Commit the FFE and feedback shadows with APPLY, which the equalizer runs
+    // at once because it has no block timing
+    static task automatic regs_ffe_commit(int inst);
+      int commit = regs_key("FFE_COMMIT");
+      int status = regs_key("EQ_STATUS");
+      int ffe_live = regs_key("EQ_LIVE_FFE_TAP0");
+      logic [15:0] ffe[16];
+      logic [15:0] feedback[16];
+      for (int i = 0; i < 16; i++) begin
+        ffe[i] = regs[inst].written[regs_key("FFE_TAP0") + i];
+        feedback[i] = regs[inst].written[regs_key("FB_TAP0") + i];
+      end
+      regs_write(inst, 16, 16'(commit - REGS_EXT));
+      regs_write(inst, 17, 16'h0002);
+      regs_set_status(inst, commit, "SEQ", 1);
+      regs_set_status(inst, commit, "LIVE", 1);
+      regs_set_status(inst, status, "LIVE", 1);
+      regs_ffe_running(inst, ffe, feedback);
+      regs_ffe_live[inst] = 1'b1;
+      regs_read(inst, 17, "the FFE commit");
+      regs_write(inst, 16, 16'(status - REGS_EXT));
+      regs_read(inst, 17, "the FFE commit");
+      regs_write(inst, 16, 16'(ffe_live - REGS_EXT));
+      for (int i = 0; i < 32; i++) regs_read(inst, 18, "the FFE commit");
+      $display("[regs] %0t: %s: FFE and feedback sets committed and live", $realtime, inst_name(inst));
+    endtask
+
+    // Take a statistics snapshot, whose bank must hold the link-quality figure of 255 and no count
+    static task automatic regs_snapshot(int inst);
+      int control = regs_key("STATS_CONTROL");
+      int first = regs_key("STAT_TX_FRAMES_LO");
+      int last = regs_key("STAT_LINK_QUALITY");
+      regs_write(inst, 16, 16'(control - REGS_EXT));
+      regs_write(inst, 17, 16'h0001);
+      regs_set_status(inst, control, "SEQ", 1);
+      regs_set_status(inst, last, "VALUE", 255);
+      regs_read(inst, 17, "the statistics snapshot");
+      regs_write(inst, 16, 16'(first - REGS_EXT));
+      for (int key = first; key <= last; key++) regs_read(inst, 18, "the statistics snapshot");
+      $display("[regs] %0t: %s: statistics snapshot read", $realtime, inst_name(inst));
+    endtask
+
     // Assert one reset and read the map from the first tx cycle after it ends
     static task automatic regs_reset(int inst, string kind, string point, bit reserved);
       set_reset(inst, kind, 1'b0);
@@ -197,8 +253,25 @@
       #(reset_cycles * TX_PERIOD_PS);
       if (kind == "tx") regs_set_status(inst, regs_key("THP_COMMIT"), "PENDING", 0);
       if (kind == "mgmt") begin
+        logic [15:0] ffe[16];
+        logic [15:0] feedback[16];
+        for (int i = 0; i < 16; i++) begin
+          ffe[i] = regs[inst].status[regs_key("EQ_LIVE_FFE_TAP0") + i];
+          feedback[i] = regs[inst].status[regs_key("EQ_LIVE_FB_TAP0") + i];
+        end
         regs[inst].reset_all();
         regs_masks(inst);
+
+        // The equalizer keeps the sets it runs, though no commit names them any more
+        if (regs_ffe_live[inst]) begin
+          regs_ffe_running(inst, ffe, feedback);
+          foreach (regs_live_names[i]) begin
+            int key = regs_key(regs_live_names[i]);
+            regs[inst].ignored[key] = regs[inst].field_bits(key, "LIVE");
+            regs[inst].ignore_reason[key] = {"the specification does not say whether a set that the equalizer keeps ",
+                                             "through a management reset is the last commit"};
+          end
+        end
       end
 
       // The first MDC rising edge of the sweep comes 1 ns after the release
@@ -229,6 +302,7 @@
       string text = regs_kinds[inst];
       int start = 0;
       bit committed = 1'b0;
+      bit ffe_committed = 1'b0;
       for (int i = 0; i <= text.len(); i++) begin
         if (i == text.len() || text.getc(i) == ",") begin
           if (i > start) kinds.push_back(text.substr(start, i - 1));
@@ -245,12 +319,19 @@
           regs_thp_commit(inst);
           committed = 1'b1;
         end
+
+        // Run a committed FFE set into the first reset of the rx datapath, which must bring it back
+        if (!ffe_committed && (kinds[k] == "rx" || kinds[k] == "sw")) begin
+          regs_ffe_commit(inst);
+          ffe_committed = 1'b1;
+        end
         case (kinds[k])
           "tx", "rx", "client": regs_reset(inst, kinds[k], point, k == 0);
           "sw": regs_sw_reset(inst, point, k == 0);
           default: fail($sformatf("unknown reset kind '%s' for %s", kinds[k], inst_name(inst)));
         endcase
       end
+      regs_snapshot(inst);
       regs_reset(inst, "mgmt", "management reset", 1'b0);
     endtask
 
