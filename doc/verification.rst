@@ -640,6 +640,17 @@ at each end in one of the two variants.
 Each mismatch names the end, the reset, the register and every field that
 differs, and the case ends with the list of all of them.
 
+Both cases were run under ``dv/run_tests.py`` with one job on a shared 8-core
+machine (``make test``, ``top/reg_resets`` and ``top_axis/reg_resets``) and
+passed with no mismatch. Each simulates 2,445,205 tx cycles of A (7.5 ms),
+nearly all of them in MDIO frames, and took 73 s (``top``) and 76 s
+(``top_axis``) of CPU time. Both ends read
+``LINK_MONITOR.QUALITY`` as 255 and ``EQ_ADAPT_STATUS.LAG`` as ``MAIN_LAG``
+after every reset, as the specification gives them, and the table gives both.
+With the reset value of one field changed in a copy of the table
+(``+regs_csv``), the case fails at the power-on and management resets of both
+ends.
+
 THP change under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
