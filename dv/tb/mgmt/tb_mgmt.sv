@@ -176,7 +176,8 @@ module tb_mgmt;
   qph_msd2_pkg::fill_t ebuf_fill = '0;
   logic [15:0] relink_count = '0;
   logic [15:0] fallback_count = '0;
-  logic [7:0] link_quality = '0;
+  logic [7:0] link_quality = 8'd255;
+  qph_eq_pkg::eq_adapt_status_t eq_adapt_status;
   relink_cause_e relink_cause = RELINK_NONE;
   logic link_fallback = 1'b0;
   logic link_updated = 1'b0;
@@ -190,6 +191,13 @@ module tb_mgmt;
   tx_req_t req;
   logic [TX_DATA_LEAD-1:0] req_delay_q;
   dac_word_t dac;
+
+  // Show the receive status as the datapath does after reset, with the
+  // link-quality figure at 255 and the lag in use at the reset MAIN_LAG of 2
+  always_comb begin
+    eq_adapt_status = '0;
+    eq_adapt_status.lag = 2;
+  end
 
   `include "tb_mgmt_stats_env.svh"
 
@@ -236,7 +244,7 @@ module tb_mgmt;
       .eq_cfg_valid_o          (eq_cfg_valid),
       .eq_cfg_o                (eq_cfg),
       .eq_adapt_cfg_o          (),
-      .eq_adapt_status_i       ('0),
+      .eq_adapt_status_i       (eq_adapt_status),
       .timing_cfg_o            (timing_cfg),
       .timing_status_i         (timing_status),
       .eq_armed_i              (eqm_armed),
