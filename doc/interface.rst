@@ -185,7 +185,8 @@ read 0. Every register is 16 bits wide. The access types are:
    * - ll
      - Read only and latching low (see ``STATUS.LINK``).
    * - win
-     - Window onto the extended register at ``IND_ADDR``.
+     - Window onto the extended register at ``IND_ADDR``. A read returns that
+       register, so a window reads ``MODE`` (0x0400) after a reset.
 
 The map is kept in ``sw/qph_regs.csv``. ``sw/gen_regs.py`` writes the C header
 ``sw/qph_regs.h`` (addresses, reset values, and a mask and shift for every
@@ -987,8 +988,8 @@ and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
      - 7:0
      - ``QUALITY``
      - ro
-     - 0x00
-     - Own link-quality figure of the last receive block (0 worst; 255 best)
+     - 0xFF
+     - Own link-quality figure of the last receive block (0 worst; 255 best and after a reset)
    * -
      -
      - 10:8
@@ -1220,8 +1221,8 @@ otherwise.
      - 15:12
      - ``LAG``
      - ro
-     - 0x0
-     - Lag in use
+     - 0x2
+     - Lag in use (MAIN_LAG until a channel estimate replaces it)
    * - 0x0411
      - ``EQ_ERR_POWER``
      - 15:0
