@@ -141,7 +141,7 @@ of the model, or the case fails.
 
 A file list whose module is not ``tb_<folder>`` names it in a first line such
 as ``// top: tb_top``, which the Makefile reads. The lists of ``top_axis``,
-``top_full`` and ``top_axis_full`` have one.
+``top_mixed``, ``top_full`` and ``top_axis_full`` have one.
 
 In ideal sampling each receiver runs on the transmit clock of its partner
 (``clk_rx_i`` of B is ``clk_tx_i`` of A and the other way round), and the
@@ -168,7 +168,8 @@ their own offsets in ppm.
        the final verdict
    * - ``tb_top_pair``
      - ``dv/tb/top/tb_top_pair.sv``
-     - A and B at one block size
+     - A and B at one block size, with the ports and instances of the variant
+       or of the mixed pair
    * - ``tb_top_line``
      - ``dv/tb/top/tb_top_pkg.sv``
      - transmit line checker, one per instance
@@ -191,9 +192,6 @@ their own offsets in ppm.
      - ``dv/tb/top/tb_top_decoder.svh``, ``dv/tb/top/tb_top_decoder_steps.svh``
      - the model's receive chain on the ADC words of B, timed snapshots and
        their comparison
-   * - ``tb_top_pair`` of the mixed pair
-     - ``dv/tb/top/tb_top_pair_mixed.sv``
-     - ``qph_gmii_top`` as A and ``qph_axis_top`` as B
 
 Every task of a case is a static method of the class ``steps``, which is
 declared inside ``tb_top`` and reaches its signals, instances and variables
@@ -252,8 +250,8 @@ Mixed pair
 
 The model in ``dv/tb/top_mixed`` is ``tb_top`` built with the define
 ``QPH_VARIANT_MIXED``. Its file list takes ``rtl/qph_axis_top.f`` with
-``rtl/top/qph_gmii_top.sv`` added, and ``dv/tb/top/tb_top_pair_mixed.sv`` in
-place of ``tb_top_pair.sv``, which instantiates ``qph_gmii_top`` as A and
+``rtl/top/qph_gmii_top.sv`` added and the same ``dv/tb/top/bench.f``, and the
+define makes ``tb_top_pair`` instantiate ``qph_gmii_top`` as A and
 ``qph_axis_top`` as B. A has the GMII driver and monitor, B has the stream
 models, and the statistics records and the ``tready`` checks follow the port of
 each end. The scoreboards and the line checkers are those of the other

@@ -7,5 +7,5 @@ dv/tb/common_bfm/qph_mdio_bfm.sv
 dv/tb/common_bfm/qph_gmii_bfm.sv
 dv/tb/common_bfm/qph_axis_bfm.sv
 dv/tb/top/tb_top_pkg.sv
-dv/tb/top/tb_top_pair.sv
 dv/tb/top/tb_top.sv
+dv/tb/top/tb_top_pair.sv
