@@ -17,6 +17,11 @@
   localparam int STAT_EMPTY = 3;
   localparam realtime STAT_MARGIN = 40.0 * CLIENT_PERIOD_PS;
 
+`ifndef QPH_STREAM_B
+  // Variant A has no stream end
+  localparam int FIRST_STREAM = 2;
+`endif
+
   stat_frame_t stat_tx[2][$];
   stat_frame_t stat_rx[2][$];
   stat_frame_t stat_pulse[2][4][$];
@@ -75,145 +80,147 @@
     stat_frame_t tx_frame;
     stat_frame_t rx_frame;
 
-    always @(posedge clk_client[i]) begin
 `ifdef QPH_STREAM_B
-      int count;
+    // Count packets on the stream ports
+    if (i >= FIRST_STREAM) begin : g_stream
+      always @(posedge clk_client[i]) begin
+        int count;
 
-      // Ports in reset count nothing and may show random initial values
-      if (i < FIRST_STREAM) begin
-        // The GMII end of the mixed pair is counted below
-      end else if (!rst_client_n[i]) begin
-        // Keep the packet open at the reset and a frame that the core may
-        // still have been passing to the adapter, both as records that the
-        // reset window lets count in part or not at all
-        if (!in_reset) begin
-          if (tx_open) begin
-            tx_frame.bytes_max += 1;
-            tx_frame.bad_max = 1;
+        // Ports in reset count nothing and may show random initial values
+        if (!rst_client_n[i]) begin
+          // Keep the packet open at the reset and a frame that the core may
+          // still have been passing to the adapter, both as records that the
+          // reset window lets count in part or not at all
+          if (!in_reset) begin
+            if (tx_open) begin
+              tx_frame.bytes_max += 1;
+              tx_frame.bad_max = 1;
+              tx_frame.last = $realtime;
+              stat_tx[i].push_back(tx_frame);
+            end
+            stat_rx[i].push_back(stat_event(1, 0, 2000, 0, 1));
+          end
+          in_reset = 1'b1;
+          tx_open  = 1'b0;
+          rx_open  = 1'b0;
+        end else begin
+          in_reset = 1'b0;
+          // Packets taken on the sink, with 8 bytes of preamble and SFD added by the adapter
+          if (s_tvalid[i] && s_tready[i]) begin
+            count = $countones(s_tkeep[i]);
+            if (!tx_open) begin
+              tx_frame = stat_open(8 + count);
+              tx_open = 1'b1;
+              tx_dry = 1'b0;
+            end else if (!tx_dry) begin
+              tx_frame.bytes_min += count;
+              tx_frame.bytes_max += count;
+            end
+            if (s_tuser[i]) begin
+              tx_frame.bad_min = 1;
+              tx_frame.bad_max = 1;
+            end
             tx_frame.last = $realtime;
-            stat_tx[i].push_back(tx_frame);
+            if (s_tlast[i]) begin
+              stat_tx[i].push_back(tx_frame);
+              tx_open = 1'b0;
+            end
           end
-          stat_rx[i].push_back(stat_event(1, 0, 2000, 0, 1));
+
+          // A dry end sends the beats taken so far and one error byte
+          if (tx_packet_dry[i]) begin
+            stat_pulse[i][STAT_DRY].push_back(stat_event(1, 0, 0, 0, 0));
+            if (tx_open) begin
+              tx_frame.bytes_max = tx_frame.bytes_min + 1;
+              tx_frame.bytes_min = 9;
+              tx_frame.bad_min = 1;
+              tx_frame.bad_max = 1;
+              tx_dry = 1'b1;
+            end else if (stat_tx[i].size() > 0 && stat_tx[i][$].last == $realtime) begin
+              stat_tx[i][$].bytes_max = stat_tx[i][$].bytes_min + 1;
+              stat_tx[i][$].bytes_min = 9;
+              stat_tx[i][$].bad_min = 1;
+              stat_tx[i][$].bad_max = 1;
+            end else if (stat_tx[i].size() > 0) begin
+              // A tx reset or a link drop ends the frame that leaves the adapter
+              // with an error byte, which can be any packet still in its buffer,
+              // so every record since the newest packet began may count in part
+              stat_blur_from[i].push_back(stat_tx[i][$].first - STAT_MARGIN);
+              stat_blur_to[i].push_back($realtime + STAT_MARGIN);
+              for (int k = stat_tx[i].size() - 1; k >= 0 && stat_tx[i][k].last >= stat_tx[i][$].first - STAT_MARGIN; k--) begin
+                stat_tx[i][k].bytes_max += 1;
+                stat_tx[i][k].bad_max = 1;
+              end
+              $display("[tb] %0t: dry end of %s after the last beat of its packet", $realtime, inst_name(i));
+            end else begin
+              fail($sformatf("dry end of %s without an open packet on the sink", inst_name(i)));
+            end
+          end
+
+          // Packets delivered on the source, and frames that the adapter did not deliver
+          if (m_tvalid[i] && m_tready[i]) begin
+            count = $countones(m_tkeep[i]);
+            if (!rx_open) begin
+              rx_frame = stat_open(8 + count);
+              rx_open = 1'b1;
+            end else begin
+              rx_frame.bytes_min += count;
+              rx_frame.bytes_max += count;
+            end
+            rx_frame.last = $realtime;
+            if (m_tlast[i]) begin
+              if (m_tuser[i]) begin
+                rx_frame.bad_min = 1;
+                rx_frame.bad_max = 1;
+              end
+              stat_rx[i].push_back(rx_frame);
+              rx_open = 1'b0;
+            end
+          end
+          // A cut packet is delivered with tuser, so its frame is already counted
+          if (rx_packet_cut[i]) stat_pulse[i][STAT_CUT].push_back(stat_event(1, 0, 2000, -1, 0));
+          if (rx_packet_drop[i]) stat_pulse[i][STAT_DROP].push_back(stat_event(1, 1, 2000, 0, 1));
+          if (rx_frame_empty[i]) begin
+            stat_pulse[i][STAT_EMPTY].push_back(stat_event(1, 1, 16, 0, 1));
+            $display("[tb] %0t: %s delivered no packet from a frame (rx_frame_empty)", $realtime, inst_name(i));
+          end
         end
-        in_reset = 1'b1;
-        tx_open  = 1'b0;
-        rx_open  = 1'b0;
-      end else begin
-        in_reset = 1'b0;
-        // Packets taken on the sink, with 8 bytes of preamble and SFD added by the adapter
-        if (s_tvalid[i] && s_tready[i]) begin
-          count = $countones(s_tkeep[i]);
-          if (!tx_open) begin
-            tx_frame = stat_open(8 + count);
-            tx_open = 1'b1;
-            tx_dry = 1'b0;
-          end else if (!tx_dry) begin
-            tx_frame.bytes_min += count;
-            tx_frame.bytes_max += count;
-          end
-          if (s_tuser[i]) begin
+      end
+    end
+`endif
+
+    // Count frames on the GMII ports
+    if (i < FIRST_STREAM) begin : g_gmii
+      always @(posedge clk_client[i]) begin
+        if (tx_en[i]) begin
+          if (!tx_open) tx_frame = stat_open(0);
+          tx_open = 1'b1;
+          tx_frame.bytes_min++;
+          tx_frame.bytes_max++;
+          if (tx_er[i]) begin
             tx_frame.bad_min = 1;
             tx_frame.bad_max = 1;
           end
           tx_frame.last = $realtime;
-          if (s_tlast[i]) begin
-            stat_tx[i].push_back(tx_frame);
-            tx_open = 1'b0;
-          end
+        end else if (tx_open) begin
+          stat_tx[i].push_back(tx_frame);
+          tx_open = 1'b0;
         end
-
-        // A dry end sends the beats taken so far and one error byte
-        if (tx_packet_dry[i]) begin
-          stat_pulse[i][STAT_DRY].push_back(stat_event(1, 0, 0, 0, 0));
-          if (tx_open) begin
-            tx_frame.bytes_max = tx_frame.bytes_min + 1;
-            tx_frame.bytes_min = 9;
-            tx_frame.bad_min = 1;
-            tx_frame.bad_max = 1;
-            tx_dry = 1'b1;
-          end else if (stat_tx[i].size() > 0 && stat_tx[i][$].last == $realtime) begin
-            stat_tx[i][$].bytes_max = stat_tx[i][$].bytes_min + 1;
-            stat_tx[i][$].bytes_min = 9;
-            stat_tx[i][$].bad_min = 1;
-            stat_tx[i][$].bad_max = 1;
-          end else if (stat_tx[i].size() > 0) begin
-            // A tx reset or a link drop ends the frame that leaves the adapter
-            // with an error byte, which can be any packet still in its buffer,
-            // so every record since the newest packet began may count in part
-            stat_blur_from[i].push_back(stat_tx[i][$].first - STAT_MARGIN);
-            stat_blur_to[i].push_back($realtime + STAT_MARGIN);
-            for (int k = stat_tx[i].size() - 1; k >= 0 && stat_tx[i][k].last >= stat_tx[i][$].first - STAT_MARGIN; k--) begin
-              stat_tx[i][k].bytes_max += 1;
-              stat_tx[i][k].bad_max = 1;
-            end
-            $display("[tb] %0t: dry end of %s after the last beat of its packet", $realtime, inst_name(i));
-          end else begin
-            fail($sformatf("dry end of %s without an open packet on the sink", inst_name(i)));
-          end
-        end
-
-        // Packets delivered on the source, and frames that the adapter did not deliver
-        if (m_tvalid[i] && m_tready[i]) begin
-          count = $countones(m_tkeep[i]);
-          if (!rx_open) begin
-            rx_frame = stat_open(8 + count);
-            rx_open = 1'b1;
-          end else begin
-            rx_frame.bytes_min += count;
-            rx_frame.bytes_max += count;
+        if (rx_dv[i]) begin
+          if (!rx_open) rx_frame = stat_open(0);
+          rx_open = 1'b1;
+          rx_frame.bytes_min++;
+          rx_frame.bytes_max++;
+          if (rx_er[i]) begin
+            rx_frame.bad_min = 1;
+            rx_frame.bad_max = 1;
           end
           rx_frame.last = $realtime;
-          if (m_tlast[i]) begin
-            if (m_tuser[i]) begin
-              rx_frame.bad_min = 1;
-              rx_frame.bad_max = 1;
-            end
-            stat_rx[i].push_back(rx_frame);
-            rx_open = 1'b0;
-          end
-        end
-        // A cut packet is delivered with tuser, so its frame is already counted
-        if (rx_packet_cut[i]) stat_pulse[i][STAT_CUT].push_back(stat_event(1, 0, 2000, -1, 0));
-        if (rx_packet_drop[i]) stat_pulse[i][STAT_DROP].push_back(stat_event(1, 1, 2000, 0, 1));
-        if (rx_frame_empty[i]) begin
-          stat_pulse[i][STAT_EMPTY].push_back(stat_event(1, 1, 16, 0, 1));
-          $display("[tb] %0t: %s delivered no packet from a frame (rx_frame_empty)", $realtime, inst_name(i));
+        end else if (rx_open) begin
+          stat_rx[i].push_back(rx_frame);
+          rx_open = 1'b0;
         end
       end
-      if (i < FIRST_STREAM) begin
-`endif
-      // Frames on the GMII ports
-      if (tx_en[i]) begin
-        if (!tx_open) tx_frame = stat_open(0);
-        tx_open = 1'b1;
-        tx_frame.bytes_min++;
-        tx_frame.bytes_max++;
-        if (tx_er[i]) begin
-          tx_frame.bad_min = 1;
-          tx_frame.bad_max = 1;
-        end
-        tx_frame.last = $realtime;
-      end else if (tx_open) begin
-        stat_tx[i].push_back(tx_frame);
-        tx_open = 1'b0;
-      end
-      if (rx_dv[i]) begin
-        if (!rx_open) rx_frame = stat_open(0);
-        rx_open = 1'b1;
-        rx_frame.bytes_min++;
-        rx_frame.bytes_max++;
-        if (rx_er[i]) begin
-          rx_frame.bad_min = 1;
-          rx_frame.bad_max = 1;
-        end
-        rx_frame.last = $realtime;
-      end else if (rx_open) begin
-        stat_rx[i].push_back(rx_frame);
-        rx_open = 1'b0;
-      end
-`ifdef QPH_STREAM_B
-      end
-`endif
     end
   end
 
