@@ -139,7 +139,7 @@ for flag in "${vflags[@]}"; do
   esac
   [ -z "$next" ] || { next=; continue; }
   case $flag in
-    --binary) verilate+=(--cc --exe --main --timing) ;;
+    --binary) verilate+=(--cc --exe --main) ;;
     --build-jobs) next=jobs ;;
     -MAKEFLAGS) next=make ;;
     *) verilate+=("$flag") ;;
