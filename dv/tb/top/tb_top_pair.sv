@@ -88,7 +88,7 @@ module tb_top_pair #(
   assign rx_packet_cut_o[0] = 1'b0;
   assign rx_packet_drop_o[0] = 1'b0;
   assign rx_frame_empty_o[0] = 1'b0;
-`else
+`elsif QPH_VARIANT_B
   localparam int FIRST_STREAM = 0;
 `endif
 
