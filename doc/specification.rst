@@ -743,19 +743,13 @@ The machine moves at most one state a cycle:
 * S1-only to Train when block timing is present. ``train_restart`` is pulsed
   for one cycle as the machine moves to Train, again in the cycle after
   timing lock rises in Train, again at a partner reset in Train (see
-  Header failures and partner resets), and again in Train with a good header
-  message when a header sub-block was silent since the last good one. A
-  header sub-block is silent when fewer than 64 of its 128 active symbols
-  leave the equalizer with a magnitude of 2 symbol units or more, which is
-  what a partner in S1-only sends. The check is armed by a good header
-  message and disarmed by every training restart, because a restarted
-  equalizer shows nothing loud until it has trained. The flag and the arming
-  are also cleared while block timing is lost and in S1-only. The timing loop locks on the partner's S2
+  Header failures and partner resets), and again in Train when the
+  equalizer's ``pilots`` flag rises, which is the partner returning from
+  S1-only or starting to send (see Partner pilots). This restart does not
+  depend on any header from the partner, because an equalizer that has not
+  trained decodes none. The timing loop locks on the partner's S2
   pilots, which the partner sends only once it has left S1-only itself, so
-  waiting for timing lock in S1-only would hold both ends there. A partner
-  in S1-only also leaves zeros at the S2 positions, and training that
-  adapted on them in its last gear takes many blocks to recover, so it
-  starts again when the partner returns.
+  waiting for timing lock in S1-only would hold both ends there.
 * Train to Offer when the equalizer reports both ``converged`` and
   ``offer_valid``, timing lock is high and was high in the cycle before, and
   the last header message from the partner was good. The
@@ -788,6 +782,35 @@ the restart leave the partner without pilots. The partner's own count runs while
 is behind and restarts it if it cannot progress. An end that waits in Offer
 counts no block in practice, since a partner in Offer or Data offers its set
 and the load ends Offer at once.
+
+Partner pilots
+~~~~~~~~~~~~~~
+
+A partner in S1-only, or one that has stopped sending, leaves zeros at the S2
+positions. Training that adapted on them in its last gear takes many blocks to
+recover, so ``qph_eq`` decides from its own input samples whether the partner
+sent each header sub-block. Its output cannot tell, because a restarted
+equalizer shows nothing until it has trained.
+
+The equalizer sums the magnitudes of the samples at the 128 active symbols of
+every S1 and of every header sub-block. The sum of an S1 becomes the reference
+when all its active symbols were taken with no cycle without a sample in
+between. At the last active symbol of PHSk the flag ``pilots`` is set when four
+times the sum of PHSk is at least the reference, and cleared otherwise or when
+no reference has been taken since reset or no whole PHSk was taken. The flag
+is 0 after reset and keeps its value between header sub-blocks, so in every
+block the flag that PHSk left is in force over S2k.
+
+An S2 sub-block trains only while ``pilots`` is set. While the flag is
+clear, the S2 positions make no LMS update and the sub-block does not count
+towards the next gear, in every mode and bank. The error measure still takes its positions, so a block with a silent S2
+sub-block does not count towards convergence.
+
+In Train the rise of ``pilots`` restarts training (see above). In Offer and
+Data the machine does nothing when the partner's pilots return, because the
+silent blocks did not train the equalizer and the offer made from it still
+holds. A partner that returns with an earlier state than it reported before
+is a partner reset (see Header failures and partner resets).
 
 THP exchange
 ~~~~~~~~~~~~
