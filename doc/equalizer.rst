@@ -41,6 +41,8 @@ own coefficients instead (see *Adaptation*).
      - correlation at 16 lags, main-cursor search
    * - ``qph_eq_pilot``
      - S2 pilot symbols from the output tag
+   * - ``qph_eq_presence``
+     - magnitude sums of S1 and header sub-blocks at the input, partner pilot flag
    * - ``qph_eq_pkg``
      - configuration word ``eq_cfg_t``, ``EQ_LAT``, adaptation types
 
@@ -396,6 +398,25 @@ so the steps are ``mu_C = 2^-(14 + rc)`` on ``C`` and ``mu_B = 2^-(8 + rb)`` on
 ``EQ_ADAPT.FREEZE`` stops every update and holds the gear counter. The
 estimate, the error measure and the report keep running.
 
+Partner pilots
+~~~~~~~~~~~~~~
+
+``qph_eq_presence`` decides at the input whether the partner sent each header
+sub-block, because the output of an equalizer that has not trained cannot tell.
+It sums ``|A[n]|`` over the 128 active symbols (``16 <= sym <= 143``) of S1
+and of every PHS. An S1 sum taken from its first active symbol with a sample
+in every cycle becomes the reference. At the last active symbol of a PHS,
+``pilots_o`` is set when ``4 * sum >= reference`` for a PHS taken whole in the
+same way and a reference has been taken since reset, and cleared otherwise. It
+holds between header sub-blocks and is 0 after reset.
+
+While ``pilots_o`` is clear, S2 training positions make no update in any mode
+and bank and the gear counter does not count the S2 sub-block. Because PHSk
+always lies between S1 and S2k of the same block, every S2 sub-block is
+judged by the PHS just ahead of it. The error measure is not gated, so a
+silent block gives a high error power and breaks the convergence run.
+``qph_link`` restarts training in Train when ``pilots_o`` rises.
+
 The update of position ``n`` takes effect ``UPD_LAT`` = 10 positions later. The
 FFE of position ``n + 10`` is the first to use it, and so is the feedback term
 of symbol ``n + 7``. Updates are applied in position order, so position
@@ -590,8 +611,9 @@ then sets up the banks according to ``mode_i`` in that decision cycle.
    * - ``EQ_MODE_DATA``, ``EQ_MODE_FIXED``
      - unchanged
 
-``qph_link`` pulses ``train_restart_i`` when it enters Train and when it starts
-a fallback.
+``qph_link`` pulses ``train_restart_i`` when it enters Train, when it starts
+a fallback, and in Train when timing lock or ``pilots_o`` rises or the partner
+resets.
 
 In ``EQ_MODE_FALLBACK`` with ``offer_valid`` set, the banks switch at the first
 block start whose decision cycle sees ``psw_next_i`` high. Bank ``L`` is loaded
@@ -767,6 +789,11 @@ Ports of the adaptation
      - ``qph_pkg::eq_report_t``
      - ``converged``, ``offer_valid`` and ``offer_taps``, changing in the
        cycle after the decision cycle of a block start or a restart
+   * - ``pilots_o``
+     - out
+     - ``logic``
+     - the last header sub-block at the input came from the partner (see
+       Partner pilots)
    * - ``est_valid_o``
      - out
      - ``logic``
@@ -936,6 +963,11 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
    * - ``gaps_15m``
      - training, then Data and fallback with one cycle in 16 without a sample
        inside data sub-blocks
+   * - ``silent_15m``, ``silent_50m``
+     - training, then two (15 m) or one (50 m) blocks in which the line sends
+       S1 alone, with ``pilots_o`` checked low at every S2 of those blocks and
+       high before and after, the live taps and the gear unchanged across the
+       silent blocks, and training on to the offer once S2 returns
    * - ``converge_15m``, ``converge_50m``
      - full-size blocks at 25.01 dB, converged within 4 blocks (15 m) and
        5 blocks (50 m) of the restart

@@ -82,6 +82,13 @@ struct qph_eq_adapt {
   double offer_float[QPH_NUM_TAPS];
   int stopped;
 
+  /* Partner pilots, decided at the input */
+  int presence_sum;
+  int presence_whole;
+  int presence_ref;
+  int presence_ref_valid;
+  int pilots;
+
   int64_t power;
   double power_float;
   int seen_start;
@@ -199,6 +206,30 @@ static int pilot_at(const qph_eq_adapt_t *eq, const sample_t *s) {
   return bit ? -eq->pilot_amp : eq->pilot_amp;
 }
 
+/* Sum the magnitudes over S1 and every PHS; a PHS is loud at a quarter of the S1 sum */
+static void presence_sample(qph_eq_adapt_t *eq, const sample_t *s) {
+  int active = s->sym - QPH_GUARD_LEN;
+  int counted = s->valid && (s->kind == QPH_SB_S1 || s->kind == QPH_SB_PHS) && active >= 0 &&
+                active < QPH_PILOT_LEN;
+  int last = active == QPH_PILOT_LEN - 1;
+  int sum;
+
+  if (!s->valid) {
+    eq->presence_whole = 0;
+    return;
+  }
+  if (!counted) return;
+  sum = (active == 0 ? 0 : eq->presence_sum) + abs(s->adc);
+  if (last && s->kind == QPH_SB_S1 && eq->presence_whole) {
+    eq->presence_ref = sum;
+    eq->presence_ref_valid = 1;
+  }
+  if (last && s->kind == QPH_SB_PHS)
+    eq->pilots = eq->presence_whole && eq->presence_ref_valid && 4 * sum >= eq->presence_ref;
+  if (active == 0) eq->presence_whole = 1;
+  eq->presence_sum = sum;
+}
+
 void qph_eq_adapt_sample(qph_eq_adapt_t *eq, int valid, double adc, const qph_pos_t *pos, int blk_start) {
   sample_t *s = sample_at(eq, eq->pushed);
 
@@ -211,6 +242,7 @@ void qph_eq_adapt_sample(qph_eq_adapt_t *eq, int valid, double adc, const qph_po
   s->small_index = pos->small_index;
   s->blk_start = blk_start;
   eq->pushed++;
+  presence_sample(eq, s);
 }
 
 int qph_eq_est_lag(const int64_t sums[QPH_EQ_NUM_LAGS], int shift) {
@@ -505,7 +537,7 @@ void qph_eq_adapt_decide(qph_eq_adapt_t *eq, const qph_eq_decide_t *in) {
   /* Kind of update this position will make */
   if (!cfg->freeze) {
     int gear = eq->gear;
-    if (d->training && adapting && d->bank != BANK_MGMT) {
+    if (d->training && adapting && d->bank != BANK_MGMT && eq->pilots) {
       d->update = UPD_TRAIN;
       d->fb_update = !eq->offer_valid;
       d->ffe_shift = cfg->ffe_shift[gear] & 15;
@@ -519,7 +551,7 @@ void qph_eq_adapt_decide(qph_eq_adapt_t *eq, const qph_eq_decide_t *in) {
   }
 
   /* Count S2 sub-blocks towards the next gear */
-  if (adapting && !cfg->freeze && s->valid && s->kind == QPH_SB_S2 && s->sym == 159) {
+  if (adapting && !cfg->freeze && eq->pilots && s->valid && s->kind == QPH_SB_S2 && s->sym == 159) {
     int length = cfg->length[eq->gear] ? cfg->length[eq->gear] : 1;
     eq->gear_count++;
     if (eq->gear < QPH_EQ_NUM_GEARS - 1 && eq->gear_count >= length) {

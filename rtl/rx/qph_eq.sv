@@ -32,6 +32,7 @@ module qph_eq
     input  qph_acq_pkg::lag_t lag_i,
     input  eq_adapt_cfg_t     adapt_cfg_i,
     output eq_report_t        report_o,
+    output logic              pilots_o,
     output logic              est_valid_o,
     output qph_acq_pkg::lag_t est_main_lag_o,
     output eq_adapt_status_t  status_o
@@ -78,6 +79,7 @@ module qph_eq
   logic training;
   logic training_shown;
   logic [REG_W-1:0] err_power;
+  logic pilots;
   logic s2_window;
   upd_ctl_t upd_ctl;
   upd_ctl_t upd_q[UPD_STAGES];
@@ -151,11 +153,25 @@ module qph_eq
     end
   end
 
+  // Note whether the partner sent the last header sub-block
+  qph_eq_presence u_presence (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .smp_valid_i(smp_valid_i),
+      .smp_i      (smp_i),
+      .kind_i     (smp_tag_i.kind),
+      .sym_i      (smp_tag_i.sym),
+      .pilots_o   (pilots)
+  );
+
+  assign pilots_o = pilots;
+
   qph_eq_train u_train (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .mode_i         (mode_i),
       .restart_i      (restart_q),
+      .pilots_i       (pilots),
       .psw_next_i     (psw_next_i),
       .cfg_i          (adapt_cfg_i),
       .lag_i          (lag_value_t'(lag_i)),

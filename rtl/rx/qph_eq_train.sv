@@ -8,6 +8,7 @@ module qph_eq_train
     input logic          rst_ni,
     input eq_mode_e      mode_i,
     input logic          restart_i,
+    input logic          pilots_i,
     input logic          psw_next_i,
     input eq_adapt_cfg_t cfg_i,
     input lag_value_t    lag_i,
@@ -176,7 +177,7 @@ module qph_eq_train
   end
 
   // Shift the gears on whole S2 sub-blocks
-  assign counts_gear = s2_end && trains_mode && training_q && !cfg_i.freeze && !restart_i;
+  assign counts_gear = s2_end && trains_mode && training_q && !cfg_i.freeze && pilots_i && !restart_i;
   assign gear_length = cfg_i.gears[gear_q].length == '0 ? LENGTH_W'(1) : cfg_i.gears[gear_q].length;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,7 +214,7 @@ module qph_eq_train
 
   assign delay_o = delay;
   assign ctl_o = '{
-          train: trains_mode && training_next && !cfg_i.freeze,
+          train: trains_mode && training_next && !cfg_i.freeze && pilots_i,
           track: (mode_i == EQ_MODE_DATA || mode_i == EQ_MODE_FALLBACK) && !cfg_i.freeze,
           fb_on: !offer_valid_next,
           to_train_bank: mode_i == EQ_MODE_FALLBACK,

@@ -8,6 +8,7 @@ rtl/rx/qph_eq_fbf.sv
 rtl/rx/qph_eq_pilot.sv
 rtl/rx/qph_eq_bank.sv
 rtl/rx/qph_eq_lms.sv
+rtl/rx/qph_eq_presence.sv
 rtl/rx/qph_eq_train.sv
 rtl/rx/qph_eq_est.sv
 rtl/rx/qph_eq.sv

@@ -75,6 +75,7 @@ module tb_eq;
   logic est_valid;
   qph_acq_pkg::lag_t est_main_lag;
   eq_adapt_status_t status;
+  logic pilots;
 
   qph_eq #(
       .CW_PER_SB(CW_PER_SB)
@@ -103,6 +104,7 @@ module tb_eq;
       .lag_i              (lag),
       .adapt_cfg_i        (adapt_cfg),
       .report_o           (report),
+      .pilots_o           (pilots),
       .est_valid_o        (est_valid),
       .est_main_lag_o     (est_main_lag),
       .status_o           (status)
@@ -200,6 +202,7 @@ module tb_eq;
   int src_blk_len = BLK_LEN;
   bit src_on = 0;
   bit src_zero_data = 1;
+  bit src_silent = 0;
   int src_blocks = 0;
   string profile_name = "15m";
   real snr_db = 25.01;
@@ -760,6 +763,7 @@ module tb_eq;
     int dac;
     dac = qph_dpi_tx_pull(src_tx, info);
     if (src_zero_data && info[2] == int'(SB_DATA)) dac = 0;
+    if (src_silent && info[2] != int'(SB_S1)) dac = 0;
     qph_chan_push(src_chan, dac);
     drv_valid = 1;
     drv_smp = qph_chan_pull(src_chan, 0, PGA_UNITY);
@@ -1323,6 +1327,65 @@ module tb_eq;
     if (gap_count < 1000) fail("too few cycles without a sample");
   endtask
 
+  // Check the pilot flag over the S2 sub-blocks of the block now starting
+  task automatic pilots_over_block(bit expected, string what);
+    int sb_len;
+    sb_len = SMALL_LEN + src_cw * CW_SYMS;
+    for (int k = 0; k < int'(NUM_S2); k++) begin
+      source_to((2 * k + 2) * sb_len + 8);
+      if (pilots !== expected) begin
+        fail($sformatf("pilots_o %0b at S2_%0d of %s, expected %0b", pilots, k, what, expected));
+      end
+    end
+    source_to(0);
+  endtask
+
+  // The partner falls back to S1-only blocks in the middle of training
+  task automatic test_silent(int silent_blocks);
+    int lag_used;
+    int gear;
+    ffe_set_t ffe_before;
+    thp_set_t fb_before;
+    int tap_before;
+    int tap_after;
+    start_model();
+    train_from_start(CW_PER_SB, lag_used);
+    source_to(0);
+    pilots_over_block(1'b1, "a training block");
+    show_state("before the silent blocks");
+    gear = int'(status.gear);
+    ffe_before = status.live_ffe;
+    fb_before = status.live_fb;
+    if (gear != model_state[ST_GEAR]) fail("gear differs from the model before the silent blocks");
+
+    // Send S1 alone, so that every S2 position carries noise only
+    src_silent = 1;
+    $display("cycle %0d: line sends S1 only for %0d blocks", cyc, silent_blocks);
+    for (int b = 0; b < silent_blocks; b++) begin
+      pilots_over_block(1'b0, $sformatf("silent block %0d", b));
+    end
+    src_silent = 0;
+    show_state("after the silent blocks");
+    if (int'(status.gear) != gear) fail($sformatf("gear moved from %0d to %0d while silent", gear, status.gear));
+    for (int i = 0; i < NUM_TAPS; i++) begin
+      tap_before = int'(ffe_before[i]);
+      tap_after = int'(status.live_ffe[i]);
+      if (tap_after != tap_before) begin
+        fail($sformatf("FFE tap %0d moved from %0d to %0d while silent", i, tap_before, tap_after));
+      end
+      tap_before = int'(fb_before[i]);
+      tap_after = int'(status.live_fb[i]);
+      if (tap_after != tap_before) begin
+        fail($sformatf("feedback tap %0d moved from %0d to %0d while silent", i + 1, tap_before,
+                       tap_after));
+      end
+    end
+
+    // Train on once the pilots are back
+    pilots_over_block(1'b1, "the first block after the silent ones");
+    train_to_offer(8);
+  endtask
+
   task automatic test_converge();
     int lag_used;
     int blocks;
@@ -1404,6 +1467,7 @@ module tb_eq;
       "gears": test_gears();
       "converge": test_converge();
       "gaps": test_gaps();
+      "silent": test_silent(blocks);
       default: fail($sformatf("unknown test %s", test));
     endcase
 
