@@ -111,7 +111,7 @@ not exist yet.
        previous report. State timeouts count only blocks in which the partner is
        abreast, and a partner reset sends an end in Offer or Data back to Train
        without an acquisition restart, and only restarts training in Train.
-     - ``link/apart`` (the partner stays in S1-only for ten blocks while this end waits in Train, then in Train for five blocks while this end offers, with both timeouts at 3 blocks), ``link/partner`` (a partner reset under traffic, and a partner behind in Train while this end offers), ``link/partner_train`` and ``link/relink`` (header failures count only after a good header). At the top level ``top/apart_4`` and ``top/apart_8`` release B 4 and 8 blocks after A, and both ends reach Data without a relink or a link drop. ``top/auto_partner_reset`` and ``top/silence_b_to_a`` bring the link back within their limits.
+     - ``link/apart`` (the partner stays in S1-only for ten blocks while this end waits in Train, then in Train for five blocks while this end offers, with both timeouts at 3 blocks), ``link/partner`` (a partner reset under traffic, and a partner behind in Train while this end offers), ``link/partner_train`` and ``link/relink`` (header failures count only after a good header), and ``link/silent_return`` (a partner that drops to S1-only before any of its headers is decoded restarts training when its pilots return, and one that drops while this end offers restarts nothing). ``eq/silent_15m`` and ``eq/silent_50m`` check that S2 sub-blocks the partner did not send never train the equalizer. At the top level ``top/apart_4`` and ``top/apart_8`` release B 4 and 8 blocks after A, and both ends reach Data without a relink or a link drop. ``top/auto_partner_reset`` and ``top/silence_b_to_a`` bring the link back within their limits.
    * - 11
      - high
      - Fallback retrains the FFE and feedback filter that live traffic uses, while

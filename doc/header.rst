@@ -447,6 +447,11 @@ the other receive units and only range-checked.
      - in
      - ``logic``
      - pulse, the timing loop lost lock
+   * - ``pilots_i``
+     - in
+     - ``logic``
+     - the equalizer found the partner's last header sub-block at its input
+       (``pilots_o`` of ``qph_eq``)
    * - ``cw_valid_i``
      - in
      - ``logic``
@@ -671,6 +676,11 @@ the testbench.
    * - ``link/partner_train``
      - the partner goes back from Offer to Train while this end trains, which
        restarts training without a relink, and the link comes up
+   * - ``link/silent_return``
+     - the partner drops to S1-only for a block before any of its headers has
+       been decoded, and the return of its pilots restarts training. A second
+       gap while this end offers restarts nothing, and the link comes up
+       without a relink
    * - ``link/relink``
      - loss of timing lock, a run of header failures and loss of block timing,
        each with its cause code
@@ -689,8 +699,9 @@ the testbench.
 
 In the machine cases the testbench stands in for the timing loop (lock level
 and loss pulse), the equalizer (a report that the link's restart pulse clears
-two cycles later, as in ``qph_eq``, and a new one some blocks after each
-restart) and the
+two cycles later, as in ``qph_eq``, a new one some blocks after each
+restart, and a pilot flag set at the end of every header sub-block with at
+least 64 of its 128 symbols at 2 units or more) and the
 decoder (every codeword released 700 cycles after its last symbol, with
 scripted failures and corrections), and it plays the partner through the
 framer's state and offer inputs and its THP commits. A model written from the

@@ -156,14 +156,19 @@ Limits of the design as built
        blocks, so keep ``OFFER_TIMEOUT`` well above it (reset value 8). This
        follows from the rules of the specification and was found by reasoning
        and in ``link/abandon`` with a timeout of 2, which no case now runs.
-   * - Training spoiled by a partner's S1-only blocks
-     - Training restarts when the partner's headers show a reset or a return
-       from silent header sub-blocks, but the silent check is armed only by a
-       good header since the last restart. A partner that relinks before this
-       end has decoded any of its headers leaves zeros at the S2 positions
-       that the last gear does not recover from within the timeout, as in
-       ``top_full/acq_50m_2``. In Offer the FFE keeps training after such a
-       gap with no restart at all. Found in the full-size runs.
+   * - Channel estimate from silent blocks
+     - The partner pilot flag stops training on S2 sub-blocks that the partner
+       did not send, but the channel estimate still correlates them and
+       publishes a result at the next block start. In ``eq/silent_15m`` the
+       estimated main-cursor lag read 12 after two blocks of S1 alone, and 2
+       again one block after S2 returned. With ``EQ_ADAPT.EST_SELECT`` set
+       (reset value 0) such an estimate would move the lag in use.
+   * - Header amplitude for the pilot flag
+     - A header sub-block counts as sent when its magnitude sum at the
+       equalizer input is at least a quarter of the S1 sum. A partner whose
+       ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is taken as silent
+       in every block and never trains this end. Both reset to 144. Found by
+       reasoning.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case

@@ -15,6 +15,7 @@ module qph_link #(
     input logic              locked_i,
     input logic              timing_lock_i,
     input logic              lock_lost_i,
+    input logic              pilots_i,
 
     // Codewords released by the decoder, flagged on their first point
     input logic       cw_valid_i,
@@ -81,8 +82,6 @@ module qph_link #(
   localparam int unsigned ERROR_W = 13;
   localparam logic [ERROR_W-1:0] FAIL_WEIGHT = ERROR_W'(32);
   localparam logic [ERROR_W-1:0] ERROR_MAX = ERROR_W'(255 << 4);
-  localparam int unsigned PHS_LOUD_W = 8;
-  localparam logic [PHS_LOUD_W-1:0] PHS_LOUD_MIN = PHS_LOUD_W'(64);
 
   if (CW_PER_SB < 1 || CW_PER_SB > 8) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
@@ -130,14 +129,9 @@ module qph_link #(
   logic cw_silent;
   logic cw_bad;
 
-  // Silent header sub-blocks
-  logic phs_sym;
-  logic phs_first;
-  logic phs_last;
-  logic [PHS_LOUD_W-1:0] phs_loud_q;
-  logic [PHS_LOUD_W-1:0] phs_loud_d;
-  logic silent_armed_q;
-  logic partner_silent_q;
+  // Partner pilots at the equalizer input
+  logic pilots_q;
+  logic pilots_return;
 
   // Link up
   logic [3:0] hdr_run_q;
@@ -256,42 +250,20 @@ module qph_link #(
   assign cw_silent = silent_q[cw_num_lsb_i];
   assign cw_bad = cw_fail_i || cw_silent;
 
-  // Note a header sub-block with fewer than 64 loud symbols, which is what a
-  // partner in S1-only sends, until the next good header. The check is armed
-  // only by a good header since the last training restart, because a
-  // restarted equalizer shows nothing loud until it has trained.
-  assign phs_sym = eq_valid_i && eq_tag_i.kind == SB_PHS && eq_tag_i.sym >= 13'(GUARD_LEN) &&
-      eq_tag_i.sym < 13'(GUARD_LEN + PILOT_LEN);
-  assign phs_first = eq_tag_i.sym == 13'(GUARD_LEN);
-  assign phs_last = eq_tag_i.sym == 13'(GUARD_LEN + PILOT_LEN - 1);
-  assign phs_loud_d = (phs_first ? '0 : phs_loud_q) + PHS_LOUD_W'(loud);
-
+  // Catch the partner's pilots coming back after a silent header sub-block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phs_loud_q <= '0;
-    end else if (phs_sym) begin
-      phs_loud_q <= phs_loud_d;
+      pilots_q <= 1'b0;
+    end else begin
+      pilots_q <= pilots_i;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      silent_armed_q   <= 1'b0;
-      partner_silent_q <= 1'b0;
-    end else if (restart || train_restart_o) begin
-      silent_armed_q   <= 1'b0;
-      partner_silent_q <= 1'b0;
-    end else if (hdr_valid) begin
-      silent_armed_q   <= 1'b1;
-      partner_silent_q <= 1'b0;
-    end else if (silent_armed_q && phs_sym && phs_last && phs_loud_d < PHS_LOUD_MIN) begin
-      partner_silent_q <= 1'b1;
-    end
-  end
+  assign pilots_return = pilots_i && !pilots_q;
 
   // Count header failures in a row once a good header has been seen since the start
   assign hdr_limit = (hdr_fail_limit_i == '0) ? 4'd1 : hdr_fail_limit_i;
-  assign hdr_lost  = hdr_run_q >= hdr_limit;
+  assign hdr_lost = hdr_run_q >= hdr_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,7 +382,7 @@ module qph_link #(
       .timing_lock_i    (timing_lock_i),
       .lock_lost_i      (lock_lost_i),
       .hdr_good_i       (hdr_good_q),
-      .partner_silent_i (partner_silent_q),
+      .pilots_return_i  (pilots_return),
       .partner_state_i  (partner_state_q),
       .hdr_lost_i       (hdr_lost),
       .partner_reset_i  (partner_reset),

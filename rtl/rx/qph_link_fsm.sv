@@ -20,7 +20,7 @@ module qph_link_fsm (
     input logic                       timing_lock_i,
     input logic                       lock_lost_i,
     input logic                       hdr_good_i,
-    input logic                       partner_silent_i,
+    input logic                       pilots_return_i,
     input qph_pkg::link_state_e       partner_state_i,
     input logic                       hdr_lost_i,
     input logic                       partner_reset_i,
@@ -189,12 +189,12 @@ module qph_link_fsm (
 
   // Train again once timing locks, because the partner's S2 pilots are what
   // lock the loop and training before that adapts on a moving phase. Train
-  // again also when the partner returns from S1-only or resets, because its
-  // S1-only blocks left zeros at the S2 positions and the last gear is too
-  // slow to recover.
+  // again also when the partner resets or its pilots return, so training
+  // starts from the partner's first S2 sub-block rather than from the gear
+  // it had reached before the gap.
   assign lock_rise = timing_lock_i && !timing_lock_q;
   assign partner_back = partner_reset_i && state_q == LS_TRAIN;
-  assign partner_return = hdr_valid_i && partner_silent_i;
+  assign partner_return = pilots_return_i;
   assign train_start = auto_start_i && state_d == LS_TRAIN &&
       (state_q != LS_TRAIN || lock_rise || partner_back || partner_return);
 

@@ -132,6 +132,7 @@ module qph_core
   qph_eq_pkg::eq_adapt_cfg_t eq_adapt_cfg;
   qph_eq_pkg::eq_adapt_status_t eq_adapt_status;
   eq_report_t eq_report;
+  logic eq_pilots;
   logic est_valid;
   qph_acq_pkg::lag_t est_main_lag;
   qph_acq_pkg::lag_t main_lag;
@@ -486,6 +487,7 @@ module qph_core
       .lag_i              (main_lag),
       .adapt_cfg_i        (eq_adapt_cfg),
       .report_o           (eq_report),
+      .pilots_o           (eq_pilots),
       .est_valid_o        (est_valid),
       .est_main_lag_o     (est_main_lag),
       .status_o           (eq_adapt_status)
@@ -603,6 +605,7 @@ module qph_core
       .locked_i             (locked),
       .timing_lock_i        (timing_lock),
       .lock_lost_i          (timing_lock_lost),
+      .pilots_i             (eq_pilots),
       .cw_valid_i           (cw_released),
       .cw_fail_i            (dec_fail),
       .cw_corrected_i       (dec_count),

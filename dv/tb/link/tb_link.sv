@@ -125,6 +125,7 @@ module tb_link;
   // Stand-ins for the timing loop, the equalizer and the decoder
   logic timing_lock;
   logic lock_lost;
+  logic pilots;
   eq_report_t eq_report;
   eq_mode_e eq_mode;
   logic train_restart;
@@ -152,6 +153,7 @@ module tb_link;
       .locked_i             (locked),
       .timing_lock_i        (timing_lock),
       .lock_lost_i          (lock_lost),
+      .pilots_i             (pilots),
       .cw_valid_i           (cw_valid),
       .cw_fail_i            (cw_fail),
       .cw_corrected_i       (cw_corrected),
@@ -455,10 +457,11 @@ module tb_link;
         end
       end
       "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback",
-          "abandon", "partner_train": begin
+          "abandon", "partner_train", "silent_return": begin
         // A partner in S1-only sends no header, and a scripted run of headers fails
         if (p_state[b] == 0) p_outcome[b] = OutFail;
-        if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from && b < ps_fail_hdr_from + int'(hdr_fail_limit)) begin
+        if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from &&
+            b < (ps_fail_hdr_to >= 0 ? ps_fail_hdr_to : ps_fail_hdr_from + int'(hdr_fail_limit))) begin
           p_flip[b][$urandom_range(int'(NUM_PHS) - 1)] = random_errors(3);
           p_outcome[b] = OutFail;
         end
@@ -655,6 +658,7 @@ module tb_link;
     data_timeout = 8'd0;
     timing_lock = 1'b0;
     lock_lost = 1'b0;
+    pilots = 1'b0;
     eq_report = '0;
     cw_valid = 1'b0;
     cw_fail = 1'b0;

@@ -44,9 +44,10 @@ int x_live_set;
 thp_set_t x_live_taps;
 int x_withdrawn;
 int x_partner_back;
-bit x_partner_silent;
-bit x_silent_armed;
+bit x_pilots_before;
 int x_silent_returns;
+int x_blind_returns;
+int x_offer_returns;
 int phs_loud;
 bit x_report_stale;
 bit x_count_abreast;
@@ -82,7 +83,7 @@ int link_ups_seen;
 
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
-                           "fallback", "abandon", "partner_train"};
+                           "fallback", "abandon", "partner_train", "silent_return"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -126,8 +127,6 @@ task automatic restart_equalizer();
   if (restart_cycle == m_cycle) return;
   restart_cycle = m_cycle;
   x_restarts++;
-  x_silent_armed = 1'b0;
-  x_partner_silent = 1'b0;
   x_report_stale = 1'b1;
   if (s_report_block >= 0)
     rep_ready_block = cur_block + s_report_after > s_report_block ? cur_block + s_report_after :
@@ -147,9 +146,10 @@ task automatic model_reset();
   x_live_taps = '0;
   x_withdrawn = 0;
   x_partner_back = 0;
-  x_partner_silent = 1'b0;
-  x_silent_armed = 1'b0;
+  x_pilots_before = 1'b0;
   x_silent_returns = 0;
+  x_blind_returns = 0;
+  x_offer_returns = 0;
   x_report_stale = 1'b0;
   x_count_abreast = 1'b0;
   x_fallback_counts = 1'b0;
@@ -192,8 +192,6 @@ task automatic enter(link_state_e next);
   if (x_state != LS_DATA) x_fallback = FB_IDLE;
   if (x_state == LS_S1_ONLY) begin
     x_loaded = 0;
-    x_partner_silent = 1'b0;
-    x_silent_armed = 1'b0;
     x_seen_start = 0;
     x_hdr_good = 0;
     x_hdr_run = 0;
@@ -268,8 +266,6 @@ task automatic model_levels();
     for (int i = 0; i < 4; i++) x_silent[i] = 0;
   end
   if (!locked) begin
-    x_partner_silent = 1'b0;
-    x_silent_armed = 1'b0;
     x_seen_start = 0;
     x_hdr_good = 0;
     x_hdr_run = 0;
@@ -352,13 +348,6 @@ task automatic model_header(bit good, hdr_msg_t msg);
     restart_equalizer();
   end
 
-  // So does a partner whose header sub-blocks were silent since the last good header
-  if (auto_start && x_state == LS_TRAIN && x_partner_silent) begin
-    x_silent_returns++;
-    restart_equalizer();
-  end
-  if (restart_cycle != m_cycle) x_silent_armed = 1'b1;
-  x_partner_silent = 1'b0;
   x_prev_valid = 1;
   x_prev_state = msg.state;
   x_seen_start = 1;
@@ -453,8 +442,10 @@ int ps_committed;
 int ps_bad_from;
 int ps_bad_len;
 int ps_fail_hdr_from;
+int ps_fail_hdr_to;
 int ps_ignore_from;
 int ps_gap_at;
+int ps_gap2_at;
 int ps_ignore_to;
 bit ps_no_offer;
 
@@ -480,9 +471,11 @@ task automatic machine_setup();
   ps_bad_from = -1;
   ps_bad_len = 0;
   ps_fail_hdr_from = -1;
+  ps_fail_hdr_to = -1;
   ps_ignore_from = -1;
   ps_ignore_to = -1;
   ps_gap_at = -1;
+  ps_gap2_at = -1;
   ps_no_offer = 1'b0;
   for (int b = 0; b < MaxBlocks; b++) begin
     s_lock[b] = 1;
@@ -560,6 +553,17 @@ task automatic machine_setup();
       ps_reset_at = 6;
       train_timeout = 8'd12;
     end
+    "silent_return": begin
+      // The partner drops to S1-only for a block before any of its headers
+      // has been decoded here, and again while this end offers
+      s_report_block = 7;
+      ps_train_at = 2;
+      ps_offer_at = 11;
+      ps_fail_hdr_from = 2;
+      ps_fail_hdr_to = 6;
+      ps_gap_at = 4;
+      ps_gap2_at = 9;
+    end
     "abandon": begin
       // The partner ignores the first fallback offer, so the offer step times
       // out, and loads the offer of the next fallback. The timeout is longer
@@ -598,7 +602,7 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
       ps_state = 3;
     end
     state_now = ps_state;
-    if (b == ps_gap_at) state_now = 0;
+    if (b == ps_gap_at || b == ps_gap2_at) state_now = 0;
   end
   p_state[b] = state_now;
   msg.state = link_state_e'(state_now);
@@ -674,14 +678,12 @@ task automatic machine_cycle(int lb, int lp);
     void'(r_corr.pop_front());
     void'(r_num.pop_front());
   end
-  // Header sub-blocks with fewer than 64 of 128 symbols at 2 units or more are silent
+  // Equalizer pilot flag: a header sub-block with 64 of 128 symbols at 2 units or more is loud
   if (eq_valid && eq_tag.kind == SB_PHS && eq_tag.sym >= 13'(GUARD_LEN) &&
       eq_tag.sym < 13'(GUARD_LEN + PILOT_LEN)) begin
     if (eq_tag.sym == 13'(GUARD_LEN)) phs_loud = 0;
     if (eq >= 256 || eq <= -256) phs_loud++;
-    if (eq_tag.sym == 13'(GUARD_LEN + PILOT_LEN - 1) && phs_loud < 64 && locked &&
-        !(auto_start && x_state == LS_S1_ONLY) && x_silent_armed)
-      x_partner_silent = 1'b1;
+    if (eq_tag.sym == 13'(GUARD_LEN + PILOT_LEN - 1)) pilots = phs_loud >= 64;
   end
   if (eq_valid && eq_tag.kind == SB_DATA) begin
     if (eq_tag.cw_sym == 0) loud_count = 0;
@@ -697,6 +699,19 @@ task automatic machine_cycle(int lb, int lp);
   end
 
   model_levels();
+
+  // Training restarts in Train when the partner's pilots return
+  if (pilots && !x_pilots_before && auto_start) begin
+    if (x_state == LS_TRAIN) begin
+      x_silent_returns++;
+      // Count a return after a gap, not the partner's first pilots
+      if (!x_seen_start && x_silent_returns > 1) x_blind_returns++;
+      restart_equalizer();
+    end else if (x_state == LS_OFFER) begin
+      x_offer_returns++;
+    end
+  end
+  x_pilots_before = pilots;
   model_count_blocks();
   x_lock_before = timing_lock;
   if (!eq_report.converged) x_report_stale = 1'b0;
@@ -712,9 +727,9 @@ endtask
 
 // The case must have walked the path it is named after
 task automatic machine_final();
-  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d returns from silence",
+  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
            machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks, x_withdrawn,
-           x_silent_returns);
+           x_silent_returns, x_blind_returns, x_offer_returns);
   if (machine_checks == 0) fail("no machine check ran");
   case (case_name)
     "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
@@ -727,6 +742,8 @@ task automatic machine_final();
     "fallback": if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
     "partner_train": if (x_partner_back == 0 || x_silent_returns == 0 || x_relinks != 0 || !link_up)
       fail("no partner reset and no return from silence seen in Train, or a relink, or no link up");
+    "silent_return": if (x_blind_returns == 0 || x_offer_returns == 0 || x_relinks != 0 || !link_up)
+      fail("no return from silence before a good header and in Offer, or a relink, or no link up");
     "abandon": if (x_withdrawn == 0 || x_fallbacks == 0 || x_relinks != 0 || !link_up)
       fail("no fallback abandoned in the offer step and then completed under traffic");
     default: ;

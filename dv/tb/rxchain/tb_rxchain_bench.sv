@@ -139,6 +139,7 @@ module tb_rxchain_bench #(
       .lag_i              ('0),
       .adapt_cfg_i        (qph_eq_pkg::ADAPT_CFG_RESET),
       .report_o           (),
+      .pilots_o           (),
       .est_valid_o        (),
       .est_main_lag_o     (),
       .status_o           ()
@@ -155,6 +156,7 @@ module tb_rxchain_bench #(
       .locked_i             (rst_rx_n),
       .timing_lock_i        (rst_rx_n),
       .lock_lost_i          (1'b0),
+      .pilots_i             (1'b1),
       .cw_valid_i           (dec_valid && dec_first),
       .cw_fail_i            (dec_fail),
       .cw_corrected_i       (dec_count),
