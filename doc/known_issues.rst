@@ -360,8 +360,12 @@ the last run of ``make test`` and ``make test-long``.
      - Both ends in Data at 9.02 and 9.99 blocks, rms timing error after link
        up 0.0224 symbol in A against 0.02 (B 0.0019).
    * - ``top_full/acq_50m_2``
-     - Neither end reaches Data within 16 blocks (timing lock at 3.66 and 7.61
-       blocks).
+     - Both ends in Data at 12.97 and 14.00 blocks with an rms timing error of
+       0.0039 and 0.0078 symbol, but the timing loop misses two checks. B's
+       block timing falls at 5.01 blocks before its loop locks (one relink,
+       cause 2, lock at 7.61 blocks), and the mean phase of A and B moves up
+       to 0.025 and 0.030 symbol in the blocks after Data starts against
+       0.005.
    * - ``top_full/acq_50m_3``
      - Both ends in Data at 10.00 and 9.02 blocks with an rms timing error of
        0.0059 symbol, but the mean phase of A moves up to 0.018 symbol in the
@@ -371,8 +375,11 @@ the last run of ``make test`` and ``make test-long``.
        0.0082 and 0.0049 symbol, but the mean phase of A moves up to 0.023
        symbol in the blocks after Data starts against 0.005.
    * - ``top_full/fallback_channel_full``
-     - The link of A does not come up from reset, so the fallback is never
-       reached.
+     - Both links come up from reset (A at 17.34 and B at 18.31 blocks, after
+       B relinks at 5.01 blocks because its block timing falls before its
+       timing loop locks). Frames from B to A are lost or marked from the start
+       of traffic on 15 m, and after the change to 50 m no fallback completes
+       and both ends relink on header failures (cause 3).
    * - ``top_full/ppm_step_20_hi_full``
      - The step from +100 to +80 ppm on 15 m takes A's link down and B relinks
        on timing lock.
@@ -384,5 +391,9 @@ the last run of ``make test`` and ``make test-long``.
      - The steps of 20, 40 and 80 ppm each lose 2 frames and the step of 60 ppm
        is tracked, so no step up to 20 ppm is tracked without a lost frame.
    * - ``top_full/throughput_auto_15m``
-     - A reaches Data at 16.01 blocks and the link of B does not come up, so no
-       traffic runs.
+     - Both ends in Data at 14.00 blocks and link up at 18.31 blocks, after A
+       relinks at 5.02 blocks because its block timing falls before its timing
+       loop locks (cause 2). A's sampling instant then moves 0.19 symbol in the
+       three blocks after Data starts, and from block 20 the frames from B to
+       A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
+       timing loop causes.
