@@ -351,8 +351,12 @@ the last run of ``make test`` and ``make test-long``.
      - Both ends in Data at 9.99 blocks, but the rms timing error after link up
        is 0.088 and 0.162 symbol against 0.02.
    * - ``top_full/acq_15m_3``
-     - B reaches Data at 16.00 blocks, over the limit of 16, and A's link does
-       not come up.
+     - Both ends in Data at 12.97 and 13.03 blocks and link up at 17.34 blocks,
+       but the timing loop misses three checks. The rms timing error after
+       link up is 0.154 and 0.172 symbol against 0.02, the mean phase moves up
+       to 0.018 symbol in the blocks after Data starts against 0.005, and B's
+       block timing falls at 5.01 blocks before its loop locks (one relink,
+       cause 2).
    * - ``top_full/acq_15m_4``
      - Both ends in Data at 14.00 blocks, but the rms timing error after link
        up is 0.166 and 0.087 symbol against 0.02.
