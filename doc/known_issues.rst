@@ -390,7 +390,13 @@ the last run of ``make test`` and ``make test-long``.
    * - ``top_full/ppm_step_20_mid_full``
      - The step from -10 to +10 ppm on 50 m makes A relink on timing lock.
    * - ``top_full/ppm_step_relink_full``
-     - The link of A does not come up from reset, before the step.
+     - Both links come up from reset (A at 18.31 and B at 17.34 blocks, after
+       B relinks at 5.01 blocks because its block timing falls before its
+       timing loop locks). Frames from B to A are lost or marked from the
+       start of traffic on 15 m. After the step both ends relink on block
+       timing (cause 2) and are in Data 14.57 blocks later, but the link does
+       not come up again, so B relinks on its Data timeout (cause 5) and A on
+       the partner reset that follows (cause 4).
    * - ``top_full/ppm_sweep_full``
      - The steps of 20, 40 and 80 ppm each lose 2 frames and the step of 60 ppm
        is tracked, so no step up to 20 ppm is tracked without a lost frame.
