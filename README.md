@@ -84,7 +84,7 @@ these runs in CI.
 |---|---|---|---|
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart, variant A | no frame lost or corrupted | 15 m: 821 and 851 frames, 50 m: 866 and 888 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_full/throughput_15m`, `top_full/throughput_50m` |
 | The same in variant B, with beat gaps and backpressure | no frame lost or corrupted | 15 m: 877 and 802 frames, 50 m: 875 and 845 frames, all intact | `make test-long`, `top_axis_full/throughput_15m`, `top_axis_full/throughput_50m` |
-| The same from reset with every loop closed | no frame lost or corrupted | 50 m: 878 and 874 frames, all intact. 15 m: missed, one end's link does not come up from reset (see the acquisition row) | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
+| The same from reset with every loop closed | no frame lost or corrupted | 50 m: 878 and 874 frames, all intact. 15 m: missed, both links come up at 18.31 blocks, but A's sampling instant then moves 0.19 symbol and 672 of 854 frames from B to A are lost | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles, also with breaks in block timing | `make test`, `bch_dec/full_rate_t28`, `bch_dec/cut_points` |
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,866 to 2,117 rx cycles | `make test-long`, `top_full/latency_full` |
