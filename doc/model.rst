@@ -166,6 +166,11 @@ The model settles the following points where the specification leaves room.
 * A bank event discards the pending updates of both banks.
 * ``TRAINING`` reads 1 in ``EQ_MODE_TRAIN`` and ``EQ_MODE_FALLBACK`` until a
   switch, whatever ``FREEZE`` is.
+* The partner pilot flag (:doc:`equalizer`, section *Partner pilots*) is
+  updated as ``qph_eq_adapt_sample`` takes the last active sample of a header
+  sub-block, and a decision reads the flag as it stands then. The flag is
+  never read within 7,900 positions of a change, so the unit's timing of the
+  flag inside its pipeline does not matter.
 * ``EST_SHIFT`` is taken in the decision cycle of the block start that
   publishes the estimate. The unit reads it during the lag search that follows,
   so the testbench changes it only far from block starts.
