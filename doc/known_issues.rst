@@ -362,7 +362,7 @@ the last run of ``make test`` and ``make test-long``.
        up is 0.166 and 0.087 symbol against 0.02.
    * - ``top_full/acq_50m_1``
      - Both ends in Data at 9.02 and 9.99 blocks, rms timing error after link
-       up 0.0224 symbol in A against 0.02 (B 0.0019).
+       up 0.0227 symbol in A against 0.02 (B 0.0044).
    * - ``top_full/acq_50m_2``
      - Both ends in Data at 12.97 and 14.00 blocks with an rms timing error of
        0.0039 and 0.0078 symbol, but the timing loop misses two checks. B's
@@ -372,12 +372,12 @@ the last run of ``make test`` and ``make test-long``.
        0.005.
    * - ``top_full/acq_50m_3``
      - Both ends in Data at 10.00 and 9.02 blocks with an rms timing error of
-       0.0059 symbol, but the mean phase of A moves up to 0.018 symbol in the
-       blocks after Data starts against 0.005.
+       0.0029 and 0.0046 symbol, but the mean phase of A and B moves up to
+       0.018 and 0.023 symbol in the blocks after Data starts against 0.005.
    * - ``top_full/acq_50m_4``
      - Both ends in Data at 9.02 and 9.99 blocks with an rms timing error of
-       0.0082 and 0.0049 symbol, but the mean phase of A moves up to 0.023
-       symbol in the blocks after Data starts against 0.005.
+       0.0058 and 0.0198 symbol, but the mean phase of A and B moves up to
+       0.022 and 0.037 symbol in the blocks after Data starts against 0.005.
    * - ``top_full/fallback_channel_full``
      - Both links come up from reset (A at 17.34 and B at 18.31 blocks, after
        B relinks at 5.01 blocks because its block timing falls before its
