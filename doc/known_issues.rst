@@ -32,14 +32,17 @@ Features not built or not joined up
    * - Acquisition and tracking targets at the top level
      - Missed at full size (``make test-long``, the eight ``top_full/acq_*``
        cases, from the timing reference of the model: static offset +0.025
-       symbol on 15 m and -0.016 on 50 m). Six of the eight seeds have both
-       ends in Data within 16 blocks, at 9.02 to 14.97 blocks. In
-       ``acq_50m_2`` neither end reaches Data, and in ``acq_15m_3`` one end
-       reaches it at 16.00 blocks. The RMS timing error after link up is
-       0.0049 to 0.0082 symbol in ``acq_50m_3`` and ``acq_50m_4``, 0.0019 and
-       0.0224 in ``acq_50m_1``, and 0.087 to 0.166 on 15 m, against 0.02. In
-       every 50 m seed the mean phase of one end moves by more than 0.005
-       symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
+       symbol on 15 m and -0.016 on 50 m). All eight seeds have both ends in
+       Data within 16 blocks, at 9.02 to 14.00 blocks, but the cases fail on
+       the timing loop. In ``acq_15m_1``, ``acq_15m_3``, ``acq_15m_4`` and
+       ``acq_50m_2`` one end holds its coarse frequency word for four blocks
+       without timing lock, its block timing falls at about 5 blocks and it
+       relinks once (cause 2). Its S1-only block no longer trains the
+       partner's equalizer (see :doc:`specification`, section *Partner
+       pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
+       on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
+       on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
+       moves by more than 0.005 symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
        cases of ``acq`` fail on this loop (see *Failing tests*), and no clock
        step of 20 ppm is tracked without a lost frame (``top/ppm_sweep``,
        ``top_full/ppm_step_20_*``).
@@ -345,11 +348,13 @@ the last run of ``make test`` and ``make test-long``.
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
    * - ``top_full/acq_15m_1``
-     - Both ends in Data at 14.97 and 14.00 blocks, but the rms timing error
-       after link up is 0.117 and 0.129 symbol against 0.02.
+     - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
+       after link up is 0.121 and 0.071 symbol against 0.02, and A's block
+       timing falls at 5.02 blocks before its timing loop locks (one relink,
+       cause 2).
    * - ``top_full/acq_15m_2``
      - Both ends in Data at 9.99 blocks, but the rms timing error after link up
-       is 0.088 and 0.162 symbol against 0.02.
+       is 0.150 and 0.143 symbol against 0.02.
    * - ``top_full/acq_15m_3``
      - Both ends in Data at 12.97 and 13.03 blocks and link up at 17.34 blocks,
        but the timing loop misses three checks. The rms timing error after
@@ -358,8 +363,9 @@ the last run of ``make test`` and ``make test-long``.
        block timing falls at 5.01 blocks before its loop locks (one relink,
        cause 2).
    * - ``top_full/acq_15m_4``
-     - Both ends in Data at 14.00 blocks, but the rms timing error after link
-       up is 0.166 and 0.087 symbol against 0.02.
+     - Both ends in Data at 14.00 and 13.03 blocks, but the rms timing error
+       after link up is 0.104 and 0.143 symbol against 0.02, and B's block
+       timing falls before its timing loop locks (one relink, cause 2).
    * - ``top_full/acq_50m_1``
      - Both ends in Data at 9.02 and 9.99 blocks, rms timing error after link
        up 0.0227 symbol in A against 0.02 (B 0.0044).
