@@ -401,21 +401,15 @@ estimate, the error measure and the report keep running.
 Partner pilots
 ~~~~~~~~~~~~~~
 
-``qph_eq_presence`` decides at the input whether the partner sent each header
-sub-block, because the output of an equalizer that has not trained cannot tell.
-It sums ``|A[n]|`` over the 128 active symbols (``16 <= sym <= 143``) of S1
-and of every PHS. An S1 sum taken from its first active symbol with a sample
-in every cycle becomes the reference. At the last active symbol of a PHS,
-``pilots_o`` is set when ``4 * sum >= reference`` for a PHS taken whole in the
-same way and a reference has been taken since reset, and cleared otherwise. It
-holds between header sub-blocks and is 0 after reset.
-
-While ``pilots_o`` is clear, S2 training positions make no update in any mode
-and bank and the gear counter does not count the S2 sub-block. Because PHSk
-always lies between S1 and S2k of the same block, every S2 sub-block is
-judged by the PHS just ahead of it. The error measure is not gated, so a
-silent block gives a high error power and breaks the convergence run.
-``qph_link`` restarts training in Train when ``pilots_o`` rises.
+``qph_eq_presence`` implements the flag ``pilots`` of the specification
+(section *Partner pilots*) on the ADC words at the input of ``qph_eq``, with
+``|A[n]|`` summed over ``16 <= sym <= 143`` in a 16-bit register and the
+comparison ``4 * sum >= reference`` made on the sum that includes symbol 143.
+The flag leaves the unit as ``pilots_o`` one cycle after that symbol.
+``qph_eq_train`` clears the ``train`` bit of every position and holds the gear
+counter while the flag is clear. The flag changes at least 7,900 cycles away
+from every S2 position, so the pipeline delay between the input and the
+decision cycle does not matter.
 
 The update of position ``n`` takes effect ``UPD_LAT`` = 10 positions later. The
 FFE of position ``n + 10`` is the first to use it, and so is the feedback term

@@ -803,8 +803,9 @@ block the flag that PHSk left is in force over S2k.
 
 An S2 sub-block trains only while ``pilots`` is set. While the flag is
 clear, the S2 positions make no LMS update and the sub-block does not count
-towards the next gear, in every mode and bank. The error measure still takes its positions, so a block with a silent S2
-sub-block does not count towards convergence.
+towards the next gear, in every mode and bank. The error measure still takes
+its positions, so a block with a silent S2 sub-block does not count towards
+convergence.
 
 In Train the rise of ``pilots`` restarts training (see above). In Offer and
 Data the machine does nothing when the partner's pilots return, because the
