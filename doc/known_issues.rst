@@ -32,14 +32,17 @@ Features not built or not joined up
    * - Acquisition and tracking targets at the top level
      - Missed at full size (``make test-long``, the eight ``top_full/acq_*``
        cases, from the timing reference of the model: static offset +0.025
-       symbol on 15 m and -0.016 on 50 m). Six of the eight seeds have both
-       ends in Data within 16 blocks, at 9.02 to 14.97 blocks. In
-       ``acq_50m_2`` neither end reaches Data, and in ``acq_15m_3`` one end
-       reaches it at 16.00 blocks. The RMS timing error after link up is
-       0.0049 to 0.0082 symbol in ``acq_50m_3`` and ``acq_50m_4``, 0.0019 and
-       0.0224 in ``acq_50m_1``, and 0.087 to 0.166 on 15 m, against 0.02. In
-       every 50 m seed the mean phase of one end moves by more than 0.005
-       symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
+       symbol on 15 m and -0.016 on 50 m). All eight seeds have both ends in
+       Data within 16 blocks, at 9.02 to 14.00 blocks, but the cases fail on
+       the timing loop. In ``acq_15m_1``, ``acq_15m_3``, ``acq_15m_4`` and
+       ``acq_50m_2`` one end holds its coarse frequency word for four blocks
+       without timing lock, its block timing falls at about 5 blocks and it
+       relinks once (cause 2). Its S1-only block no longer trains the
+       partner's equalizer (see :doc:`specification`, section *Partner
+       pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
+       on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
+       on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
+       moves by more than 0.005 symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
        cases of ``acq`` fail on this loop (see *Failing tests*), and no clock
        step of 20 ppm is tracked without a lost frame (``top/ppm_sweep``,
        ``top_full/ppm_step_20_*``).
@@ -156,14 +159,19 @@ Limits of the design as built
        blocks, so keep ``OFFER_TIMEOUT`` well above it (reset value 8). This
        follows from the rules of the specification and was found by reasoning
        and in ``link/abandon`` with a timeout of 2, which no case now runs.
-   * - Training spoiled by a partner's S1-only blocks
-     - Training restarts when the partner's headers show a reset or a return
-       from silent header sub-blocks, but the silent check is armed only by a
-       good header since the last restart. A partner that relinks before this
-       end has decoded any of its headers leaves zeros at the S2 positions
-       that the last gear does not recover from within the timeout, as in
-       ``top_full/acq_50m_2``. In Offer the FFE keeps training after such a
-       gap with no restart at all. Found in the full-size runs.
+   * - Channel estimate from silent blocks
+     - The partner pilot flag stops training on S2 sub-blocks that the partner
+       did not send, but the channel estimate still correlates them and
+       publishes a result at the next block start. In ``eq/silent_15m`` the
+       estimated main-cursor lag read 12 after two blocks of S1 alone, and 2
+       again one block after S2 returned. With ``EQ_ADAPT.EST_SELECT`` set
+       (reset value 0) such an estimate would move the lag in use.
+   * - Header amplitude for the pilot flag
+     - A header sub-block counts as sent when its magnitude sum at the
+       equalizer input is at least a quarter of the S1 sum. A partner whose
+       ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is taken as silent
+       in every block and never trains this end. Both reset to 144. Found by
+       reasoning.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case
@@ -342,44 +350,68 @@ the last run of ``make test`` and ``make test-long``.
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
    * - ``top_full/acq_15m_1``
-     - Both ends in Data at 14.97 and 14.00 blocks, but the rms timing error
-       after link up is 0.117 and 0.129 symbol against 0.02.
+     - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
+       after link up is 0.121 and 0.071 symbol against 0.02, and A's block
+       timing falls at 5.02 blocks before its timing loop locks (one relink,
+       cause 2).
    * - ``top_full/acq_15m_2``
      - Both ends in Data at 9.99 blocks, but the rms timing error after link up
-       is 0.088 and 0.162 symbol against 0.02.
+       is 0.150 and 0.143 symbol against 0.02.
    * - ``top_full/acq_15m_3``
-     - B reaches Data at 16.00 blocks, over the limit of 16, and A's link does
-       not come up.
+     - Both ends in Data at 12.97 and 13.03 blocks and link up at 17.34 blocks,
+       but the timing loop misses three checks. The rms timing error after
+       link up is 0.154 and 0.172 symbol against 0.02, the mean phase moves up
+       to 0.018 symbol in the blocks after Data starts against 0.005, and B's
+       block timing falls at 5.01 blocks before its loop locks (one relink,
+       cause 2).
    * - ``top_full/acq_15m_4``
-     - Both ends in Data at 14.00 blocks, but the rms timing error after link
-       up is 0.166 and 0.087 symbol against 0.02.
+     - Both ends in Data at 14.00 and 13.03 blocks, but the rms timing error
+       after link up is 0.104 and 0.143 symbol against 0.02, and B's block
+       timing falls before its timing loop locks (one relink, cause 2).
    * - ``top_full/acq_50m_1``
      - Both ends in Data at 9.02 and 9.99 blocks, rms timing error after link
-       up 0.0224 symbol in A against 0.02 (B 0.0019).
+       up 0.0227 symbol in A against 0.02 (B 0.0044).
    * - ``top_full/acq_50m_2``
-     - Neither end reaches Data within 16 blocks (timing lock at 3.66 and 7.61
-       blocks).
+     - Both ends in Data at 12.97 and 14.00 blocks with an rms timing error of
+       0.0039 and 0.0078 symbol, but the timing loop misses two checks. B's
+       block timing falls at 5.01 blocks before its loop locks (one relink,
+       cause 2, lock at 7.61 blocks), and the mean phase of A and B moves up
+       to 0.025 and 0.030 symbol in the blocks after Data starts against
+       0.005.
    * - ``top_full/acq_50m_3``
      - Both ends in Data at 10.00 and 9.02 blocks with an rms timing error of
-       0.0059 symbol, but the mean phase of A moves up to 0.018 symbol in the
-       blocks after Data starts against 0.005.
+       0.0029 and 0.0046 symbol, but the mean phase of A and B moves up to
+       0.018 and 0.023 symbol in the blocks after Data starts against 0.005.
    * - ``top_full/acq_50m_4``
      - Both ends in Data at 9.02 and 9.99 blocks with an rms timing error of
-       0.0082 and 0.0049 symbol, but the mean phase of A moves up to 0.023
-       symbol in the blocks after Data starts against 0.005.
+       0.0058 and 0.0198 symbol, but the mean phase of A and B moves up to
+       0.022 and 0.037 symbol in the blocks after Data starts against 0.005.
    * - ``top_full/fallback_channel_full``
-     - The link of A does not come up from reset, so the fallback is never
-       reached.
+     - Both links come up from reset (A at 17.34 and B at 18.31 blocks, after
+       B relinks at 5.01 blocks because its block timing falls before its
+       timing loop locks). Frames from B to A are lost or marked from the start
+       of traffic on 15 m, and after the change to 50 m no fallback completes
+       and both ends relink on header failures (cause 3).
    * - ``top_full/ppm_step_20_hi_full``
      - The step from +100 to +80 ppm on 15 m takes A's link down and B relinks
        on timing lock.
    * - ``top_full/ppm_step_20_mid_full``
      - The step from -10 to +10 ppm on 50 m makes A relink on timing lock.
    * - ``top_full/ppm_step_relink_full``
-     - The link of A does not come up from reset, before the step.
+     - Both links come up from reset (A at 18.31 and B at 17.34 blocks, after
+       B relinks at 5.01 blocks because its block timing falls before its
+       timing loop locks). Frames from B to A are lost or marked from the
+       start of traffic on 15 m. After the step both ends relink on block
+       timing (cause 2) and are in Data 14.57 blocks later, but the link does
+       not come up again, so B relinks on its Data timeout (cause 5) and A on
+       the partner reset that follows (cause 4).
    * - ``top_full/ppm_sweep_full``
      - The steps of 20, 40 and 80 ppm each lose 2 frames and the step of 60 ppm
        is tracked, so no step up to 20 ppm is tracked without a lost frame.
    * - ``top_full/throughput_auto_15m``
-     - A reaches Data at 16.01 blocks and the link of B does not come up, so no
-       traffic runs.
+     - Both ends in Data at 14.00 blocks and link up at 18.31 blocks, after A
+       relinks at 5.02 blocks because its block timing falls before its timing
+       loop locks (cause 2). A's sampling instant then moves 0.19 symbol in the
+       three blocks after Data starts, and from block 20 the frames from B to
+       A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
+       timing loop causes.
