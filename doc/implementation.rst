@@ -120,7 +120,8 @@ whole:
    * - ``qph_eq``
      - 107,139
      - ``qph_eq_coef``, ``qph_eq_train``, ``qph_eq_ffe``, ``qph_eq_fbf``,
-       ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``
+       ``qph_eq_pilot``, ``qph_eq_lms``, ``qph_eq_bank``, ``qph_eq_est``,
+       ``qph_eq_presence``
    * - ``qph_bch_dec``
      - 40,653
      - ``qph_bch_syndrome``, ``qph_bch_bm``, ``qph_bch_chien``, and the
@@ -738,13 +739,22 @@ with the load on the machine.
      - 1.0 GB
      - pass
    * - ``qph_eq_train`` (in ``qph_eq``), 20 % utilization
-     - 4,020
+     - 3,766
      - 0
      - 0
-     - 1,146.2 / 1,535.2
-     - 57.8 / 39.4
-     - 18 min
-     - 3.0 GB
+     - 1,075.8 / 1,498.7
+     - 53.4 / 40.9
+     - 10 min
+     - 2.0 GB
+     - pass
+   * - ``qph_eq_presence`` (in ``qph_eq``)
+     - 458
+     - 0
+     - 0
+     - 1,741.2 / 2,126.3
+     - 90.1 / 39.8
+     - 3 min
+     - 1.1 GB
      - pass
    * - ``qph_eq_coef`` (in ``qph_eq``)
      - 5,242
@@ -756,13 +766,13 @@ with the load on the machine.
      - 2.1 GB
      - pass
    * - ``qph_link``, 20 % utilization
-     - 10,693
+     - 12,056
      - 0
      - 0
-     - 1,287.0 / 1,591.0
-     - 29.7 / 36.8
-     - 38 min
-     - 4.5 GB
+     - 1,240.4 / 1,573.0
+     - 40.5 / 28.0
+     - 24 min
+     - 5.1 GB
      - pass
    * - ``qph_acq``
      - 15,817
@@ -891,14 +901,32 @@ with the load on the machine.
      - 18 min
      - 2.7 GB
      - pass
+   * - ``qph_eq_fbf`` (in ``qph_eq``)
+     - 22,224
+     - 0
+     - 0
+     - 1,027.5 / 1,830.7
+     - 29.6 / 28.5
+     - 1 h 0 min
+     - 6.4 GB
+     - pass
+   * - ``qph_eq_lms`` (in ``qph_eq``)
+     - 34,690
+     - 0
+     - 0
+     - 952.5 / 1,894.2
+     - 45.9 / 15.5
+     - 1 h 37 min
+     - 9.9 GB
+     - pass
 
 The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
 to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
 in the pointer synchronizers of its FIFO.
 
 The layouts of ``qph_ram_1p`` (741 x 8), ``qph_bch_syndrome``,
-``qph_bch_chien``, ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef`` and
-``qph_link`` were made on the RTL of commit fc796f5. The first two ran with the check of that
+``qph_bch_chien``, ``qph_eq_pilot`` and ``qph_eq_coef`` were made on the RTL
+of commit fc796f5. The first two ran with the check of that
 commit, which did not yet read the router's own DRC count, so their routed
 check was run again on the finished layout with the current scripts. It gave
 the same figures and a router count of 0. Their run time is the wall time of
@@ -923,21 +951,18 @@ memory is that of the largest process of the flow.
    * - ``qph_eq_pilot``
      - 2,387.6 / 2,434.4
      - 67.5 / 113.2
-   * - ``qph_eq_train``
-     - 2,160.8 / 2,319.2
-     - 24.9 / 86.5
    * - ``qph_eq_coef``
      - 2,200.2 / 2,353.9
      - 31.1 / 93.5
-   * - ``qph_link``
-     - 1,967.3 / 2,236.3
-     - 67.8 / 93.7
 
 The layouts in the table below were made on the RTL and scripts of commit
 b2c23e4, each with one or two other layouts running beside it, except
 ``qph_mgmt_eq_cfg`` and ``qph_ram_1r1w``, which were laid out at commits
-9ca344d and be7ad45. These commits differ from b2c23e4 only in the
-utilization of the two units in ``syn/config.mk`` and in the documents. Their
+9ca344d and be7ad45, and ``qph_eq_fbf`` and ``qph_eq_lms``, which were laid
+out side by side at commit c26ca0e. These commits differ from b2c23e4 only in
+the utilization of the two units in ``syn/config.mk``, in ``syn/gates.sh``,
+which the layout flow does not use, and in the documents, the Makefile and the
+testbenches. Their
 run time is the wall time of ``make pnr`` at a load average of about 10 on 8
 cores, and their peak memory is that of the largest step in the flow log. The
 floorplan step of ``qph_mgmt_eq_cfg`` removes the buffers that synthesis puts
@@ -992,11 +1017,38 @@ synthesis become 147.
    * - ``qph_eq_est``
      - 2,181.6 / 2,325.9
      - 19.0 / 86.0
+   * - ``qph_eq_fbf``
+     - 2,323.7 / 2,414.1
+     - 69.4 / 97.6
+   * - ``qph_eq_lms``
+     - 2,195.0 / 2,351.5
+     - 80.3 / 90.3
 
-No other unit has been laid out: the submodules ``qph_eq_fbf`` and
-``qph_eq_lms`` of ``qph_eq`` and the common units. The largest of them are
-``qph_eq_lms`` (34,634 cells) and ``qph_eq_fbf`` (22,653), both under the
-40,000 cells of one layout.
+``qph_eq_train``, ``qph_link`` and ``qph_eq_presence`` were laid out side by
+side at commit 78e0fdd, because the partner pilot flag changed the first two
+and added the third. Their run time is the wall time of ``make pnr`` at a load
+average of about 10 on 8 cores, and their peak memory is that of the largest
+step in the flow log.
+
+.. list-table:: Reset checks of the layouts on the RTL of 78e0fdd
+   :header-rows: 1
+
+   * - Unit
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+   * - ``qph_eq_train``
+     - 2,189.2 / 2,324.1
+     - 34.9 / 92.7
+   * - ``qph_link``
+     - 2,184.2 / 2,331.5
+     - 50.6 / 84.2
+   * - ``qph_eq_presence``
+     - 2,395.7 / 2,439.7
+     - 76.6 / 117.0
+
+Every unit and every submodule of the layout units is now laid out. The
+wrappers and synchronizers of ``rtl/common`` are laid out only inside the units
+that contain them.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.

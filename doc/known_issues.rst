@@ -241,22 +241,11 @@ Layout and gate-level coverage
    * - Item
      - State
    * - Units laid out
-     - ``make pnr`` has passed for ``qph_thp``, ``qph_timing``, ``qph_msd1``,
-       ``qph_axis_rx_adapter``, ``qph_pcs_tx``, ``qph_axis_tx_adapter``,
-       ``qph_mlcc_enc``, ``qph_tx_framer``, ``qph_regfile``,
-       ``qph_mdio_slave``, the hard-bit buffer of ``qph_bch_dec``
-       (``qph_ram_1p``, 741 x 8), ``qph_bch_syndrome``, ``qph_bch_chien``,
-       ``qph_eq_pilot``, ``qph_eq_train``, ``qph_eq_coef``, ``qph_link``,
-       ``qph_acq``, ``qph_msd2``, ``qph_mgmt_coef``, ``qph_mgmt_eq_adapt``,
-       ``qph_mgmt_eq_cfg``, ``qph_mgmt_timing``, ``qph_mgmt_stats``,
-       ``qph_stats_rx``, ``qph_stats_client``, ``qph_ram_1r1w``,
-       ``qph_bch_bm``, ``qph_eq_ffe``, ``qph_eq_bank`` and ``qph_eq_est``, with
-       the macros in place (see :doc:`implementation`). Every submodule of
-       ``qph_bch_dec`` and ``qph_mgmt`` is therefore laid out. The submodules
-       ``qph_eq_fbf`` and ``qph_eq_lms`` of ``qph_eq`` have not been laid out
-       for lack of machine time. Both are under the limit of 40,000 cells and
-       go whole. Judged by ``qph_eq_ffe`` and ``qph_msd2``, they need about
-       6.5 GB for 50 min and 10 GB for 1.5 h on two cores.
+     - ``make pnr`` has passed for every unit and every submodule of the
+       blocks that are laid out unit by unit, with the macros in place (see
+       :doc:`implementation`). The layouts were made at different commits,
+       and a unit whose RTL changed after its layout is listed there with the
+       commit it was laid out at.
    * - Gate-level coverage
      - ``make gates`` runs one top-level case (``top/b2b_short``) with
        instance A taken from the netlist of ``qph_gmii_top`` at
