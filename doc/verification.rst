@@ -1380,8 +1380,8 @@ Verilator build to ``make test``.
      - 0, 0, 1, 3
      - 7 (218 to 222), equal to the model
 
-``top_mixed/ideal_random`` delivered 72 frames from A to B and 79 from B to A,
-2 of each marked as they were sent, and every statistic of both ends equalled
+``top_mixed/ideal_random`` delivered 78 frames from A to B and 73 from B to A,
+4 and 3 of them marked as they were sent, and every statistic of both ends equalled
 the port records and the scoreboards. ``top_mixed/dec_stats_50m`` passed with
 rises of 220, 223 and 221 corrected bits and no failed codeword, and five
 figures (241 and 242), all equal to the model. Each comparison was also run once on a
