@@ -92,7 +92,7 @@ not exist yet.
        two instances, far beyond a ten-minute CI run on two cores.
      - ``qph_core`` takes the number of codewords per data sub-block as a
        parameter, 8 in every shipped top. Tests that measure no target may use 1.
-     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The full-size two-instance cases run under ``make test-long``. The README table of top-level cases says which target runs each one, and :doc:`verification` (*Run time*) gives the parts of ``make test`` on two cores. The whole of ``bash .ci/run`` took 25.2 minutes on two cores kept free of the machine's other jobs (see :doc:`verification`, *Run time*).
+     - ``CW_PER_SB`` is a parameter of ``qph_core``, 8 in every shipped file list. The README lists the block size of every top-level case. The full-size two-instance cases run under ``make test-long``. The README table of top-level cases says which target runs each one, and :doc:`verification` (*Run time*) gives the parts of ``make test`` on two cores. The whole of ``bash .ci/run`` took 25.1 minutes on two cores kept free of the machine's other jobs (see :doc:`verification`, *Run time*).
    * - 9
      - medium
      - A programmable power scale inside the THP loop needs two multiplies and a

@@ -187,16 +187,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - CI time on a 2-core machine
-     - CI should finish within 30 minutes on a 2-core machine. The last
-       run of ``bash .ci/run`` took 25.2 minutes on two cores of an 8-core
-       machine kept free of its other jobs (see :doc:`verification`, *Run
-       time*). The tree before the last measures took 29.4 minutes in the same
-       conditions, and its cases took 13 % more CPU time with nearly the same
-       models, so the load on the other cores moves the figure by minutes. No
-       run has been made on a machine with two cores alone. The 319 cases of
-       ``make test`` take 1,770 to 2,040 s of CPU time and the 19 Verilator
-       models about 870 s.
    * - Timing loop: static offset, pull-in, lock and a 20 ppm clock step
      - Missed after two attempts. The second was a loop with two pull-in gears
        at reset, lock allowed only in the last gear with a limited error

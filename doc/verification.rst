@@ -1471,6 +1471,15 @@ except the seven listed in ``dv/known_failures.txt``, which failed as listed,
 and ``make mutants`` ended with 25 killed, 3 proved equivalent and 2 waived.
 The processes of the run held about 1.2 GB at most.
 
+The same command on a clean clone of commit 098ca8e, which adds the two
+``reg_resets`` cases (about 150 s of CPU time) and the partner pilot flag, took
+1,508 s (25.1 minutes) under the same conditions and passed. Its parts were
+26 s for ``make lint elab``, 1,337 s and 2,652 s of CPU time for
+``make test`` (324 cases, 317 passed and the seven listed failures failed as
+listed) and 143 s for ``make mutants`` (25 killed, 3 proved equivalent, 2
+waived). That is within the aim of 30 minutes, but no run has been made on a
+machine with two cores alone.
+
 The same command on a clean clone of commit c26ca0e, before the last three
 measures, took 1,767 s (29.4 minutes) and 3,471 s of CPU time and passed with
 the same results. Its models, vectors and C model took 523 s before the first

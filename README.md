@@ -69,7 +69,7 @@ runs that measure the targets and the shortened cases that repeat a kind of
 `make test` on another channel, seed or variant. `bash .ci/run` installs galois, NumPy
 and ccache and runs `make lint elab`, `make test` and `make mutants`.
 On two cores kept free of the machine's other jobs, `bash .ci/run` took
-25.2 minutes (`doc/verification.rst`, *Run time*).
+25.1 minutes (`doc/verification.rst`, *Run time*).
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
 `make gates` checks the synthesized GMII top from unknown state and runs one
