@@ -621,13 +621,13 @@ with the load on the machine.
      - 5 GB
      - pass
    * - ``qph_timing``
-     - 6,351
+     - 10,670
      - 0
      - 0
-     - 1,164.7 / 1,874.7
-     - 18.7 / 36.8
-     - 1 h 26 min
-     - 2.4 GB
+     - 911.2 / 1,589.4
+     - 37.4 / 32.6
+     - 22 min
+     - 6.2 GB
      - pass
    * - ``qph_msd1``, 6 ``fakeram7_128x64``
      - 1,997
@@ -639,31 +639,31 @@ with the load on the machine.
      - 2.2 GB
      - pass
    * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
-     - 1,520
+     - 1,511
      - 0
      - 0
-     - 2,130.7 / 2,303.5
-     - 24.7 / 2.9
-     - 50 min
-     - 2.7 GB
+     - 1,757.2 / 1,805.0
+     - 24.5 / 1.5
+     - 7 min
+     - 1.6 GB
      - pass
    * - ``qph_pcs_tx``
-     - 17,370
+     - 18,547
      - 0
      - 0
-     - clk_tx 1,576.3 / 1,728.7, clk_client 4,530.1 / 4,682.5
-     - clk_tx 64.2 / 28.4, clk_client 64.4 / 30.9
-     - 2 h 5 min
-     - 5.9 GB
+     - clk_tx 1,564.6 / 1,725.1, clk_client 4,518.4 / 4,678.9
+     - clk_tx 63.4 / 28.1, clk_client 62.7 / 28.3
+     - 46 min
+     - 6.0 GB
      - pass
    * - ``qph_axis_tx_adapter``
-     - 1,787
+     - 1,777
      - 0
      - 0
-     - 1,724.2 / 1,790.3
-     - 60.0 / 36.9
-     - 19 min
-     - 1.5 GB
+     - 1,698.9 / 1,779.2
+     - 85.4 / 39.3
+     - 7 min
+     - 1.6 GB
      - pass
    * - ``qph_mlcc_enc``
      - 2,767
@@ -684,12 +684,12 @@ with the load on the machine.
      - 2.0 GB
      - pass
    * - ``qph_regfile`` (in ``qph_mgmt``)
-     - 5,136
+     - 5,163
      - 0
      - 0
-     - 1,989.8 / 2,244.0
-     - 16.7 / 30.6
-     - 40 min
+     - 2,001.4 / 2,246.6
+     - 23.0 / 28.4
+     - 13 min
      - 2.1 GB
      - pass
    * - ``qph_mdio_slave`` (in ``qph_mgmt``)
@@ -1026,7 +1026,10 @@ synthesis become 147.
 
 ``qph_eq_train``, ``qph_link`` and ``qph_eq_presence`` were laid out side by
 side at commit 78e0fdd, because the partner pilot flag changed the first two
-and added the third. Their run time is the wall time of ``make pnr`` at a load
+and added the third. ``qph_timing``, ``qph_pcs_tx``, ``qph_regfile``,
+``qph_axis_rx_adapter`` and ``qph_axis_tx_adapter``, whose RTL had changed
+since their earlier layouts, were laid out again on the same commit, two at a
+time. Their run time is the wall time of ``make pnr`` at a load
 average of about 10 on 8 cores, and their peak memory is that of the largest
 step in the flow log.
 
@@ -1045,6 +1048,21 @@ step in the flow log.
    * - ``qph_eq_presence``
      - 2,395.7 / 2,439.7
      - 76.6 / 117.0
+   * - ``qph_timing``
+     - 2,164.3 / 2,314.0
+     - 16.9 / 76.0
+   * - ``qph_pcs_tx``
+     - 2,247.7 / 2,357.3
+     - 43.8 / 88.1
+   * - ``qph_regfile``
+     - 2,001.1 / 2,233.0
+     - 15.8 / 84.2
+   * - ``qph_axis_rx_adapter``
+     - 2,316.2 / 2,417.3
+     - 13.6 / 79.5
+   * - ``qph_axis_tx_adapter``
+     - 2,418.7 / 2,451.8
+     - 19.8 / 81.9
 
 Every unit and every submodule of the layout units is now laid out. The
 wrappers and synchronizers of ``rtl/common`` are laid out only inside the units
@@ -1052,30 +1070,20 @@ that contain them.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
-In ``qph_pcs_tx`` they were 2,277.2 and 51.3 ps at WC and 2,370.5 and 102.5 ps
-at BC.
-In ``qph_timing`` the worst recovery and removal slacks were 2,172.5 and
-29.8 ps at WC and 2,339.6 and 88.4 ps at BC, in ``qph_msd1`` 2,450.5 and
-52.1 ps at WC and 2,477.5 and 85.8 ps at BC, and in ``qph_axis_rx_adapter``
-2,381.1 and 31.2 ps at WC and 2,439.9 and 85.1 ps at BC. The worst hold path of
-``qph_axis_rx_adapter`` at BC ends at a write-data pin of a register file.
-In ``qph_axis_tx_adapter`` they were 2,445.7 and 32.7 ps at WC and 2,466.1
-and 90.8 ps at BC, and in ``qph_mlcc_enc`` 2,254.0 and 4.4 ps at WC and
-2,356.4 and 79.0 ps at BC, and in ``qph_tx_framer`` 2,144.5 and 26.1 ps at WC
-and 2,307.6 and 86.7 ps at BC, and in ``qph_regfile`` 2,097.9 and 20.5 ps at
-WC and 2,279.8 and 84.3 ps at BC, and in ``qph_mdio_slave`` 2,329.5 and
-80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of ``qph_mlcc_enc`` at WC
-ends at a remainder flop of the BCH encoder.
+In ``qph_msd1`` the worst recovery and removal slacks were 2,450.5 and
+52.1 ps at WC and 2,477.5 and 85.8 ps at BC, in ``qph_mlcc_enc`` 2,254.0 and
+4.4 ps at WC and 2,356.4 and 79.0 ps at BC, in ``qph_tx_framer`` 2,144.5 and
+26.1 ps at WC and 2,307.6 and 86.7 ps at BC, and in ``qph_mdio_slave`` 2,329.5
+and 80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of
+``qph_mlcc_enc`` at WC ends at a remainder flop of the BCH encoder, and the
+worst hold path of ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a
+register file.
 
 Both adapters of variant B run on the client clock in ``qph_axis_top``, but
 their own clock port is ``clk_i``, so they are laid out at the line period of
-3,077 ps. That is the tighter case. The layouts of ``qph_axis_tx_adapter``,
-``qph_mlcc_enc``, ``qph_tx_framer`` and ``qph_regfile`` were made at commit
-34cfb69. The routed check of ``qph_regfile`` was started by hand with the
-command of ``syn/pnr.sh`` on the finished layout, because the script had been
-changed while the flow ran. ``qph_mdio_slave`` was laid out at commit
-fdfc9bb, whose RTL is that of 34cfb69, with the changed script from start to
-end.
+3,077 ps. That is the tighter case. The layouts of ``qph_mlcc_enc`` and
+``qph_tx_framer`` were made at commit 34cfb69. ``qph_mdio_slave`` was laid out
+at commit fdfc9bb, whose RTL is that of 34cfb69.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
