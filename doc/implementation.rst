@@ -630,12 +630,12 @@ with the load on the machine.
      - 6.2 GB
      - pass
    * - ``qph_msd1``, 6 ``fakeram7_128x64``
-     - 1,997
+     - 2,204
      - 0
      - 0
-     - 1,964.7 / 2,225.2
-     - 37.0 / 20.8
-     - 1 h 3 min
+     - 1,954.3 / 2,227.1
+     - 20.4 / 14.9
+     - 13 min
      - 2.2 GB
      - pass
    * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
@@ -1026,10 +1026,10 @@ synthesis become 147.
 
 ``qph_eq_train``, ``qph_link`` and ``qph_eq_presence`` were laid out side by
 side at commit 78e0fdd, because the partner pilot flag changed the first two
-and added the third. ``qph_timing``, ``qph_pcs_tx``, ``qph_regfile``,
-``qph_axis_rx_adapter`` and ``qph_axis_tx_adapter``, whose RTL had changed
-since their earlier layouts, were laid out again on the same commit, two at a
-time. Their run time is the wall time of ``make pnr`` at a load
+and added the third. ``qph_timing``, ``qph_pcs_tx``, ``qph_msd1``,
+``qph_regfile``, ``qph_axis_rx_adapter`` and ``qph_axis_tx_adapter``, whose
+RTL had changed since their earlier layouts, were laid out again on the same
+commit, two at a time. Their run time is the wall time of ``make pnr`` at a load
 average of about 10 on 8 cores, and their peak memory is that of the largest
 step in the flow log.
 
@@ -1054,6 +1054,9 @@ step in the flow log.
    * - ``qph_pcs_tx``
      - 2,247.7 / 2,357.3
      - 43.8 / 88.1
+   * - ``qph_msd1``
+     - 2,409.9 / 2,452.3
+     - 25.7 / 75.9
    * - ``qph_regfile``
      - 2,001.1 / 2,233.0
      - 15.8 / 84.2
@@ -1070,8 +1073,7 @@ that contain them.
 
 The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
 removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
-In ``qph_msd1`` the worst recovery and removal slacks were 2,450.5 and
-52.1 ps at WC and 2,477.5 and 85.8 ps at BC, in ``qph_mlcc_enc`` 2,254.0 and
+In ``qph_mlcc_enc`` the worst recovery and removal slacks were 2,254.0 and
 4.4 ps at WC and 2,356.4 and 79.0 ps at BC, in ``qph_tx_framer`` 2,144.5 and
 26.1 ps at WC and 2,307.6 and 86.7 ps at BC, and in ``qph_mdio_slave`` 2,329.5
 and 80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of

@@ -234,8 +234,12 @@ Layout and gate-level coverage
      - ``make pnr`` has passed for every unit and every submodule of the
        blocks that are laid out unit by unit, with the macros in place (see
        :doc:`implementation`). The layouts were made at different commits,
-       and a unit whose RTL changed after its layout is listed there with the
-       commit it was laid out at.
+       which are given there. Every unit whose own RTL changed after its
+       first layout was laid out again at commit 78e0fdd. ``qph_thp``,
+       ``qph_mlcc_enc``, ``qph_tx_framer``, ``qph_mdio_slave`` and the units
+       laid out at fc796f5 were not, because since their layouts ``qph_pkg``
+       only gained new definitions, and ``rtl/common`` changed only in
+       ``qph_reset_sync``, which none of them uses.
    * - Gate-level coverage
      - ``make gates`` runs one top-level case (``top/b2b_short``) with
        instance A taken from the netlist of ``qph_gmii_top`` at
