@@ -23,6 +23,12 @@ struct qph_channel {
   double gain;
   int mute;
   qph_channel_stats_t stats;
+  int64_t burst_first;
+  int burst_length;
+  double burst_shift;
+  double burst_sigma;
+  uint64_t burst_rng[4];
+  int burst_hits;
 };
 
 static uint64_t splitmix(uint64_t *x) {
@@ -118,6 +124,7 @@ qph_channel_t *qph_channel_create(const qph_channel_config_t *cfg) {
   qph_rng_seed(chan->rng, cfg->seed);
   chan->gain_word = QPH_PGA_UNITY;
   chan->gain = cfg->adc_gain;
+  qph_rng_seed(chan->burst_rng, cfg->seed ^ 0xB0B5ull);
   return chan;
 }
 
@@ -165,20 +172,45 @@ void qph_channel_shift(qph_channel_t *chan, double symbols) {
   chan->fraction -= whole;
 }
 
+/* Samples whose instant falls in [first, first + length) of the DAC stream are
+   taken shift symbols off the instant and carry Gaussian noise of sigma ADC
+   codes on top of the line noise. A length of 0 ends the burst. */
+void qph_channel_burst(qph_channel_t *chan, int64_t first, int length, double shift, double sigma) {
+  chan->burst_first = first;
+  chan->burst_length = length;
+  chan->burst_shift = shift;
+  chan->burst_sigma = sigma;
+  chan->burst_hits = 0;
+}
+
+int qph_channel_burst_hits(const qph_channel_t *chan) { return chan->burst_hits; }
+
 double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
   double signal = 0.0;
   double sample, step;
+  int64_t at = chan->instant;
+  double fraction = chan->fraction;
+  int burst = chan->burst_length > 0 && at >= chan->burst_first && at < chan->burst_first + chan->burst_length;
   int k;
 
+  /* Move a sample inside the burst */
+  if (burst) {
+    double moved = fraction + chan->burst_shift;
+    double whole = floor(moved);
+    at += (int64_t)whole;
+    fraction = moved - whole;
+    chan->burst_hits++;
+  }
+
   /* Sum the pulse over past DAC words */
-  if (chan->instant >= chan->pushed) chan->stats.late++;
+  if (at >= chan->pushed) chan->stats.late++;
   for (k = 0; k < chan->taps && k < HISTORY; k++) {
-    int64_t index = chan->instant - k;
+    int64_t index = at - k;
     double weight;
     if (index < 0) break;
     if (index >= chan->pushed || index <= chan->pushed - HISTORY) continue;
-    weight = chan->fraction == 0.0 ? chan->pulse[k * QPH_CHANNEL_OVERSAMPLE]
-                                   : qph_channel_pulse(chan->cfg.profile, k + chan->fraction);
+    weight = fraction == 0.0 ? chan->pulse[k * QPH_CHANNEL_OVERSAMPLE]
+                             : qph_channel_pulse(chan->cfg.profile, k + fraction);
     signal += weight * chan->dac[index & (HISTORY - 1)];
   }
   if (chan->cfg.noise_sigma > 0.0) signal += chan->cfg.noise_sigma * qph_gauss(chan->rng);
@@ -189,6 +221,7 @@ double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
     chan->gain = chan->cfg.adc_gain * pow(10.0, (gain_word - QPH_PGA_UNITY) * 0.25 / 20.0);
   }
   sample = signal * chan->gain;
+  if (burst && chan->burst_sigma > 0.0) sample += chan->burst_sigma * qph_gauss(chan->burst_rng);
   if (chan->cfg.fixed) {
     sample = floor(sample + 0.5);
     if (sample > 255.0 || sample < -256.0) chan->stats.clipped++;

@@ -137,6 +137,16 @@ void qph_chan_shift(int handle, double symbols) {
   if (chan) qph_channel_shift(chan, symbols);
 }
 
+void qph_chan_burst(int handle, int first, int length, double shift, double sigma) {
+  qph_channel_t *chan = lookup(handle);
+  if (chan) qph_channel_burst(chan, first, length, shift, sigma);
+}
+
+int qph_chan_burst_hits(int handle) {
+  qph_channel_t *chan = lookup(handle);
+  return chan ? qph_channel_burst_hits(chan) : 0;
+}
+
 double qph_chan_pulse(int profile, double t) {
   if (!*qph_channel_name(profile)) return 0.0;
   return qph_channel_pulse(profile, t);
