@@ -600,6 +600,7 @@ module tb_top;
   endfunction
 
   `include "tb_top_startup.svh"
+  `include "tb_top_timing.svh"
   `include "tb_top_regs.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
@@ -1370,6 +1371,7 @@ module tb_top;
     `include "tb_top_test_modes_steps.svh"
     `include "tb_top_stats_steps.svh"
     `include "tb_top_startup_steps.svh"
+    `include "tb_top_timing_steps.svh"
     `include "tb_top_client_steps.svh"
     `include "tb_top_decoder_steps.svh"
     `include "tb_top_regs_steps.svh"

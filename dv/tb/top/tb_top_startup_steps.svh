@@ -828,6 +828,7 @@
       $display("[startup] %0t: scenario %s, channel profile %0d, %s, tx B %0.1f ppm from A", $realtime, scenario, profile,
                snr_db >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr_db), tx_ppm[1] - tx_ppm[0]);
       case (scenario)
+        "track", "dd_bias", "bad_pilot", "apart_up": run_timing_scenario();
         "acquire": scenario_acquire();
         "apart": scenario_apart();
         "partner_reset": scenario_partner_reset();
