@@ -27,6 +27,7 @@ struct qph_channel {
   int burst_length;
   double burst_shift;
   double burst_sigma;
+  double burst_echo;
   uint64_t burst_rng[4];
   int burst_hits;
 };
@@ -173,25 +174,49 @@ void qph_channel_shift(qph_channel_t *chan, double symbols) {
 }
 
 /* Samples whose instant falls in [first, first + length) of the DAC stream are
-   taken shift symbols off the instant and carry Gaussian noise of sigma ADC
-   codes on top of the line noise. A length of 0 ends the burst. */
-void qph_channel_burst(qph_channel_t *chan, int64_t first, int length, double shift, double sigma) {
+   taken shift symbols off the instant, take echo times the signal one symbol
+   later minus echo times the signal one symbol earlier, and carry Gaussian
+   noise of sigma ADC codes on top of the line noise. A length of 0 ends the
+   burst. */
+void qph_channel_burst(qph_channel_t *chan, int64_t first, int length, double shift, double echo, double sigma) {
   chan->burst_first = first;
   chan->burst_length = length;
   chan->burst_shift = shift;
+  chan->burst_echo = echo;
   chan->burst_sigma = sigma;
   chan->burst_hits = 0;
 }
 
 int qph_channel_burst_hits(const qph_channel_t *chan) { return chan->burst_hits; }
 
-double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
+/* DAC word of the line at an index among the last HISTORY pushed, else 0 with *known cleared */
+double qph_channel_word(const qph_channel_t *chan, int64_t index, int *known) {
+  *known = index >= 0 && index < chan->pushed && index > chan->pushed - HISTORY;
+  return *known ? chan->dac[index & (HISTORY - 1)] : 0.0;
+}
+
+/* Sum the pulse over the DAC words before an instant */
+static double line_signal(const qph_channel_t *chan, int64_t at, double fraction) {
   double signal = 0.0;
+  int k;
+  for (k = 0; k < chan->taps && k < HISTORY; k++) {
+    int64_t index = at - k;
+    double weight;
+    if (index < 0) break;
+    if (index >= chan->pushed || index <= chan->pushed - HISTORY) continue;
+    weight = fraction == 0.0 ? chan->pulse[k * QPH_CHANNEL_OVERSAMPLE]
+                             : qph_channel_pulse(chan->cfg.profile, k + fraction);
+    signal += weight * chan->dac[index & (HISTORY - 1)];
+  }
+  return signal;
+}
+
+double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
+  double signal;
   double sample, step;
   int64_t at = chan->instant;
   double fraction = chan->fraction;
   int burst = chan->burst_length > 0 && at >= chan->burst_first && at < chan->burst_first + chan->burst_length;
-  int k;
 
   /* Move a sample inside the burst */
   if (burst) {
@@ -202,17 +227,10 @@ double qph_channel_pull(qph_channel_t *chan, int freq_word, int gain_word) {
     chan->burst_hits++;
   }
 
-  /* Sum the pulse over past DAC words */
-  if (at >= chan->pushed) chan->stats.late++;
-  for (k = 0; k < chan->taps && k < HISTORY; k++) {
-    int64_t index = at - k;
-    double weight;
-    if (index < 0) break;
-    if (index >= chan->pushed || index <= chan->pushed - HISTORY) continue;
-    weight = fraction == 0.0 ? chan->pulse[k * QPH_CHANNEL_OVERSAMPLE]
-                             : qph_channel_pulse(chan->cfg.profile, k + fraction);
-    signal += weight * chan->dac[index & (HISTORY - 1)];
-  }
+  if (at + (burst && chan->burst_echo != 0.0) >= chan->pushed) chan->stats.late++;
+  signal = line_signal(chan, at, fraction);
+  if (burst && chan->burst_echo != 0.0)
+    signal += chan->burst_echo * (line_signal(chan, at + 1, fraction) - line_signal(chan, at - 1, fraction));
   if (chan->cfg.noise_sigma > 0.0) signal += chan->cfg.noise_sigma * qph_gauss(chan->rng);
 
   /* Apply PGA and ADC */

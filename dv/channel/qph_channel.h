@@ -51,8 +51,9 @@ void qph_channel_set_noise(qph_channel_t *chan, double noise_sigma);
 void qph_channel_mute(qph_channel_t *chan, int mute);
 void qph_channel_set_ppm(qph_channel_t *chan, double ppm);
 void qph_channel_shift(qph_channel_t *chan, double symbols);
-void qph_channel_burst(qph_channel_t *chan, int64_t first, int length, double shift, double sigma);
+void qph_channel_burst(qph_channel_t *chan, int64_t first, int length, double shift, double echo, double sigma);
 int qph_channel_burst_hits(const qph_channel_t *chan);
+double qph_channel_word(const qph_channel_t *chan, int64_t index, int *known);
 
 double qph_gauss(uint64_t state[4]);
 void qph_rng_seed(uint64_t state[4], uint64_t seed);

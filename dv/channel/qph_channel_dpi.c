@@ -137,14 +137,22 @@ void qph_chan_shift(int handle, double symbols) {
   if (chan) qph_channel_shift(chan, symbols);
 }
 
-void qph_chan_burst(int handle, int first, int length, double shift, double sigma) {
+void qph_chan_burst(int handle, int first, int length, double shift, double echo, double sigma) {
   qph_channel_t *chan = lookup(handle);
-  if (chan) qph_channel_burst(chan, first, length, shift, sigma);
+  if (chan) qph_channel_burst(chan, first, length, shift, echo, sigma);
 }
 
 int qph_chan_burst_hits(int handle) {
   qph_channel_t *chan = lookup(handle);
   return chan ? qph_channel_burst_hits(chan) : 0;
+}
+
+/* DAC word at a line index still in the history, -1000 otherwise */
+int qph_chan_word(int handle, int index) {
+  qph_channel_t *chan = lookup(handle);
+  int known = 0;
+  double word = chan ? qph_channel_word(chan, index, &known) : 0.0;
+  return known ? (int)word : -1000;
 }
 
 double qph_chan_pulse(int profile, double t) {

@@ -34,7 +34,8 @@ package qph_channel_dpi;
   import "DPI-C" function void qph_chan_shift(input int handle, input real symbols);
   import "DPI-C" function real qph_chan_pulse(input int profile, input real t);
   import "DPI-C" function void qph_chan_burst(input int handle, input int first, input int length,
-                                              input real shift, input real sigma);
+                                              input real shift, input real echo, input real sigma);
   import "DPI-C" function int qph_chan_burst_hits(input int handle);
+  import "DPI-C" function int qph_chan_word(input int handle, input int index);
 
 endpackage
