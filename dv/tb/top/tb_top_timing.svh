@@ -11,7 +11,8 @@
   int bias_blocks = 6;
   int burst_line = 1;
   int burst_pilot = 6;
-  real burst_shift = -0.45;
+  real burst_shift = 0.0;
+  real burst_echo = 1.0;
   real burst_sigma = 0.0;
   bit burst_phase_check;
 
@@ -23,6 +24,7 @@
     void'($value$plusargs("burst_line=%d", burst_line));
     void'($value$plusargs("burst_pilot=%d", burst_pilot));
     void'($value$plusargs("burst_shift=%f", burst_shift));
+    void'($value$plusargs("burst_echo=%f", burst_echo));
     void'($value$plusargs("burst_sigma=%f", burst_sigma));
     burst_phase_check = $test$plusargs("burst_phase_check");
   end
@@ -37,4 +39,6 @@
   int bias_relinks[2];
   int timing_lock_drops[2];
   int lock_reads[2];
+  realtime lock_gap[2];
   bit lock_watch;
+  bit burst_words_checked;

@@ -157,15 +157,18 @@
     endtask
 
     // Poll the timing lock of one receiver. A lock that falls needs LOCK_COUNT
-    // pilot errors to rise again, several pilot intervals, and one read with
-    // its pause takes about 4,200 tx cycles, so no drop passes unread. The
-    // pause lets the link watcher take the register access between reads.
+    // pilot errors to rise again, which at full size is several times the
+    // largest gap between two reads. The pause lets the link watcher take the
+    // register access between reads.
     static task automatic watch_lock(int rx);
       logic [15:0] status;
       bit was_locked = 1'b1;
+      realtime last = $realtime;
       while (lock_watch) begin
         ext_read(rx, EXT_TIM_STATUS, status);
         lock_reads[rx]++;
+        if ($realtime - last > lock_gap[rx]) lock_gap[rx] = $realtime - last;
+        last = $realtime;
         if (was_locked && !status[0]) begin
           timing_lock_drops[rx]++;
           $display("[timing] %0t: timing lock of %s falls", $realtime, inst_name(rx));
@@ -173,6 +176,27 @@
         was_locked = status[0];
         #(block_time / 256);
       end
+    endtask
+
+    // Check the line words under the burst against S2 and its guards, once
+    // the last guard word is pushed and the whole span is still in the history
+    static task automatic check_burst_words(int c, int start);
+      int stats[4];
+      int differ = 0;
+      do begin
+        @(negedge clk_tx[c]);
+        qph_chan_stats(chan[c], stats);
+      end while (stats[0] < start + PILOT + GUARD);
+      for (int i = -GUARD; i < PILOT + GUARD; i++) begin
+        int word = qph_chan_word(chan[c], start + i);
+        int expected = (i < 0 || i >= PILOT) ? 0 : line[c].pilot_level(line[c].s2[PILOT*burst_pilot+i]);
+        if (word != expected) differ++;
+      end
+      burst_words_checked = 1'b1;
+      $display("[timing] %0t: line words %0d to %0d under the burst: S2 %0d and its guards, %0d words differ", $realtime,
+               start, start + PILOT - 1, burst_pilot, differ);
+      if (differ != 0) fail($sformatf("the burst is not on S2 %0d of the line of %s alone (%0d words differ)",
+                                      burst_pilot, inst_name(c), differ));
     endtask
 
     // Hit the active symbols of S2 burst_pilot in the next block of a line
@@ -185,10 +209,13 @@
       qph_chan_stats(chan[c], stats);
       block_first = stats[0] - line[c].fill + line[c].block_length;
       first = block_first + line[c].base_of[2*burst_pilot+2] + GUARD + cursor[c];
-      qph_chan_burst(chan[c], first, PILOT, burst_shift, burst_sigma);
-      $display("[timing] %0t: burst on S2 %0d of block %0d of %s, samples %0d to %0d of the line, shift %0.2f symbol, noise %0.1f ADC codes",
+      qph_chan_burst(chan[c], first, PILOT, burst_shift, burst_echo, burst_sigma);
+      fork
+        check_burst_words(c, first - cursor[c]);
+      join_none
+      $display("[timing] %0t: burst on S2 %0d of block %0d of %s, samples %0d to %0d of the line, shift %0.2f symbol, echo %0.2f, noise %0.1f ADC codes",
                $realtime, burst_pilot, line[c].block_seq + 1, inst_name(c), first, first + PILOT - 1, burst_shift,
-               burst_sigma);
+               burst_echo, burst_sigma);
     endtask
 
     // One bad S2 pilot in Data under traffic
@@ -212,10 +239,12 @@
       #(block_time / 64);
 
       hits = qph_chan_burst_hits(chan[burst_line]);
-      $display("[timing] RESULT %s receiver: %0d samples hit by the burst, %0d timing lock reads, %0d lock drops",
-               inst_name(rx), hits, lock_reads[rx], timing_lock_drops[rx]);
+      $display("[timing] RESULT %s receiver: %0d samples hit by the burst, %0d timing lock reads at most %0.0f tx cycles apart, %0d lock drops",
+               inst_name(rx), hits, lock_reads[rx], lock_gap[rx] / (2.0 * tx_half[0]), timing_lock_drops[rx]);
       if (hits < PILOT - 1 || hits > PILOT + 1) fail($sformatf("burst hit %0d samples, one pilot expected", hits));
-      if (lock_reads[rx] < 20) fail($sformatf("only %0d reads of the timing lock of %s", lock_reads[rx], inst_name(rx)));
+      if (!burst_words_checked) fail("the line words under the burst were never checked");
+      if (lock_reads[rx] < 2 * int'(traffic_blocks))
+        fail($sformatf("only %0d reads of the timing lock of %s", lock_reads[rx], inst_name(rx)));
       if (timing_lock_drops[rx] != 0)
         fail($sformatf("timing lock of %s fell %0d times after the bad pilot", inst_name(rx), timing_lock_drops[rx]));
       if (burst_phase_check) check_blocks(rx, "from the burst");
