@@ -136,3 +136,76 @@ not exist yet.
      - The tx datapath reset is asserted synchronously to ``clk_tx_i`` as well as
        released synchronously.
      - ``qph_core`` asserts the tx datapath reset on a clock edge unless the tx and management reset inputs are both low. ``common/reset_sync`` checks that the synchronous variant changes only at clock edges. The path from the tx reset synchronizer into the management commit logic is an ordinary synchronous path. ``make synth`` found it to be the worst ``clk_tx`` path with +818 ps of slack, on the reset structure before the power-up path was added to the tx reset. It has not been synthesized again since that change.
+
+Timing recovery, second round
+-----------------------------
+
+The timing recovery was changed after the design as built walked its sampling
+phase in Data (0.19 symbol in three blocks on 15 m, with most frames lost) and
+relinked while it waited for a partner in S1-only. One reviewer, with only the
+requirements and the plan, worked the changed plan with a linear model of the
+loop, the tracking FFE and the pilots. Rows 14 to 16 are the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 30 28
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - 14
+     - high
+     - Decision-directed errors on the proportional path only. The detector
+       reads the sampling phase minus the phase that the tracking FFE matches,
+       so it pulls the phase back to the FFE within about 1,000 symbols of each
+       pilot correction, and the pilots' effect shrinks 13 to 16 times. A
+       shared offset of 0.02 symbol takes 7 to 53 blocks to clear with 40 to
+       60% overshoot. A detector bias switched on at Data entry or at a set
+       change walks the phase to 1.2 to 5 times the bias over 1 to 4 blocks,
+       and one bad pilot leaves an offset of 2 to 5% for 9 to 23 blocks.
+     - The loop keeps a running estimate of the pilot error minus the
+       decision-directed error, refreshed at every pilot, and adds it to each
+       decision-directed error before either path of the loop takes it. Pilot
+       errors are clipped to the detector's linear range. In the reviewer's
+       model a bias of 0.01 symbol then clears instead of walking.
+     - ``top_full/track40_15m`` and ``top_full/track40_50m`` run 40 blocks of
+       traffic from link up with every loop closed and check each block's
+       mean phase against the reference. ``top_full/dd_bias_15m`` and
+       ``top/dd_bias_15m`` switch on a detector bias (``TIM_DD_BIAS``) at Data
+       entry. ``top_full/bad_pilot_15m`` and ``top/bad_pilot_15m`` hit one S2
+       pilot in Data under traffic. The new loop is not yet in the design. On
+       the loop as it stands ``track40_50m`` passes (block means up to 0.016
+       symbol), ``track40_15m`` fails in its first block (0.052 symbol), the
+       bias cases fail because ``TIM_DD_BIAS`` is missing, and the bad pilot
+       takes the timing lock down and relinks (see :doc:`known_issues`).
+   * - 15
+     - high
+     - A 20 ppm step of the partner's clock in Data, with the pilots alone in
+       the integrator and the decision-directed path on the proportional path.
+       The decision-directed path carries the whole step at 0.020 to 0.025
+       symbol of lag, the edge of its range, and the phase stays above 2% for
+       4 to 17 blocks (peak 0.03 to 0.13 symbol) while the FFE walks with it.
+     - As row 14. In the reviewer's model the step then peaks at 0.014 symbol
+       for under 0.02 block.
+     - ``top/ppm_sweep``, ``top_full/ppm_step_20_hi_full``,
+       ``top_full/ppm_step_20_mid_full`` and ``top_full/ppm_sweep_full`` must
+       track a 20 ppm step without a lost frame. They fail on the loop as it
+       stands.
+   * - 16
+     - high, if the run of header failures is shorter than the S1-only lock
+       time
+     - Ends released some blocks apart. A locks, enters Train and counts the
+       missing headers of B as CRC failures. It relinks and drops block timing
+       before B leaves S1-only, then B does the same, and with a period of the
+       run length plus the lock time the Train windows never overlap.
+     - Header failures count towards relink only after a good header from the
+       partner since the last relink, which the design already did, with a
+       timeout longer than the acquisition bound.
+     - ``top/apart_4`` and ``top/apart_8`` release B 4 and 8 shortened blocks
+       after A. ``top_full/apart_6_full`` releases B 6 full blocks after A,
+       longer than the S1-only lock time, and requires both ends in Data with
+       the link up within 16 blocks of B's release and no relink. It passes
+       on the loop as it stands, with the link up 13.33 blocks after B's
+       release.

@@ -42,7 +42,10 @@ Features not built or not joined up
        pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
        on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
        on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
-       moves by more than 0.005 symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
+       moves by more than 0.005 symbol in the blocks after Data starts. Over
+       40 blocks from link up the 50 m link holds every block mean within
+       0.016 symbol (``top_full/track40_50m``), while on 15 m the first block
+       is already 0.052 symbol off (``top_full/track40_15m``). The 32-phase pull-in sweep and the lock-detector
        cases of ``acq`` fail on this loop (see *Failing tests*), and no clock
        step of 20 ppm is tracked without a lost frame (``top/ppm_sweep``,
        ``top_full/ppm_step_20_*``).
@@ -332,6 +335,14 @@ the last run of ``make test`` and ``make test-long``.
    * - ``top/ppm_sweep``
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
+   * - ``top/bad_pilot_15m``
+     - One S2 pilot from B to A with echoes one symbol early and late takes
+       A's timing lock down. A relinks on timing lock (cause 1), B on the
+       partner reset, and frames are lost both ways, because the lock filter
+       takes the error magnitude unlimited.
+   * - ``top/dd_bias_15m``
+     - ``TIM_DD_BIAS`` is not in the design and reads 0 after the write. A's
+       block means stay within 0.014 symbol of the reference.
    * - ``top_full/acq_15m_1``
      - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
        after link up is 0.121 and 0.071 symbol against 0.02, and A's block
@@ -398,3 +409,15 @@ the last run of ``make test`` and ``make test-long``.
        three blocks after Data starts, and from block 20 the frames from B to
        A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
        timing loop causes.
+   * - ``top_full/bad_pilot_15m``
+     - The bad pilot takes A's timing lock down and A relinks on timing lock
+       (cause 1). A's phase was already 0.18 symbol from the reference before
+       the burst, with most frames lost both ways.
+   * - ``top_full/dd_bias_15m``
+     - ``TIM_DD_BIAS`` is not in the design and reads 0 after the write, and
+       A's mean timing error is 0.0218 and 0.0235 symbol in blocks 2 and 6
+       after its Data entry against 0.02.
+   * - ``top_full/track40_15m``
+     - In the first block from link up the mean timing error is -0.052 symbol
+       at A and +0.041 at B against 0.02, and frames from A to B are lost or
+       marked from the start of traffic.

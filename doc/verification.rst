@@ -734,6 +734,49 @@ timing error over the block before the detector starts and the mean over each
 of the 4 whole blocks after the measurement must differ by at most
 ``+phase_hold`` (0.005 symbol).
 
+The tracking cases take the same samples block by block. A block's mean is
+the mean timing error of its samples, and its rms includes that mean. A case
+fails if the mean of any block measured lies more than ``+mean_limit`` (0.02
+symbol) from the reference, or if the rms over all the blocks measured
+exceeds ``+max_rms`` (0.02 symbol). Once a link drops, the blocks left are
+not measured and the case fails. The ``track`` scenario also ends its
+measurement at the first block whose mean is past the limit, so that a
+failing design does not run all 40 blocks.
+
+For the detector bias the testbench writes ``TIM_DD_BIAS`` (0x0512) of
+``+bias_inst`` with ``+dd_bias`` at the first read that shows that end in
+Data, and reads it back. The detector's gain near its zero is 2/3 or more of
+the pilot-aided detector's (1.6 per symbol on 15 m), so 64 is about 0.01
+symbol of decision-directed error. The blocks are counted from the write.
+
+A bad pilot is made in the channel model (``qph_chan_burst``). Every sample
+whose instant falls in a window of the DAC stream is taken ``+burst_shift``
+symbols off its instant, takes ``+burst_echo`` times the signal one symbol
+later minus the same times the signal one symbol earlier, and carries
+Gaussian noise of ``+burst_sigma`` ADC codes on top of the line noise. The
+testbench places the window on the 128 active symbols of S2 ``+burst_pilot``
+of the next block on line ``+burst_line``, moved by the main-cursor lag of the
+channel. It fails unless the burst hit 127 to 129 samples and the DAC words of
+the window, read back from the channel's history (``qph_chan_word``), are the
+levels of that S2 with its 16 guard zeros on each side.
+
+The cases use echoes of 1, in the manner of the bad pilots of the ``acq``
+unit cases. From the channel pulses, such a pilot sampled at the reference reads a
+pilot error of about +5,400 on 15 m and +5,150 on 50 m, beyond the pilot
+error limit of 2,048 and the unlock level of 1,228, while its main-cursor
+correlation still passes the detector's acceptance test. A noise burst is
+less suited, because one large enough to read that far off fails the
+acceptance test and then gives no error at all.
+
+The receiver's ``TIM_STATUS`` is read from the placement until the blocks are
+measured, and the result line gives the largest gap between two reads. It
+is about 10,000 transmit cycles, because the link watcher reads the same end
+in between. At full size a lock that fell
+needs ``LOCK_COUNT`` pilot errors, each 16,128 symbols apart, to rise again,
+so a drop cannot pass unread. At the shortened size pilots are 1,148 symbols
+apart and a drop can pass between two reads. A loss of timing lock in Data
+also starts a relink, which the case checks at both sizes.
+
 .. list-table:: Scenarios
    :header-rows: 1
 
@@ -749,6 +792,27 @@ of the 4 whole blocks after the measurement must differ by at most
    * - ``apart``
      - B leaves reset ``+apart_blocks`` after A
      - both in Data within 16 blocks of B's reset, no relink and no link drop
+   * - ``apart_up``
+     - as ``apart``
+     - both in Data with the link up within 16 blocks of B's reset, no relink
+       and no link drop
+   * - ``track``
+     - random frames from link up for ``+track_blocks`` blocks
+     - every block mean within 0.02 symbol of the reference, rms over the
+       blocks at most 0.02 symbol at each receiver, no relink or link drop
+       after link up, every frame intact
+   * - ``dd_bias``
+     - ``TIM_DD_BIAS`` written at the Data entry of one end, random frames
+       from link up for at least ``+traffic_blocks`` blocks
+     - over ``+bias_blocks`` (6) blocks from the write, every block mean of
+       that end within 0.02 symbol of the reference, rms at most 0.02, and
+       the last block mean within ``+phase_hold`` (0.005 symbol) of the
+       first. No relink or link drop from the write, every frame intact
+   * - ``bad_pilot``
+     - one S2 pilot of one line hit ``+event_at`` blocks after traffic starts
+     - the receiver's timing lock never reads low over ``+traffic_blocks``
+       blocks from the burst, no relink or link drop, every frame intact,
+       and with ``+burst_phase_check`` every block mean within 0.02 symbol
    * - ``partner_reset``
      - the four reset inputs of B in mid-frame, nothing written afterwards
      - both ends back in Data with the link up, frames in order, intact or
@@ -1035,6 +1099,35 @@ The full-size cases are in ``dv/tb/top_full/cases.txt``, marked
 ``suite=long``. They run under ``make test-long`` and are left out of ``make
 test``, because each simulates two instances for several full blocks: ``latency_full``, ``throughput_15m``,
 ``throughput_50m``, ``ppm_step_full`` and ``ppm_step_full_a``.
+
+.. list-table:: Timing tracking cases
+   :header-rows: 1
+
+   * - Case
+     - ``CW_PER_SB``
+     - Channel
+     - What it checks
+   * - ``top_full/track40_15m``, ``top_full/track40_50m``
+     - 8
+     - 15 m and 50 m, 25.01 dB
+     - both ends from reset, transmit clocks 100 ppm apart, 40 blocks of
+       random frames from link up, each block mean within 0.02 symbol of the
+       reference and rms over the 40 blocks at most 0.02 at both receivers
+   * - ``top_full/dd_bias_15m``, ``top/dd_bias_15m``
+     - 8 and 1
+     - 15 m, 25.01 dB
+     - a decision-directed bias of 64 switched on at A's Data entry, and A's
+       phase held over 6 blocks
+   * - ``top_full/bad_pilot_15m``, ``top/bad_pilot_15m``
+     - 8 and 1
+     - 15 m, 25.01 dB
+     - S2 6 of one block from B to A with echoes of opposite sign one symbol
+       early and late under traffic, and at full size the block means held
+       within 0.02 symbol
+   * - ``top_full/apart_6_full``
+     - 8
+     - 15 m, 25.01 dB
+     - B released 6 blocks after A, longer than the S1-only lock time
 
 ``make test`` keeps at least one shortened case of every kind, and in
 variant B every kind that the client edge takes part in. The shortened cases
@@ -1391,6 +1484,64 @@ there: the model's count raised by one in one codeword of 50 (one window of
 counts and two figures), the figure computed with ``E / 15`` (four figures),
 and in the mixed pair a source at B that never sets ``tuser`` (two frames
 unmarked at A and ``STAT_TX_BAD_FRAMES`` of B against the scoreboard).
+
+The timing cases were run with ``dv/run_tests.py`` on the loop as it stands,
+before the decision-directed offset, ``TIM_PILOT_CLIP`` and ``TIM_DD_BIAS``
+are in the design, one or two jobs on a shared 8-core machine. The table
+gives the results and the CPU time of each case.
+
+.. list-table:: Timing cases on the loop as it stands
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Case
+     - Result
+     - CPU (s)
+     - Figures
+   * - ``top_full/track40_15m``
+     - fail
+     - 295
+     - link up at 18.31 blocks, then a block mean of -0.052 symbol at A and
+       +0.041 at B in the first block, frames from A to B lost and marked. The
+       case ends its measurement after that block
+   * - ``top_full/track40_50m``
+     - pass
+     - 716
+     - 40 blocks, block means up to 0.016 symbol at A and 0.005 at B, rms
+       0.0117 and 0.0029 symbol, 4,059 and 4,069 frames intact, no relink
+       after link up (B relinked once on the way, cause 2)
+   * - ``top_full/dd_bias_15m``
+     - fail
+     - 192
+     - ``TIM_DD_BIAS`` reads 0 after the write, A's block means 0.0218 and
+       0.0235 symbol in blocks 2 and 6 against 0.02, rms 0.0171, last block
+       mean 0.0041 symbol from the first
+   * - ``top/dd_bias_15m``
+     - fail
+     - 37
+     - ``TIM_DD_BIAS`` reads 0 after the write. A's block means stay within
+       0.014 symbol and move 0.0008 symbol
+   * - ``top_full/bad_pilot_15m``
+     - fail
+     - 248
+     - burst on S2 6 of block 16 from B to A, the words under it checked.
+       A's lock falls, A relinks (cause 1) and both links drop. A's phase was
+       0.18 symbol from the reference before the burst
+   * - ``top/bad_pilot_15m``
+     - fail
+     - 47
+     - A's lock falls at the burst, A relinks (cause 1) and B on the partner
+       reset, frames lost both ways
+   * - ``top_full/apart_6_full``
+     - pass
+     - 243
+     - B released 6 blocks after A. Both in Data at 8.99 and 9.02 blocks of B's
+       release, link up at 13.30 and 13.33 blocks, no relink
+
+A full-size block of two instances takes about 13 s of CPU time, so a
+``track40`` case that passes takes about 60 blocks and 720 s. The
+``top_full`` timeouts allow about three times the wall-clock time that the
+runs above took.
 
 Run time
 --------
