@@ -740,8 +740,8 @@ fails if the mean of any block measured lies more than ``+mean_limit`` (0.02
 symbol) from the reference, or if the rms over all the blocks measured
 exceeds ``+max_rms`` (0.02 symbol). Once a link drops, the blocks left are
 not measured and the case fails. The ``track`` scenario also ends its
-measurement at the first block whose mean is past the limit, so that a
-failing design does not run all 40 blocks.
+measurement at the first block whose mean is past ``+stop_mean`` (0.1
+symbol), so that a design whose phase walks does not run all 40 blocks.
 
 For the detector bias the testbench writes ``TIM_DD_BIAS`` (0x0512) of
 ``+bias_inst`` with ``+dd_bias`` at the first read that shows that end in
@@ -1503,7 +1503,7 @@ gives the results and the CPU time of each case.
      - 295
      - link up at 18.31 blocks, then a block mean of -0.052 symbol at A and
        +0.041 at B in the first block, frames from A to B lost and marked. The
-       case ends its measurement after that block
+       case then ended its measurement at the first block past 0.02 symbol
    * - ``top_full/track40_50m``
      - pass
      - 716

@@ -6,6 +6,7 @@
 
   // Case settings
   real mean_limit = 0.02;
+  real stop_mean = 0.1;
   int dd_bias = 64;
   int bias_inst = 0;
   int bias_blocks = 6;
@@ -18,6 +19,7 @@
 
   initial begin
     void'($value$plusargs("mean_limit=%f", mean_limit));
+    void'($value$plusargs("stop_mean=%f", stop_mean));
     void'($value$plusargs("dd_bias=%d", dd_bias));
     void'($value$plusargs("bias_inst=%d", bias_inst));
     void'($value$plusargs("bias_blocks=%d", bias_blocks));

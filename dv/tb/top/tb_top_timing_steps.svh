@@ -56,13 +56,13 @@
     endtask
 
     // Measure whole blocks under traffic, ending early once a link drops or,
-    // with stop_at_limit, once a block mean is past the limit
+    // with stop_at_limit, once a block mean is past stop_mean
     static task automatic measure_blocks(int count, string label, bit stop_at_limit = 1'b0);
       for (int b = 0; b < count; b++) begin
         bit past = 1'b0;
         measure_block(b + 1, label);
         for (int rx = 0; rx < 2; rx++)
-          if (block_mean[rx][$] > mean_limit || block_mean[rx][$] < -mean_limit) past = 1'b1;
+          if (block_mean[rx][$] > stop_mean || block_mean[rx][$] < -stop_mean) past = 1'b1;
         if (link_drops[0] != 0 || link_drops[1] != 0) begin
           fail($sformatf("link went down in block %0d %s, the remaining %0d blocks are not measured", b + 1, label,
                          count - b - 1));
@@ -70,7 +70,7 @@
         end
         if (stop_at_limit && past && b + 1 < count) begin
           $display("[timing] %0t: a block mean is past %0.3f symbol, the remaining %0d blocks are not measured",
-                   $realtime, mean_limit, count - b - 1);
+                   $realtime, stop_mean, count - b - 1);
           break;
         end
       end
