@@ -60,6 +60,10 @@ Reference model
      - DPI layer and its import package
    * - ``qph_cli.c``
      - failure rate against SNR
+   * - ``qph_link_run.c``
+     - closed-loop link run of both directions from reset to Data (``qph_cli
+       --link``, see :doc:`acquisition`, section *Loop and tracking equalizer
+       in Data*)
    * - ``gen_bch_tables.py``
      - generator polynomials of ``qph_pkg``
    * - ``check_bch_galois.py``

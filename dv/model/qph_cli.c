@@ -48,7 +48,8 @@ static void usage(void) {
          "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
          "               [--adapt] [--train-blocks N] [--track-blocks N]\n"
          "       qph_cli --acq [--profile 15m|50m]... [--cw-per-sb N] [--blocks N] [--seed N]\n"
-         "               [--loop-reset]\n");
+         "               [--loop-reset]\n"
+         "       qph_cli --link [options], see qph_cli --link --help\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -687,6 +688,7 @@ int main(int argc, char **argv) {
   int failures = 0;
   int p, i, mode;
 
+  if (argc > 1 && !strcmp(argv[1], "--link")) return qph_link_main(argc - 1, argv + 1);
   if (parse(argc, argv, &opt)) {
     usage();
     return 2;

@@ -673,6 +673,9 @@ double qph_timing_pilot_mean(int profile, double phase);
 double qph_timing_reference(int profile, int ted_offset);
 double qph_timing_pulse_max(int profile);
 
+/* Closed-loop link run of qph_cli --link */
+int qph_link_main(int argc, char **argv);
+
 #ifdef __cplusplus
 }
 #endif
