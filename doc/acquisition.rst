@@ -935,3 +935,228 @@ The requirement of at most 2% of a symbol rms timing error after lock is met
 on the unit by ``dd_loop_full`` (0.0010 symbol), ``dd_loop_full_pilots``
 (0.0007) and ``loop_full`` (0.017). These runs use the bench's FFE and a
 fixed partner, so they do not replace the two-instance runs.
+
+Loop and tracking equalizer in Data
+-----------------------------------
+
+The unit runs above use a fixed partner and the bench's own FFE. The C model
+also closes every loop of a whole link, so that the timing loop, the tracking
+FFE and the startup can be studied together before the RTL changes. Run it
+with ``make model`` followed by::
+
+   build/model/qph_cli --link [--profile 15m|50m] [--freeze] [--dd-off] [--dd-off-from N]
+
+Each direction of the link is the streaming transmitter of the sending end,
+the channel model at 25.01 dB, and in the receiving end the models of
+``qph_acq``, ``qph_timing`` and the adaptation of ``qph_eq``, one call each
+per ``clk_rx`` cycle. The frequency word and the gain word of each receiver
+drive its own channel, so each receiver tracks only its partner's transmit
+clock. A transmits at the nominal rate and B at +100 ppm. Both ends leave
+reset together at ``CW_PER_SB`` = 8 with every register at its reset value
+(``MAIN_LAG`` = 2 on both channels, ``EST_SELECT`` clear) and run the
+startup of the specification (section *Link controller and startup*):
+
+#. S1-only until block timing is confirmed, then Train with a training
+   restart, and a second restart in the cycle after timing lock rises.
+#. Offer when the equalizer reports ``converged`` and ``offer_valid`` after
+   a report with ``converged`` low, timing lock was high in this cycle and the
+   one before, and the partner's last header was good. The offered taps are
+   the trained feedback taps in the header format, numbered one above the
+   partner's ``tx_set``.
+#. Data when a good partner header in Offer or Data offers a set. The load
+   announces the set with ``COUNTDOWN_LEN`` = 4, and ``dd_enable`` rises.
+#. The equalizer mode becomes Data at the block start that the partner's
+   countdown names for the offered set, or while the partner's ``tx_set`` is
+   that set. Data sub-blocks carry precoded codewords from the announced
+   block on and zeros before it.
+
+The headers are real. The transmitter sends them with the fields of its
+end, and the receiver decodes them from the BPSK decisions of the feedback
+filter output with the header code and the CRC. The run simplifies the rest
+as follows:
+
+* The two directions take one receive cycle each in turn, so the events that
+  pass from one direction to the other ignore the 100 ppm between the two
+  receive clocks (under 0.01 block over a run).
+* A load reaches the transmitter model in the cycle the header is decoded,
+  without the configuration handshake.
+* Nothing relinks. A fall of timing lock or a lost S1 is counted and the run
+  goes on. There is no link-up run, no fallback and no client traffic (the
+  payload is idle blocks).
+* The training restart on a rise of the equalizer's ``pilots`` flag is left
+  out, because the partner's S2 pilots always arrive before timing lock.
+* The equalizer model returns an output 17 cycles after its sample, so the
+  decision-directed detector gets it 4 cycles later, at the 21 cycles of
+  ``eq_o``.
+* Codeword failures come from the two-stage decoder of the model on the
+  level-2 coordinates of the equalizer model's FFE outputs, not from a
+  separate ``qph_rx``.
+
+For every receive block from three blocks before the equalizer's data mode
+the run prints the items below. Block 0 is the first block in data mode, and
+the summary covers blocks 0 to 39.
+
+.. list-table:: Per-block figures of ``qph_cli --link``
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``phase``, ``rms``
+     - mean and rms of the sampling instant minus ``D_ref`` (see
+       :doc:`model`, section *Timing reference*), every 16th sample, in
+       symbols
+   * - ``pilot``, ``dd err``
+     - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only) and mean
+       decision-directed error, in 1/4096
+   * - ``a5``, ``a6``, ``a7``
+     - FFE taps around the anchor (``C_6``) at the block start
+   * - ``freq ppm``
+     - mean frequency word less the partner's clock offset
+   * - ``cw fail``, ``hdr``, ``snr dB``
+     - failed codewords of 224, failed header messages, and the slicer SNR
+       from the error against the nearest odd integer
+   * - ``g(-1)`` to ``g(3)``, ``sym err`` (``--response``)
+     - response at the FFE output, from the correlation of ``Z`` with the
+       precoder output of the partner, and the rate of decisions that differ
+       from the expanded symbol sent
+
+With seed 1 both ends have block timing in block 0, timing lock in blocks 1
+and 2, Offer in blocks 6 and 7 and Data in blocks 7 and 8 on both channels,
+and the equalizers enter data mode in blocks 12 and 13. The trained offers
+have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
+
+.. list-table:: Link run from data mode, 40 blocks, seed 1 (``qph_cli --link``)
+   :header-rows: 1
+
+   * - Configuration
+     - Channel
+     - Direction
+     - Largest block mean
+     - Largest block rms
+     - Failed codewords
+   * - 1: reset values
+     - 15 m
+     - B to A
+     - 0.194
+     - 0.194
+     - 8,557 of 8,960 from block 1
+   * -
+     - 15 m
+     - A to B
+     - -0.132
+     - 0.132
+     - 3 of 8,960
+   * -
+     - 50 m
+     - B to A
+     - -0.006
+     - 0.006
+     - 0
+   * -
+     - 50 m
+     - A to B
+     - 0.013
+     - 0.013
+     - 0
+   * - 2: FFE frozen at data mode (``--freeze``)
+     - 15 m
+     - B to A, A to B
+     - 0.005, 0.006
+     - 0.005, 0.006
+     - 0
+   * -
+     - 50 m
+     - B to A, A to B
+     - 0.003, 0.002
+     - 0.003, 0.002
+     - 0
+   * - 3: ``dd_enable`` low, FFE frozen (``--dd-off --freeze``)
+     - 15 m
+     - B to A, A to B
+     - 0.003, 0.003
+     - 0.012, 0.011
+     - 212 and 459 from block 0
+   * -
+     - 50 m
+     - B to A, A to B
+     - 0.002, 0.003
+     - 0.012, 0.012
+     - 475 and 550 from block 0
+   * - 4: ``dd_enable`` low, FFE tracking (``--dd-off``)
+     - 15 m
+     - B to A, A to B
+     - 0.003, 0.003
+     - 0.012, 0.011
+     - 0
+   * -
+     - 50 m
+     - B to A, A to B
+     - 0.002, 0.003
+     - 0.012, 0.012
+     - 0
+
+With seed 2 both 15 m directions walk, by 0.198 and 0.185 symbol with 8,539
+and 8,309 failed codewords, 50 m stays within 0.014 symbol, and
+configuration 4 stays within 0.003 symbol without a failed codeword.
+The frequency word stays within 0.04 ppm of the partner except during the
+walk of configuration 1 (up to 0.38 ppm). No header failed, timing lock never
+fell and the gain word did not move in data mode in any of these runs.
+Configurations 3 and 4 have the same phase, because with ``dd_enable`` low the
+loop never sees the FFE.
+
+The walk is the shared fixed point of the tracking FFE and the
+decision-directed path. In configuration 1 on 15 m, A's sampling instant
+moves 0.19 symbol in the three blocks after data mode starts (0.014, 0.060,
+0.157, 0.194), as at the top level (``top_full/throughput_auto_15m``). The
+response at the FFE output stays at the THP target throughout: ``g(0)``,
+``g(1)`` and ``g(2)`` read 1.00, 0.76 and 0.33 at the trained phase and 0.97,
+0.77 and 0.32 at 0.19 symbol, because the FFE re-equalizes the shifted phase
+with the taps around the anchor. The decision-directed detector therefore
+reads only -14 to -17 there while the pilots read +1,060 to +1,100. A block
+gives 13 pilot errors and 864 decision-directed errors, with ``KI`` = 13 for
+both, so the integrator settles where 13 times the pilot mean cancels 864
+times the decision-directed mean, and a residual of a few 1/4096 in the
+decision-directed detector moves the phase by a tenth of a symbol or more.
+Freezing the FFE (configuration 2) gives the detector a zero of its own and
+the phase holds within 0.006 symbol. With ``dd_enable`` low (configuration
+4) nothing else moves the phase: the tracking FFE keeps the response, the
+mean pilot error stays within 12/4096 every block after THP starts, and no
+header or codeword fails. Tracking is needed, though, because the trained FFE
+alone (configuration 3) leaves the slicer at 24.2 to 24.4 dB against 24.6 to
+24.8 dB and loses 2 to 6% of the codewords.
+
+The frame loss of the second attempt that went on with the decision-directed
+paths off is the tracking FFE losing its hold on the lattice, which no pilot
+or timing figure shows. With the reset loop and the decision-directed path
+switched off six blocks into data mode (``--profile 15m --dd-off-from 6
+--response``), the pilots bring A's phase from 0.187 symbol back to 0.027
+symbol in one block and within 0.006 symbol in four, far faster than the FFE
+can follow at ``EQ_TRACK.SHIFT`` = 8. The eye closes against the FFE that was
+tracked at the walked phase. The decision error rate goes from 12% to 63% in
+that block and on to 90%, the slicer error becomes uniform (21.07 dB, the
+figure of random decisions), the response at the FFE output drifts away
+(``g(-1)`` -0.31, ``g(0)`` 0.83) and every codeword fails, while timing lock
+stays up. Nothing retrains the FFE while the link is up, so the loss is
+permanent. Switched off two blocks into data mode, at 0.06 symbol, the FFE
+follows and no codeword fails after the switch, and in the other direction
+a walk of 0.09 symbol recovers too.
+
+The second attempt (the timing model of commit c886fea built into the same
+run) fails earlier in the model than at the top level. Its decision-directed
+offset is measured over the first 1,024 errors after ``dd_enable`` rises,
+about five blocks before the partner's precoded data arrives, on FFE outputs
+of zero data sub-blocks. From there the offset integrates the pilot errors
+into every decision-directed error while the detector has no slope, the loop
+oscillates (rms 0.2 symbol in the block before data mode on both channels),
+timing lock falls and block timing slips. With the decision-directed path off
+four blocks into data mode the phase comes back within 0.003 symbol within
+four blocks, and every codeword still fails for the rest of the run with the
+slicer at 21.07 dB, as above.
+
+Two rules follow for the loop and the startup. Any excursion that moves the
+phase by more than about 0.15 symbol against the FFE in Data loses the link
+until the equalizer is retrained, whatever the loop does afterwards, so a
+correction of the settle point must be slow against the FFE's tracking. And
+``dd_enable`` rises with Data, several blocks before the partner's precoded
+data reaches the detector, so anything that the loop learns from the
+decision-directed errors in those blocks is learnt on noise.

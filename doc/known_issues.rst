@@ -201,7 +201,13 @@ Missed targets
        link stayed up, with the decision-directed detectors of both ends
        switched off from block 19 (``top/auto_partner_reset`` failed too), so
        it was taken out again. The best figures are those of the loop as it stands
-       (see *Acquisition and tracking targets at the top level*).
+       (see *Acquisition and tracking targets at the top level*). The link run
+       of the C model (``qph_cli --link``) reproduces the walk of the loop as
+       it stands and shows why the loss outlived the decision-directed paths:
+       the pilots pull the phase back faster than the tracking FFE follows,
+       its decisions become random and it never recovers without a retrain
+       (see :doc:`acquisition`, section *Loop and tracking equalizer in
+       Data*).
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on

@@ -37,6 +37,7 @@ typedef struct {
   int dd_off_from;
   int agc_hold;
   int quiet;
+  int response;
   double step_ppm;
   int step_block;
   int main_lag;
@@ -61,6 +62,9 @@ typedef struct {
   int64_t err_n;
   double err_sq;
   int taps[3];
+  double corr[5];
+  double power;
+  int64_t sym_n, sym_err;
   int gain;
   int lock;
   int lock_falls;
@@ -93,6 +97,10 @@ typedef struct {
   int64_t pushed;
   int tx_pos[RING];
   int64_t tx_block[RING];
+  double tx_x[RING];
+  int tx_v[RING];
+  int tx_taps[QPH_NUM_TAPS];
+  int tx_hist[QPH_NUM_TAPS];
   double instant_at[RING];
   int send_state;
   int tx_sends;
@@ -227,6 +235,8 @@ static int parse(int argc, char **argv, link_options_t *opt) {
       i++;
     } else if (!strcmp(arg, "--agc-hold")) {
       opt->agc_hold = 1;
+    } else if (!strcmp(arg, "--response")) {
+      opt->response = 1;
     } else if (!strcmp(arg, "--quiet")) {
       opt->quiet = 1;
     } else if (!strcmp(arg, "--profile") && value) {
@@ -360,6 +370,40 @@ static void direction_free(direction_t *dir) {
   qph_tx_free(dir->tx);
 }
 
+/* Expanded symbol of THP (an odd integer), from the precoder output and the live set */
+static int expanded(direction_t *dir, const qph_tx_sym_t *info) {
+  int64_t sum = 0;
+  int i;
+
+  if (info->pos.sym == 0) memset(dir->tx_hist, 0, sizeof(dir->tx_hist));
+  for (i = 0; i < QPH_NUM_TAPS; i++) sum += (int64_t)dir->tx_taps[i] * dir->tx_hist[i];
+  memmove(dir->tx_hist + 1, dir->tx_hist, (QPH_NUM_TAPS - 1) * sizeof(int));
+  dir->tx_hist[0] = info->thp_x;
+  return (int)((info->thp_x + qph_asr(sum + (1 << (QPH_THP_TAP_F - 1)), QPH_THP_TAP_F)) / 16);
+}
+
+/* Response at the FFE output against the precoder output, and decisions against the expanded symbols */
+static void response_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag, block_stat_t *st) {
+  int64_t n = out->position - QPH_ACQ_LAT;
+  double at, z = out->y / 128.0;
+  int64_t nearest, j;
+  int offset, k, block_len = qph_block_len(QPH_CW_PER_SB_FULL);
+
+  if (n < 0) return;
+  at = dir->instant_at[n % RING];
+  nearest = (int64_t)floor(at - dir->target + 0.5);
+  if (nearest < 4 || nearest >= dir->pushed || nearest < dir->pushed - RING + 8) return;
+  offset = tag_offset(tag) - dir->tx_pos[nearest % RING];
+  if (offset > block_len / 2) offset -= block_len;
+  if (offset < -block_len / 2) offset += block_len;
+  j = nearest + offset;
+  if (j < 4 || j >= dir->pushed || j < dir->pushed - RING + 8) return;
+  for (k = 0; k < 5; k++) st->corr[k] += z * dir->tx_x[(j - k + 1) % RING];
+  st->power += dir->tx_x[j % RING] * dir->tx_x[j % RING];
+  st->sym_n++;
+  st->sym_err += 2 * (int)qph_asr(out->y, 8) + 1 != dir->tx_v[j % RING];
+}
+
 /* Header message of the receiving end, decoded from the BPSK decisions of the feedback filter output */
 static void header_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag) {
   int active = tag->sym - QPH_GUARD_LEN;
@@ -404,6 +448,7 @@ static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos
     int e = out->y - (256 * (int)qph_asr(out->y, 8) + 128);
     st->err_sq += (double)e * e;
     st->err_n++;
+    response_symbol(dir, out, tag, st);
   }
   if (tag->cw_sym == QPH_CW_SYMS - 1 && dir->cw_run == QPH_CW_SYMS) {
     uint8_t payload[QPH_CW_PAYLOAD_BITS];
@@ -467,6 +512,8 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
     if (kind == QPH_SB_DATA && !(dir->tx_sends == QPH_LS_DATA && dir->tx_data_from >= 0 &&
                                  info.block >= dir->tx_data_from))
       dac = 0.0;
+    dir->tx_x[dir->pushed % RING] = dac / 16.0;
+    dir->tx_v[dir->pushed % RING] = kind == QPH_SB_DATA && dac != 0.0 ? expanded(dir, &info) : 0;
     dir->tx_pos[dir->pushed % RING] = info.index;
     dir->tx_block[dir->pushed % RING] = info.block;
     dir->tx_last_block = info.block;
@@ -632,6 +679,7 @@ static void end_cycle(end_t *end, direction_t *rx, direction_t *tx) {
           (!end->loaded || rx->partner.offer_set != end->loaded_set)) {
         int countdown = 4;
         qph_tx_announce(tx->tx, rx->partner.offer_set, rx->partner.offer_taps, NULL, countdown);
+        memcpy(tx->tx_taps, rx->partner.offer_taps, sizeof(tx->tx_taps));
         tx->tx_data_from = tx->tx_last_block + 1 + countdown;
         end->loaded = 1;
         end->loaded_set = rx->partner.offer_set;
@@ -679,8 +727,10 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
   if (!opt->quiet) {
     printf("%s, partner clock %+.0f ppm, data mode from receive block %lld, dd_enable from block %lld\n", dir->name,
            dir->ppm, (long long)dir->data_block, (long long)dir->dd_block);
-    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s\n", "blk", "eq", "dd", "phase", "rms",
+    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s", "blk", "eq", "dd", "phase", "rms",
            "pilot", "dd err", "a5", "a6", "a7", "freq ppm", "cw fail", "hdr", "snr dB", "gain", "lck");
+    if (opt->response) printf(" %7s %7s %7s %7s %7s %8s", "g(-1)", "g(0)", "g(1)", "g(2)", "g(3)", "sym err");
+    printf("\n");
   }
   for (b = from < 0 ? 0 : from; b < to && b < MAX_BLOCKS; b++) {
     const block_stat_t *st = &dir->stats[b];
@@ -688,11 +738,17 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     double rms = st->phase_n ? sqrt(st->phase_sq / st->phase_n) : NAN;
     double freq = st->freq_n ? st->freq_sum / st->freq_n : NAN;
     if (!opt->quiet)
-      printf("%4lld %2s %2d %8.4f %7.4f %7.0f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d\n",
+      printf("%4lld %2s %2d %8.4f %7.4f %7.0f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
              (long long)(b - dir->data_block), st->eq_mode == QPH_EQ_MODE_DATA ? "D" : "T", st->dd_enable, mean,
              rms, st->ted_n ? st->ted_sum / st->ted_n : NAN, st->dd_n ? st->dd_sum / st->dd_n : NAN,
              st->taps[0] / 8192.0, st->taps[1] / 8192.0, st->taps[2] / 8192.0, freq, st->cw_fail, st->cw,
              st->hdr_bad, snr_of(st), st->gain, st->lock);
+    if (!opt->quiet && opt->response) {
+      int k;
+      for (k = 0; k < 5; k++) printf(" %7.3f", st->power > 0.0 ? st->corr[k] / st->power : NAN);
+      printf(" %8.2e", st->sym_n ? (double)st->sym_err / st->sym_n : NAN);
+    }
+    if (!opt->quiet) printf("\n");
     if (b < dir->data_block) continue;
     if (isnan(first_mean)) first_mean = mean;
     if (fabs(mean) > sum->worst_mean || isnan(mean)) sum->worst_mean = isnan(mean) ? INFINITY : fabs(mean);
@@ -715,7 +771,8 @@ static void print_ends(const end_t ends[2]) {
            ends[e].name, (long long)rx->timing_block, (long long)rx->lock_block,
            (long long)ends[e].state_block[QPH_LS_OFFER], (long long)ends[e].state_block[QPH_LS_DATA],
            (long long)rx->data_block);
-    printf(", timing lock falls %d, S1 lost %d\n", rx->lock_falls, rx->s1_lost);
+    printf(", timing lock falls %d, S1 lost %d, offer b1 %.3f b2 %.3f\n", rx->lock_falls, rx->s1_lost,
+           ends[e].offer_taps[0] / 2048.0, ends[e].offer_taps[1] / 2048.0);
   }
 }
 
