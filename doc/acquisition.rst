@@ -942,9 +942,34 @@ Loop and tracking equalizer in Data
 The unit runs above use a fixed partner and the bench's own FFE. The C model
 also closes every loop of a whole link, so that the timing loop, the tracking
 FFE and the startup can be studied together before the RTL changes. Run it
-with ``make model`` followed by::
+with ``make model`` followed by ``build/model/qph_cli --link`` and the options
+below.
 
-   build/model/qph_cli --link [--profile 15m|50m] [--freeze] [--dd-off] [--dd-off-from N]
+.. list-table:: Options of ``qph_cli --link``
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--profile 15m|50m``
+     - one channel, may be repeated (both by default)
+   * - ``--blocks N``, ``--seed N``
+     - blocks from data mode (40), noise and start phases (1)
+   * - ``--freeze``
+     - ``EQ_ADAPT.FREEZE`` from the block where the equalizer enters data mode
+   * - ``--dd-off``, ``--dd-off-from N``
+     - ``dd_enable`` held low, or from ``N`` blocks after data mode
+   * - ``--agc-hold``
+     - ``AGC_HOLD`` from data mode at the gain word reached
+   * - ``--step-ppm X``, ``--step-block N``
+     - both partner clocks step by ``X`` ppm ``N`` blocks after data mode
+   * - ``--set NAME=VALUE``
+     - a timing loop register (``dd_kp``, ``gear_ki2``, ``pilot_in_data`` and
+       the others of ``qph_timing_config_t``) or ``track_shift``
+       (``EQ_TRACK.SHIFT``)
+   * - ``--main-lag N``
+     - ``MAIN_LAG`` of both ends
+   * - ``--response``, ``--quiet``, ``--label TEXT``
+     - response columns, summary only, a title for the run
 
 Each direction of the link is the streaming transmitter of the sending end,
 the channel model at 25.01 dB, and in the receiving end the models of
