@@ -35,6 +35,7 @@ typedef struct {
   int freeze;
   int dd_off;
   int dd_off_from;
+  int dd_with_mode;
   int agc_hold;
   int quiet;
   int response;
@@ -183,7 +184,7 @@ typedef struct {
 
 static void usage(void) {
   printf("usage: qph_cli --link [--profile 15m|50m]... [--blocks N] [--seed N] [--freeze] [--dd-off]\n"
-         "                      [--dd-off-from N]\n"
+         "                      [--dd-off-from N] [--dd-with-mode]\n"
          "                      [--agc-hold] [--step-ppm X] [--step-block N] [--main-lag N]\n"
          "                      [--set NAME=VALUE]... [--label TEXT] [--quiet]\n");
 }
@@ -230,6 +231,8 @@ static int parse(int argc, char **argv, link_options_t *opt) {
       opt->freeze = 1;
     } else if (!strcmp(arg, "--dd-off")) {
       opt->dd_off = 1;
+    } else if (!strcmp(arg, "--dd-with-mode")) {
+      opt->dd_with_mode = 1;
     } else if (!strcmp(arg, "--dd-off-from") && value) {
       opt->dd_off_from = atoi(value);
       i++;
@@ -809,7 +812,8 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
     for (e = 0; e < 2; e++) {
       direction_t *rx = ends[e].rx;
       int late = opt->dd_off_from >= 0 && rx->data_block >= 0 && rx->acq_block >= rx->data_block + opt->dd_off_from;
-      direction_cycle(rx, opt, cycle, ends[e].state == QPH_LS_DATA && !opt->dd_off && !late);
+      int waiting = opt->dd_with_mode && rx->eq_mode != QPH_EQ_MODE_DATA;
+      direction_cycle(rx, opt, cycle, ends[e].state == QPH_LS_DATA && !opt->dd_off && !late && !waiting);
     }
     for (e = 0; e < 2; e++) end_cycle(&ends[e], ends[e].rx, ends[e].tx);
 
