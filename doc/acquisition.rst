@@ -958,6 +958,9 @@ below.
      - ``EQ_ADAPT.FREEZE`` from the block where the equalizer enters data mode
    * - ``--dd-off``, ``--dd-off-from N``
      - ``dd_enable`` held low, or from ``N`` blocks after data mode
+   * - ``--dd-with-mode``
+     - ``dd_enable`` rises with the equalizer's data mode instead of with
+       Data
    * - ``--agc-hold``
      - ``AGC_HOLD`` from data mode at the gain word reached
    * - ``--step-ppm X``, ``--step-block N``
@@ -1167,16 +1170,32 @@ follows and no codeword fails after the switch, and in the other direction
 a walk of 0.09 symbol recovers too.
 
 The second attempt (the timing model of commit c886fea built into the same
-run) fails earlier in the model than at the top level. Its decision-directed
-offset is measured over the first 1,024 errors after ``dd_enable`` rises,
-about five blocks before the partner's precoded data arrives, on FFE outputs
-of zero data sub-blocks. From there the offset integrates the pilot errors
-into every decision-directed error while the detector has no slope, the loop
-oscillates (rms 0.2 symbol in the block before data mode on both channels),
-timing lock falls and block timing slips. With the decision-directed path off
-four blocks into data mode the phase comes back within 0.003 symbol within
-four blocks, and every codeword still fails for the rest of the run with the
-slicer at 21.07 dB, as above.
+run) fails in two steps. Its decision-directed offset is measured over the
+first 1,024 errors after ``dd_enable`` rises, about five blocks before the
+partner's precoded data arrives, so on FFE outputs of zero data
+sub-blocks. From there the offset integrates the pilot errors into every
+decision-directed error while the detector has no slope, the loop oscillates
+(rms 0.2 symbol in the block before data mode on both channels), timing lock
+falls and block timing slips. With ``dd_enable`` rising only with data mode
+(``--dd-with-mode``) the offset is measured on data and the phase holds for
+two blocks, but the loop of the offset still oscillates, because a pilot
+error that moves the offset reaches the loop through all 864
+decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
+symbol in blocks 2 to 4 of data mode and timing lock falls in block 4 on
+both channels. At the top level data mode started in block 14 or 15, which
+puts the onset of that oscillation at about block 17. With the
+decision-directed path off four blocks into data mode (and ``dd_enable``
+with Data) the phase comes back within 0.003 symbol within four blocks,
+and every codeword still fails for the rest of the run with the slicer at
+21.07 dB, as above.
+
+A step of 20 ppm of both partner clocks four blocks into data mode, with the
+FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
+--step-block 4``), is not tracked by the loop at its reset values. The phase
+moves 0.32 symbol between pilots, the pilot-aided detector rejects the
+pilots, the decision-directed detector leaves its range within a few of its
+errors, and the frequency word stays 19 ppm off while the phase slips by
+about 4.4 symbols a block.
 
 Two rules follow for the loop and the startup. Any excursion that moves the
 phase by more than about 0.15 symbol against the FFE in Data loses the link
