@@ -1182,8 +1182,9 @@ two blocks, but the loop of the offset still oscillates, because a pilot
 error that moves the offset reaches the loop through all 864
 decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
 symbol in blocks 2 to 4 of data mode and timing lock falls in block 4 on
-both channels. At the top level data mode started in block 14 or 15, which
-puts the onset of that oscillation at about block 17. With the
+both channels. That is two to four blocks after data mode, the timing of
+the loss at the top level from about block 17 with the ends in Data from
+about block 14. With the
 decision-directed path off four blocks into data mode (and ``dd_enable``
 with Data) the phase comes back within 0.003 symbol within four blocks,
 and every codeword still fails for the rest of the run with the slicer at
@@ -1193,8 +1194,7 @@ A step of 20 ppm of both partner clocks four blocks into data mode, with the
 FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
 --step-block 4``), is not tracked by the loop at its reset values. The phase
 moves 0.32 symbol between pilots, the pilot-aided detector rejects the
-pilots, the decision-directed detector leaves its range within a few of its
-errors, and the frequency word stays 19 ppm off while the phase slips by
+pilots, the decision-directed detector leaves its range of about 0.025 symbol, and the frequency word stays 19 ppm off while the phase slips by
 about 4.4 symbols a block.
 
 Two rules follow for the loop and the startup. Any excursion that moves the
