@@ -1182,9 +1182,7 @@ two blocks, but the loop of the offset still oscillates, because a pilot
 error that moves the offset reaches the loop through all 864
 decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
 symbol in blocks 2 to 4 of data mode and timing lock falls in block 4 on
-both channels. That is two to four blocks after data mode, the timing of
-the loss at the top level from about block 17 with the ends in Data from
-about block 14. With the
+both channels, two to four blocks after data mode. With the
 decision-directed path off four blocks into data mode (and ``dd_enable``
 with Data) the phase comes back within 0.003 symbol within four blocks,
 and every codeword still fails for the rest of the run with the slicer at
