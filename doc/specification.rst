@@ -284,11 +284,10 @@ The transmitter never replaces client data, so a frame never loses its start
 or its first bytes to an error. A frame with a byte that has ``tx_er`` is sent
 with its data unchanged, and the block that ends it, its terminate, is sent
 with ``bad`` set. If the error byte lies in the start's own group, the start
-block is sent with ``bad`` set as well. Only the receiver makes error blocks,
-from failed codewords. An error block or a block with ``bad`` set makes the
-receiver assert ``rx_er`` for the frame. An error block
-outside a frame is shown to the client as false carrier (``rx_er`` with
-``rx_dv`` low and ``rxd`` = 0x0E) for its eight bytes.
+block is sent with ``bad`` set as well. The transmitter never sends an error block. An
+error block or a block with ``bad`` set makes the receiver assert ``rx_er``
+for the frame. An error block outside a frame is shown to the client as false
+carrier (``rx_er`` with ``rx_dv`` low and ``rxd`` = 0x0E) for its eight bytes.
 
 A terminate and a start never share a block, because a gap is never shorter
 than 8 bytes on the line. If a client sends a shorter gap, the transmitter adds
@@ -297,10 +296,7 @@ idle bytes until the start falls into the next block.
 A receiver treats a type byte with bad parity, a reserved kind, data outside a
 frame and a start inside a frame as errors: inside a frame the frame is marked
 bad, and outside a frame the block is shown as false carrier. A start inside a
-frame also ends the current frame with ``rx_er`` and begins the new one. Every
-65-bit block that overlaps a failed codeword is decoded as an error block, so
-the frame around it leaves with ``rx_er`` and an error between frames shows as
-false carrier.
+frame also ends the current frame with ``rx_er`` and begins the new one.
 
 The receiver resolves the remaining cases as follows:
 
@@ -321,6 +317,35 @@ A frame shorter than 8 bytes that would start and end in one block cannot be
 coded. The transmitter sends it as a start block with ``bad`` set followed by a
 terminate in lane 0 of the next block, and holds the next start back by one
 block. Frames of Ethernet size never meet this case.
+
+Failed codewords
+~~~~~~~~~~~~~~~~
+
+A 65-bit block that takes at least one bit from a failed codeword is lost,
+including the block that the last bits of the codeword spill into. The first
+lost block ends a frame that is open at the client at once: ``rx_er`` is
+asserted on the last byte delivered before the block, and the frame ends
+there. The lost block and every later block leave the client port as idle
+bytes, never as frame bytes or false carrier, until a start block arrives in a
+block that is not lost. That start begins the next frame as usual. A start in
+a lost block is lost with its frame.
+
+The rule needs no data that follows the failed codeword, because the failure
+flag of a codeword comes with its first point. It adds no latency, and frames
+in codewords that decoded are delivered exactly as without it. The frame that
+a failed codeword cuts counts once in ``STAT_RX_FRAMES`` and
+``STAT_RX_BAD_FRAMES``, and a frame whose start was lost counts nowhere. Lost
+blocks are counted in ``BLK_ERR``, and so are the blocks of decoded codewords
+that are out of place while no frame is open.
+
+When every codeword of a direction fails while the link stays up, the frame
+open at the first failure ends with ``rx_er`` on its last byte (variant A) or
+with ``tlast`` and ``tuser`` on its last beat (variant B), and from then on
+the port delivers nothing: ``rx_dv`` and ``rx_er`` stay low in variant A and
+``m_axis_tvalid_o`` stays low in variant B. This holds whether the link
+stays up or the header failures take it down (see Link up). A frame cut before
+its first byte after the SFD carries no packet byte, so variant B delivers no
+beat for it.
 
 Bit stream, phase and scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,19 +818,33 @@ sent each header sub-block. Its output cannot tell, because a restarted
 equalizer shows nothing until it has trained.
 
 The equalizer sums the magnitudes of the samples at the 128 active symbols of
-every S1 and of every header sub-block. The sum of an S1 becomes the reference
-when all its active symbols were taken with no cycle without a sample in
-between. At the last active symbol of PHSk the flag ``pilots`` is set when four
-times the sum of PHSk is at least the reference, and cleared otherwise or when
-no reference has been taken since reset or no whole PHSk was taken. The flag
-is 0 after reset and keeps its value between header sub-blocks, so in every
-block the flag that PHSk left is in force over S2k.
+every small sub-block. The sum of an S1 becomes the reference when all its
+active symbols were taken with no cycle without a sample in between. A header
+or S2 sub-block is loud when all its active symbols were taken that way, a
+reference has been taken since reset, and four times its sum is at least the
+reference. At the last active symbol of PHSk the flag ``pilots`` is set when
+PHSk is loud, or when the last S2 sub-block was loud and the header sub-block
+before that S2 was not. It is cleared otherwise. The flag is 0 after reset and
+keeps its value between header sub-blocks, so in every block the flag that
+PHSk left is in force over S2k.
+
+The second term serves a partner whose ``HDR_AMP`` is below a quarter of its
+``PILOT_AMP``. Its headers are never loud, but its S2 sub-blocks are, so the
+flag is set from its second S2 sub-block on. A partner that stops sending is
+still found at the first quiet header, because the header before it was loud.
+The flag is decided on the S2 sub-blocks rather than by a legal range of the
+two registers because the flag for S2k must be known before the first update
+of S2k, and an S2 sub-block is compared with S1 at the same amplitude. A range
+would also forbid the weak headers that you may set to test header failures.
+With headers below a quarter, one silent S2 sub-block is still trained when
+the partner stops, because a quiet header cannot be told from a weak one.
 
 An S2 sub-block trains only while ``pilots`` is set. While the flag is
 clear, the S2 positions make no LMS update and the sub-block does not count
 towards the next gear, in every mode and bank. The error measure still takes
 its positions, so a block with a silent S2 sub-block does not count towards
-convergence.
+convergence. The channel estimate skips such a sub-block as well, so a block
+with one publishes no estimate and the last estimate stays in force.
 
 In Train the rise of ``pilots`` restarts training (see above). In Offer and
 Data the machine does nothing when the partner's pilots return, because the
@@ -847,8 +886,10 @@ The link is up while every one of these conditions holds:
   held.
 
 A codeword breaks the run when the decoder fails it or when it was silent. A
-failed codeword does not take a link that is up down, so its 65-bit blocks
-become error blocks and the frames around it leave marked bad. The link goes
+failed codeword does not take a link that is up down. Its 65-bit blocks are
+lost instead, so the frame that it cuts ends at once with ``rx_er`` and
+nothing is delivered until the next start in a codeword that decoded (see
+Failed codewords). The link goes
 down in the cycle after any of the first four conditions stops holding, and it
 comes back only with a new run. Before the link is up the transmitter discards
 client frames and counts them.
@@ -856,11 +897,12 @@ client frames and counts them.
 While the link is down every released codeword is decoded as failed and
 delivers nothing to the client. A bit is taken as released while the link is
 down when the link was down at the first point of its codeword, or at its own
-point or any earlier point of the same codeword. The first 65-bit block that holds such a
-bit ends a frame that is still open, with ``rx_er`` on its last byte, and this
-block and every later one leave the client port as idle bytes, never as data or
-false carrier, until the blocks of the first codeword released with the link
-up arrive. The blocks are counted in ``BLK_ERR``. Because block timing is a
+point or any earlier point of the same codeword. A 65-bit block that holds such a
+bit is lost, as a block of a failed codeword is (see Failed codewords). The
+first one ends a frame that is still open, with ``rx_er`` on its last byte, and
+this block and every later one leave the client port as idle bytes, never as
+data or false carrier, until a start block arrives among the blocks of the
+codewords released with the link up. The blocks are counted in ``BLK_ERR``. Because block timing is a
 condition of the link, a break in block timing ends the open frame by this rule
 before its mark arrives (see Breaks in block timing).
 
