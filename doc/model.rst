@@ -319,8 +319,10 @@ The model settles the following points, and the RTL must agree for bit-exact
 comparison.
 
 * A failed codeword is released with a corrected-bit count of 0.
-* Every 65-bit block that holds at least one bit of a failed codeword is decoded
-  as an error block.
+* Every 65-bit block that holds at least one bit of a failed codeword is lost
+  (``error`` set in ``qph_dec65_block``). The first one ends the open frame with
+  ``rx_er`` on its last byte, and from it up to the next start in a block that
+  is not lost the decoder sends idle bytes.
 * The header code corrects up to two errors, one of which may be the overall
   parity bit. Two BCH errors with odd overall parity, or a BCH decoding failure,
   mark the PHS failed. Its 113 bits are then used as received.
@@ -345,6 +347,13 @@ comparison.
    * - Block
      - Outside a frame
      - Inside a frame
+   * - lost (bit of a failed codeword)
+     - 8 idle bytes, hunt for a start
+     - 8 idle bytes, frame ends with ``rx_er`` on the last byte of the block
+       before, hunt for a start
+   * - any block but a start while hunting
+     - 8 idle bytes
+     -
    * - data
      - 8 bytes of false carrier
      - 8 data bytes
@@ -353,7 +362,8 @@ comparison.
      - 8 bytes with ``rx_dv`` and ``rx_er``, data 0, frame goes on
    * - idle
      - 8 idle bytes
-     - lane 0 with ``rx_dv`` and ``rx_er``, lanes 1 to 7 idle, frame ends
+     - 8 idle bytes, frame ends with ``rx_er`` on the last byte of the block
+       before
    * - start in lane ``k``
      - idle below ``k``, 0x55 and data from ``k``, ``rx_er`` on them if ``bad``
      - as outside a frame, and the open frame ends with ``rx_er`` on its last
@@ -368,7 +378,7 @@ comparison.
 Idle bytes are data 0 with ``rx_dv`` and ``rx_er`` low. False carrier is 0x0E
 with ``rx_er`` high and ``rx_dv`` low.
 
-Two rows change the last byte of the block before. ``qph_dec65_block`` reports
+Four rows change the last byte of the block before. ``qph_dec65_block`` reports
 this in the decoder's ``fix`` field (1 marks that byte, 2 drops it and marks
 the byte before), and the caller must hold each block's lanes until the next
 block is decoded. The streaming receiver does so, so its bytes come out one

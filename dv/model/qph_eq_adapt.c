@@ -87,6 +87,8 @@ struct qph_eq_adapt {
   int presence_whole;
   int presence_ref;
   int presence_ref_valid;
+  int presence_phs_loud;
+  int presence_s2_loud;
   int pilots;
 
   int64_t power;
@@ -206,13 +208,12 @@ static int pilot_at(const qph_eq_adapt_t *eq, const sample_t *s) {
   return bit ? -eq->pilot_amp : eq->pilot_amp;
 }
 
-/* Sum the magnitudes over S1 and every PHS; a PHS is loud at a quarter of the S1 sum */
+/* Sum the magnitudes over every small sub-block; a PHS or S2 is loud at a quarter of the S1 sum */
 static void presence_sample(qph_eq_adapt_t *eq, const sample_t *s) {
   int active = s->sym - QPH_GUARD_LEN;
-  int counted = s->valid && (s->kind == QPH_SB_S1 || s->kind == QPH_SB_PHS) && active >= 0 &&
-                active < QPH_PILOT_LEN;
+  int counted = s->valid && s->kind != QPH_SB_DATA && active >= 0 && active < QPH_PILOT_LEN;
   int last = active == QPH_PILOT_LEN - 1;
-  int sum;
+  int sum, loud;
 
   if (!s->valid) {
     eq->presence_whole = 0;
@@ -224,8 +225,14 @@ static void presence_sample(qph_eq_adapt_t *eq, const sample_t *s) {
     eq->presence_ref = sum;
     eq->presence_ref_valid = 1;
   }
-  if (last && s->kind == QPH_SB_PHS)
-    eq->pilots = eq->presence_whole && eq->presence_ref_valid && 4 * sum >= eq->presence_ref;
+  loud = eq->presence_whole && eq->presence_ref_valid && 4 * sum >= eq->presence_ref;
+
+  /* A loud S2 stands in for a quiet PHS when the PHS before it was quiet too (weak headers) */
+  if (last && s->kind == QPH_SB_PHS) {
+    eq->pilots = loud || (eq->presence_s2_loud && !eq->presence_phs_loud);
+    eq->presence_phs_loud = loud;
+  }
+  if (last && s->kind == QPH_SB_S2) eq->presence_s2_loud = loud;
   if (active == 0) eq->presence_whole = 1;
   eq->presence_sum = sum;
 }
@@ -334,7 +341,8 @@ static void accumulate_estimate(qph_eq_adapt_t *eq, int64_t n) {
     eq->est_seen = 0;
     return;
   }
-  if (s->kind != QPH_SB_S2 || s->sym < 20 || s->sym > 143) return;
+  /* Skip an S2 sub-block the partner did not send, so that its block publishes nothing */
+  if (s->kind != QPH_SB_S2 || s->sym < 20 || s->sym > 143 || !eq->pilots) return;
   sign = eq->s2[(QPH_PILOT_LEN * s->small_index + s->sym - QPH_GUARD_LEN) % QPH_S2_BITS] ? -1 : 1;
   for (k = 0; k < QPH_EQ_NUM_LAGS; k++) {
     eq->est_sums[k] += sign * adc_at(eq, n + k - 4);

@@ -296,6 +296,7 @@ typedef struct {
 
 typedef struct {
   int in_frame;
+  int hunt;
   int blocks;
   int errors;
   int starts_in_frame;

@@ -166,7 +166,26 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
 
   dec->blocks++;
   dec->fix = QPH_DEC65_FIX_NONE;
-  if (!error && blk->ctrl == 0) {
+
+  /* End the open frame at a failed codeword and deliver nothing up to the next start */
+  if (error) {
+    if (dec->in_frame) dec->fix = QPH_DEC65_FIX_MARK;
+    dec->in_frame = 0;
+    dec->hunt = 1;
+    fill(out, 0, 0, 0, 0);
+    return;
+  }
+  if (dec->hunt) {
+    if (blk->ctrl == 1 && kind == QPH_CK_START && type == qph_type_byte(kind, lane, bad)) {
+      dec->hunt = 0;
+    } else {
+      if (!qph_blk65_is_idle(blk)) dec->errors++;
+      fill(out, 0, 0, 0, 0);
+      return;
+    }
+  }
+
+  if (blk->ctrl == 0) {
     if (dec->in_frame) {
       for (i = 0; i < 8; i++) set_lane(&out[i], (int)((blk->payload >> (8 * i)) & 0xFF), 1, 0);
     } else {
@@ -177,8 +196,8 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
   }
 
   /* Handle error blocks and invalid type bytes */
-  if (error || type != qph_type_byte(kind, lane, bad) || kind > QPH_CK_ERROR || kind == QPH_CK_ERROR) {
-    if (!error && kind != QPH_CK_ERROR) dec->errors++;
+  if (type != qph_type_byte(kind, lane, bad) || kind >= QPH_CK_ERROR) {
+    if (kind != QPH_CK_ERROR) dec->errors++;
     if (dec->in_frame)
       fill(out, 0, 0, 1, 1);
     else
@@ -191,7 +210,7 @@ void qph_dec65_block(qph_dec65_t *dec, const qph_blk65_t *blk, int error, qph_gm
       fill(out, 0, 0, 0, 0);
       if (dec->in_frame) {
         dec->errors++;
-        set_lane(&out[0], 0, 1, 1);
+        dec->fix = QPH_DEC65_FIX_MARK;
         dec->in_frame = 0;
       }
       break;
