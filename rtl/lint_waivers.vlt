@@ -50,6 +50,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/rx/qph_timing*.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/qph_acq_pkg.sv"
 // The timing detector reads only the small sub-block fields of the position tag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_timing_ted.sv" -match "*smp_tag_i*"
+// The partner pilot detector reads only the kind and symbol of the position tag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_eq_presence.sv" -match "*smp_tag_i*"
 // The decision-directed detector reads only the kind, sub-block and symbol of the tag, and
 // only the whole part of an FFE output decides its symbol
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx/qph_timing_dd.sv" -match "*ffe_tag_i*"

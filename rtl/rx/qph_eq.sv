@@ -159,8 +159,7 @@ module qph_eq
       .rst_ni     (rst_ni),
       .smp_valid_i(smp_valid_i),
       .smp_i      (smp_i),
-      .kind_i     (smp_tag_i.kind),
-      .sym_i      (smp_tag_i.sym),
+      .smp_tag_i  (smp_tag_i),
       .pilots_o   (pilots)
   );
 
@@ -384,6 +383,7 @@ module qph_eq
       .rst_ni          (rst_ni),
       .sym_valid_i     (eq_valid_o),
       .tag_i           (eq_tag_o),
+      .pilots_i        (pilots),
       .pilot_negative_i(pilot_negative),
       .window_i        (est_window),
       .shift_i         (adapt_cfg_i.est_shift),

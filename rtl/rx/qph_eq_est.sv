@@ -8,6 +8,7 @@ module qph_eq_est
     input  logic                      rst_ni,
     input  logic                      sym_valid_i,
     input  rx_tag_t                   tag_i,
+    input  logic                      pilots_i,
     input  logic                      pilot_negative_i,
     input  adc_word_t  [NUM_TAPS-1:0] window_i,
     input  shift_t                    shift_i,
@@ -53,10 +54,11 @@ module qph_eq_est
   lag_value_t main_lag_q;
   est_regs_t taps_q;
 
-  // Pick the pilots whose lags all stay in the S2 sub-block
-  assign use_sym = sym_valid_i && tag_i.kind == SB_S2 && tag_i.sym >= 13'(FIRST_SYM)
+  // Pick the pilots whose lags all stay in the S2 sub-block. Skip a sub-block
+  // that the partner did not send, so that a block with one never completes.
+  assign use_sym = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym >= 13'(FIRST_SYM)
       && tag_i.sym <= 13'(LAST_SYM);
-  assign s2_done = sym_valid_i && tag_i.kind == SB_S2 && tag_i.sym == 13'(LAST_SYM);
+  assign s2_done = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym == 13'(LAST_SYM);
   assign at_start = sym_valid_i && tag_i.blk_start;
 
   // Correlate at 16 lags

@@ -17,25 +17,25 @@ module qph_msd2
     input  logic                        client_stop_i,
     // Corrected level-1 bits from the BCH decoder
     input  logic                        dec_valid_i,
-    input  logic      [    L1_BITS-1:0] dec_bits_i,
+    input  l1_bits_t                    dec_bits_i,
     input  logic                        dec_first_i,
     input  logic                        dec_last_i,
     input  logic                        dec_fail_i,
     input  logic                        dec_ignore_i,
-    input  logic      [FIX_COUNT_W-1:0] dec_count_i,
+    input  fix_count_t                  dec_count_i,
     input  cw_tag_t                     dec_tag_i,
     input  slot_t                       dec_slot_i,
     input  logic                        dec_cut_i,
     // Level-2 point buffer
     output logic                        l2_rd_en_o,
     output slot_t                       l2_rd_slot_o,
-    output logic      [    POINT_W-1:0] l2_rd_point_o,
+    output point_idx_t                  l2_rd_point_o,
     input  l2_point_t                   l2_rd_data_i,
     // 65-bit phase from the header
     input  logic                        phase_valid_i,
     input  phase_t                      phase65_i,
     // GMII receive, client domain
-    output logic      [            7:0] gmii_rxd_o,
+    output octet_t                      gmii_rxd_o,
     output logic                        gmii_rx_dv_o,
     output logic                        gmii_rx_er_o,
     // Status, rx domain
@@ -70,7 +70,7 @@ module qph_msd2
   logic         blk_valid;
   blk65_t       blk;
   logic         blk_err;
-  logic         blk_down;
+  logic         blk_lost;
   logic         blk_cut;
   logic         align_sb_start;
   logic         align_sb_end;
@@ -139,7 +139,7 @@ module qph_msd2
       .blk_valid_o           (blk_valid),
       .blk_o                 (blk),
       .blk_err_o             (blk_err),
-      .blk_down_o            (blk_down),
+      .blk_lost_o            (blk_lost),
       .blk_cut_o             (blk_cut),
       .sb_start_o            (align_sb_start),
       .sb_end_o              (align_sb_end),
@@ -153,7 +153,7 @@ module qph_msd2
       .blk_valid_i    (blk_valid),
       .blk_i          (blk),
       .blk_err_i      (blk_err),
-      .blk_down_i     (blk_down),
+      .blk_lost_i     (blk_lost),
       .blk_cut_i      (blk_cut),
       .sb_start_i     (align_sb_start),
       .sb_end_i       (align_sb_end),

@@ -19,7 +19,7 @@ module qph_msd2_align
     output logic   blk_valid_o,
     output blk65_t blk_o,
     output logic   blk_err_o,
-    output logic   blk_down_o,
+    output logic   blk_lost_o,
     output logic   blk_cut_o,
     // Schedule marks, once the phase is known
     output logic   sb_start_o,
@@ -33,16 +33,18 @@ module qph_msd2_align
   localparam int unsigned COUNT_W = $clog2(ACC_W + 1);
   localparam int unsigned OFFSET_W = $clog2(CHUNK_BITS);
   localparam int unsigned SHORT_BITS = L2_BITS;
-  localparam logic [CHUNK_BITS-1:0] SHORT_MASK = CHUNK_BITS'((1 << SHORT_BITS) - 1);
+  localparam chunk_bits_t SHORT_MASK = CHUNK_BITS'((1 << SHORT_BITS) - 1);
 
   typedef logic [BSCR_LFSR_LEN-1:0] scr_state_t;
   typedef logic [COUNT_W-1:0] count_bits_t;
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
 
   // Descrambler stage
   scr_state_t                   scr_q;
   scr_state_t                   scr_base;
   scr_state_t                   scr_next;
-  logic        [CHUNK_BITS-1:0] scr_mask;
+  chunk_bits_t                  scr_mask;
   chunk_t                       dsc_d;
   logic                         dsc_valid_q;
   logic                         dsc_cut_q;
@@ -54,20 +56,20 @@ module qph_msd2_align
   phase_t                       pending_phase_q;
   logic                         take;
   logic                         mismatch;
-  logic        [     ACC_W-1:0] acc_q;
+  acc_t                         acc_q;
   count_bits_t                  blk_bits_q;
   count_bits_t                  blk_bits_base;
   count_bits_t                  blk_bits_sum;
   logic                         full;
   logic                         err_acc_q;
   logic                         err_now;
-  logic                         down_acc_q;
-  logic                         down_now;
-  logic                         emit_down_q;
+  logic                         lost_acc_q;
+  logic                         lost_now;
+  logic                         emit_lost_q;
   logic                         skip_q;
   logic                         emit_q;
   logic                         emit_err_q;
-  logic        [  OFFSET_W-1:0] offset_q;
+  offset_t                      offset_q;
   logic                         mark_start_q;
   logic                         mark_end_q;
   logic                         cut_q;
@@ -77,7 +79,7 @@ module qph_msd2_align
   logic                         blk_valid_q;
   blk65_t                       blk_q;
   logic                         blk_err_q;
-  logic                         blk_down_q;
+  logic                         blk_lost_q;
   logic                         sb_start_q;
   logic                         sb_end_q;
   logic                         cut_out_q;
@@ -93,8 +95,8 @@ module qph_msd2_align
   endfunction
 
   // Next CHUNK_BITS generator outputs, first in bit 0
-  function automatic logic [CHUNK_BITS-1:0] scr_bits(input scr_state_t state);
-    logic [CHUNK_BITS-1:0] bits;
+  function automatic chunk_bits_t scr_bits(input scr_state_t state);
+    chunk_bits_t bits;
     scr_state_t r;
     r = state;
     for (int i = 0; i < CHUNK_BITS; i++) begin
@@ -158,8 +160,9 @@ module qph_msd2_align
   // takes bits from a failed codeword
   assign err_now = (mismatch || err_acc_q) || dsc_q.fail;
 
-  // A block that takes bits released while the link was down is a down block
-  assign down_now = down_acc_q || dsc_q.down;
+  // A block that takes bits of a failed codeword or bits released while the
+  // link was down is lost to the client
+  assign lost_now = (lost_acc_q || dsc_q.down) || dsc_q.fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,11 +182,11 @@ module qph_msd2_align
       acc_q <= '0;
       blk_bits_q <= '0;
       err_acc_q <= 1'b0;
-      down_acc_q <= 1'b0;
+      lost_acc_q <= 1'b0;
       skip_q <= 1'b0;
       emit_q <= 1'b0;
       emit_err_q <= 1'b0;
-      emit_down_q <= 1'b0;
+      emit_lost_q <= 1'b0;
       offset_q <= '0;
       mark_start_q <= 1'b0;
       mark_end_q <= 1'b0;
@@ -211,15 +214,15 @@ module qph_msd2_align
         if (full) begin
           emit_q <= 1'b1;
           emit_err_q <= err_now;
-          emit_down_q <= down_now;
+          emit_lost_q <= lost_now;
           offset_q <= OFFSET_W'(count_bits_t'(ACC_W) - blk_bits_sum);
           blk_bits_q <= blk_bits_sum - count_bits_t'(BLK_BITS);
           err_acc_q <= blk_bits_sum != count_bits_t'(BLK_BITS) && dsc_q.fail;
-          down_acc_q <= blk_bits_sum != count_bits_t'(BLK_BITS) && dsc_q.down;
+          lost_acc_q <= blk_bits_sum != count_bits_t'(BLK_BITS) && (dsc_q.down || dsc_q.fail);
         end else if (locked_q || take) begin
           blk_bits_q <= blk_bits_sum;
           err_acc_q  <= err_now;
-          down_acc_q <= down_now;
+          lost_acc_q <= lost_now;
         end
       end
       if (emit_q) begin
@@ -231,7 +234,7 @@ module qph_msd2_align
         locked_q   <= 1'b0;
         blk_bits_q <= '0;
         err_acc_q  <= 1'b0;
-        down_acc_q <= 1'b0;
+        lost_acc_q <= 1'b0;
       end
     end
   end
@@ -245,7 +248,7 @@ module qph_msd2_align
       blk_valid_q <= 1'b0;
       blk_q <= '0;
       blk_err_q <= 1'b0;
-      blk_down_q <= 1'b0;
+      blk_lost_q <= 1'b0;
       sb_start_q <= 1'b0;
       sb_end_q <= 1'b0;
       cut_out_q <= 1'b0;
@@ -259,7 +262,7 @@ module qph_msd2_align
       if (emit_q) begin
         blk_q <= blk65_t'(BLK_BITS'(acc_q >> offset_q));
         blk_err_q <= emit_err_q;
-        blk_down_q <= emit_down_q;
+        blk_lost_q <= emit_lost_q;
       end
     end
   end
@@ -267,7 +270,7 @@ module qph_msd2_align
   assign blk_valid_o = blk_valid_q;
   assign blk_o = blk_q;
   assign blk_err_o = blk_err_q;
-  assign blk_down_o = blk_down_q;
+  assign blk_lost_o = blk_lost_q;
   assign blk_cut_o = blk_cut_q;
   assign sb_start_o = sb_start_q;
   assign sb_end_o = sb_end_q;

@@ -12,7 +12,7 @@ module qph_msd2_dec65
     input  logic         blk_valid_i,
     input  blk65_t       blk_i,
     input  logic         blk_err_i,
-    input  logic         blk_down_i,
+    input  logic         blk_lost_i,
     input  logic         blk_cut_i,
     input  logic         sb_start_i,
     input  logic         sb_end_i,
@@ -25,25 +25,25 @@ module qph_msd2_dec65
     output count_t       blk_err_count_o
 );
 
-  localparam int unsigned LANE_W = $clog2(LANES);
-
   // Classify stage
   ctrl_type_t                 type_byte;
   logic                       parity_ok;
   blk_class_e                 class_d;
   logic                       class_valid_q;
   blk_class_e                 class_q;
-  logic         [ LANE_W-1:0] lane_q;
+  lane_idx_t                  lane_q;
   logic                       bad_q;
-  logic         [LANES*8-1:0] data_q;
-  logic         [LANES*8-1:0] start_data_q;
-  logic         [        1:0] class_marks_q;
+  lane_bytes_t                data_q;
+  lane_bytes_t                start_data_q;
+  sb_marks_t                  class_marks_q;
   logic                       class_cut_q;
   logic                       close_q;
 
   // Group stage
   logic                       in_frame_q;
   logic                       in_frame_d;
+  logic                       hunt_q;
+  logic                       hunt_d;
   client_word_t               word_d;
   logic                       mark_prev;
   logic                       cut_prev;
@@ -53,7 +53,7 @@ module qph_msd2_dec65
   logic                       held_valid_q;
   logic                       word_valid_q;
   client_word_t               word_q;
-  logic         [        1:0] word_marks_q;
+  sb_marks_t                  word_marks_q;
   count_t                     blk_err_count_q;
 
   // Check the control flag and the type byte
@@ -61,8 +61,8 @@ module qph_msd2_dec65
   assign parity_ok = ~^type_byte;
 
   always_comb begin
-    if (blk_down_i) begin
-      class_d = BC_DOWN;
+    if (blk_lost_i) begin
+      class_d = BC_LOST;
     end else if (blk_err_i) begin
       class_d = BC_ERROR;
     end else if (!blk_i.ctrl) begin
@@ -93,7 +93,7 @@ module qph_msd2_dec65
     end else begin
       class_valid_q <= blk_valid_i;
       class_cut_q   <= blk_cut_i;
-      class_marks_q <= {sb_end_i, sb_start_i};
+      class_marks_q <= '{sb_end: sb_end_i, sb_start: sb_start_i};
       if (blk_valid_i) begin
         class_q <= class_d;
         lane_q <= type_byte.lane;
@@ -108,6 +108,7 @@ module qph_msd2_dec65
   always_comb begin
     word_d = '0;
     in_frame_d = in_frame_q;
+    hunt_d = hunt_q;
     mark_prev = 1'b0;
     cut_prev = 1'b0;
     blk_bad = 1'b0;
@@ -133,15 +134,16 @@ module qph_msd2_dec65
         blk_bad = in_frame_q;
         in_frame_d = 1'b0;
       end
-      BC_DOWN: begin
-        // End the frame at the first block of a link that is down, and send
-        // idle instead of false carrier until the link is up
+      BC_LOST: begin
+        // End the frame at the first lost block and hunt for the next start
         mark_prev = in_frame_q;
         blk_bad = 1'b1;
         in_frame_d = 1'b0;
+        hunt_d = 1'b1;
       end
       BC_START: begin
         mark_prev = in_frame_q;
+        hunt_d = 1'b0;
         cut_prev = in_frame_q && lane_q == '0;
         blk_bad = in_frame_q;
         in_frame_d = 1'b1;
@@ -176,6 +178,13 @@ module qph_msd2_dec65
         end
       end
     endcase
+
+    // Send idle bytes instead of the rest of a lost frame or false carrier
+    if (hunt_q && class_q != BC_START) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        word_d.lane[lane] = IDLE_BYTE;
+      end
+    end
   end
 
   // A start in lane 0 inside a frame leaves no idle byte between the frames,
@@ -194,6 +203,7 @@ module qph_msd2_dec65
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_frame_q <= 1'b0;
+      hunt_q <= 1'b0;
       held_q <= '0;
       held_valid_q <= 1'b0;
       word_valid_q <= 1'b0;
@@ -206,6 +216,7 @@ module qph_msd2_dec65
       word_marks_q <= class_marks_q;
       if (class_valid_q) begin
         in_frame_q <= in_frame_d;
+        hunt_q <= hunt_d;
         held_q <= word_d;
         held_valid_q <= 1'b1;
         word_q <= held_marked;
@@ -234,8 +245,8 @@ module qph_msd2_dec65
 
   assign word_valid_o = word_valid_q;
   assign word_o = word_q;
-  assign sb_start_o = word_marks_q[0];
-  assign sb_end_o = word_marks_q[1];
+  assign sb_start_o = word_marks_q.sb_start;
+  assign sb_end_o = word_marks_q.sb_end;
   assign blk_err_count_o = blk_err_count_q;
 
   // A frame still open after the held group ends in its last lane
@@ -244,6 +255,7 @@ module qph_msd2_dec65
   `QPH_ASSERT(a_frame_tail, clk_i, rst_ni,
               class_valid_q && in_frame_q && held_valid_q |-> held_q.lane[LANES-1].en)
   `QPH_ASSERT_KNOWN(a_blk_known, clk_i, rst_ni, blk_valid_i ? blk_i : '0)
+  `QPH_ASSERT_NEVER(a_hunt_out_of_frame, clk_i, rst_ni, hunt_q && in_frame_q)
   `QPH_ASSERT_NEVER(a_cut_with_block, clk_i, rst_ni, (class_cut_q || close_q) && class_valid_q)
 
 endmodule

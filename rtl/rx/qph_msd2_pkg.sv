@@ -13,19 +13,34 @@ package qph_msd2_pkg;
   localparam int unsigned BLK_BITS = 65;
   localparam int unsigned LANES = 8;
 
+  localparam int unsigned LANE_W = $clog2(LANES);
+
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [PHASE_W-1:0] phase_t;
+  typedef logic [POINT_W-1:0] point_idx_t;
+  typedef logic [L1_BITS-1:0] l1_bits_t;
+  typedef logic [FIX_COUNT_W-1:0] fix_count_t;
+  typedef logic [CHUNK_BITS-1:0] chunk_bits_t;
+  typedef logic [LANE_W-1:0] lane_idx_t;
+  typedef logic [LANES*8-1:0] lane_bytes_t;
+  typedef logic [7:0] octet_t;
+
+  // Sub-block marks that travel with a block: {end, start}
+  typedef struct packed {
+    logic sb_end;
+    logic sb_start;
+  } sb_marks_t;
 
   // Merged payload bits of one point, first stream bit in bit 0
   typedef struct packed {
-    logic [CHUNK_BITS-1:0] bits;
-    logic                  long_chunk;
-    logic                  fail;
-    logic                  down;
-    logic                  blk_start;
-    logic                  sb_start;
-    logic                  sb_end;
+    chunk_bits_t bits;
+    logic        long_chunk;
+    logic        fail;
+    logic        down;
+    logic        blk_start;
+    logic        sb_start;
+    logic        sb_end;
   } chunk_t;
 
   // Decoded kind of a 65-bit block
@@ -35,7 +50,7 @@ package qph_msd2_pkg;
     BC_START = 3'd2,
     BC_TERM  = 3'd3,
     BC_ERROR = 3'd4,
-    BC_DOWN  = 3'd5
+    BC_LOST  = 3'd5
   } blk_class_e;
 
   // Elastic buffer, fills in entries of eight bytes
