@@ -403,11 +403,13 @@ Partner pilots
 
 ``qph_eq_presence`` implements the flag ``pilots`` of the specification
 (section *Partner pilots*) on the ADC words at the input of ``qph_eq``, with
-``|A[n]|`` summed over ``16 <= sym <= 143`` in a 16-bit register and the
-comparison ``4 * sum >= reference`` made on the sum that includes symbol 143.
-The flag leaves the unit as ``pilots_o`` one cycle after that symbol.
-``qph_eq_train`` clears the ``train`` bit of every position and holds the gear
-counter while the flag is clear. The flag changes at least 7,900 cycles away
+``|A[n]|`` summed over ``16 <= sym <= 143`` of every small sub-block in a
+16-bit register and the comparison ``4 * sum >= reference`` made on the sum
+that includes symbol 143. Two flops keep whether the last header and the last
+S2 sub-block were loud. The flag leaves the unit as ``pilots_o`` one cycle
+after symbol 143 of a header sub-block. ``qph_eq_train`` clears the ``train``
+bit of every position and holds the gear counter while the flag is clear, and
+``qph_eq_est`` takes no position of an S2 sub-block while it is clear. The flag changes at least 7,900 cycles away
 from every S2 position, so the pipeline delay between the input and the
 decision cycle does not matter.
 
@@ -634,9 +636,11 @@ over every valid position ``n`` of the block with ``kind = SB_S2`` and
 is 124 pilots of every S2 sub-block, 1,612 a block, and every sample used lies
 at ``sym`` 16 to 154 of the same S2 sub-block. ``G_k`` is exact in 20 bits.
 
-At every block start the sums of the block that ends are published if they
-hold all 13 S2 sub-blocks (the position with ``sym = 143`` of each was seen),
-and are then cleared in any case. Publishing loads ``EQ_EST_TAP`` with
+Only S2 sub-blocks over which the flag ``pilots`` is set are summed (see
+*Partner pilots*). At every block start the sums of the block that ends are
+published if they hold all 13 S2 sub-blocks (the position with ``sym = 143``
+of each was seen with the flag set), and are then cleared in any case. A
+block with a silent S2 sub-block therefore leaves the last estimate in force. Publishing loads ``EQ_EST_TAP`` with
 ``G_k >>> 4`` and finds the main cursor::
 
    p = the smallest k with |G_k| = max over j of |G_j|
@@ -960,8 +964,13 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
    * - ``silent_15m``, ``silent_50m``
      - training, then two (15 m) or one (50 m) blocks in which the line sends
        S1 alone, with ``pilots_o`` checked low at every S2 of those blocks and
-       high before and after, the live taps and the gear unchanged across the
-       silent blocks, and training on to the offer once S2 returns
+       high before and after, the live taps, the gear and the estimated lag
+       unchanged across the silent blocks, and training on to the offer once S2
+       returns
+   * - ``weak_headers_15m``
+     - the line sends its headers at 18 against pilots at 144, below a
+       quarter: estimate from the second block, ``pilots_o`` high at every S2
+       of a training block, and training to the offer
    * - ``converge_15m``, ``converge_50m``
      - full-size blocks at 25.01 dB, converged within 4 blocks (15 m) and
        5 blocks (50 m) of the restart

@@ -159,19 +159,12 @@ Limits of the design as built
        blocks, so keep ``OFFER_TIMEOUT`` well above it (reset value 8). This
        follows from the rules of the specification and was found by reasoning
        and in ``link/abandon`` with a timeout of 2, which no case now runs.
-   * - Channel estimate from silent blocks
-     - The partner pilot flag stops training on S2 sub-blocks that the partner
-       did not send, but the channel estimate still correlates them and
-       publishes a result at the next block start. In ``eq/silent_15m`` the
-       estimated main-cursor lag read 12 after two blocks of S1 alone, and 2
-       again one block after S2 returned. With ``EQ_ADAPT.EST_SELECT`` set
-       (reset value 0) such an estimate would move the lag in use.
-   * - Header amplitude for the pilot flag
-     - A header sub-block counts as sent when its magnitude sum at the
-       equalizer input is at least a quarter of the S1 sum. A partner whose
-       ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is taken as silent
-       in every block and never trains this end. Both reset to 144. Found by
-       reasoning.
+   * - Weak partner headers and the pilot flag
+     - A partner whose ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is
+       found by its S2 sub-blocks from its second S2 sub-block on
+       (``eq/weak_headers_15m``). When such a partner stops sending, the first
+       silent S2 sub-block still trains, because a quiet header cannot be told
+       from a weak one. No case runs that transition.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case

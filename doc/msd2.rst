@@ -21,7 +21,8 @@ difference.
      - level-2 buffer reads, level-2 detection, level merge, codeword counters
    * - ``qph_msd2_align``
      - rx
-     - payload descrambler, 65-bit phase and aligner, error block marking
+     - payload descrambler, 65-bit phase and aligner, error and lost block
+       marking
    * - ``qph_msd2_dec65``
      - rx
      - 64B/65B decoder and frame state
@@ -75,9 +76,11 @@ Error marking
 -------------
 
 Every 65-bit block that takes at least one bit from a failed codeword is
-passed on as an error block, including the block that the last bits of the
-codeword spill into. The decoder follows the 64B/65B section of the
-specification, and the table lists the cases it leaves open.
+passed on as a lost block (``blk_lost``), including the block that the last
+bits of the codeword spill into. It is also an error block (``blk_err``), as
+is the block that a new phase completes. The decoder follows the sections
+*64B/65B code* and *Failed codewords* of the specification, and the table
+lists the cases they leave open.
 
 .. list-table:: Decoder results
    :header-rows: 1
@@ -85,7 +88,13 @@ specification, and the table lists the cases it leaves open.
    * - Block
      - Inside a frame
      - Outside a frame
-   * - error, bad type parity, reserved kind, failed codeword
+   * - lost (failed codeword or link down)
+     - frame ends with ``rx_er``, eight idle bytes, hunt for a start
+     - eight idle bytes, hunt for a start
+   * - any block but a start while hunting
+     - (no frame is open)
+     - eight idle bytes
+   * - error, bad type parity, reserved kind, new phase
      - eight bytes with ``rx_dv`` and ``rx_er``, frame continues
      - eight bytes of false carrier
    * - data
@@ -100,19 +109,21 @@ specification, and the table lists the cases it leaves open.
    * - idle
      - frame ends with ``rx_er``
      - eight idle bytes
-   * - any block with a bit released while the link is down
-     - frame ends with ``rx_er``, eight idle bytes
-     - eight idle bytes
 
 A codeword released while ``dec_ignore_i`` is high (the link is down) is
 treated as failed. Its points also carry a down mark, set from the first
 point released with ``dec_ignore_i`` high to the end of the codeword, so a
 link that goes down in mid-codeword takes effect at the next point. A block
-that takes a bit with the down mark ends an open frame with ``rx_er`` on its
-last byte, like an idle block, and leaves as eight idle bytes, so the client
-port delivers nothing while the link is down. Such blocks count as error
-blocks. In ``msd2/link_down`` the open frame ended 1.9 µs after the link went
-down.
+that takes a bit with the down mark is lost like a block of a failed
+codeword, so the client port delivers nothing while the link is down. Lost
+blocks count as error blocks. In ``msd2/link_down`` the open frame ended
+1.9 µs after the link went down, and in ``msd2/fail_runs`` the frames cut by
+a failed codeword left 0.79 to 0.81 µs after its first point.
+
+The lost block marks the group held before it as soon as it is decoded, as an
+idle block inside a frame does, so the rule adds no latency. A start in a
+block that is not lost ends the hunt and begins a frame, and a start that is
+itself lost leaves the decoder hunting.
 
 The decoder holds each group for one block, so that a block can still set
 ``rx_er`` on the last byte of the frame before it. A start in lane 0 inside a
@@ -235,6 +246,19 @@ was sent is sent again. After an rx reset the phase must be taken again from
 the next ``phase_valid_i`` pulse. Because the writer waits for the first point
 of a data sub-block once the buffer is up, data up to one data sub-block
 after the buffer comes back is not delivered.
+
+Testbench
+---------
+
+``tb_msd2`` feeds the unit from a line model of frames, 64B/65B blocks and
+codewords, checks every aligned block against the line and every decoded group
+against the 64B/65B decoder of the C model (``qph_dec65_block`` through DPI),
+and scores the frames at the GMII port. ``fail_runs`` fails runs of codewords
+that cut a long frame, lie between frames and cover several frames, and
+checks that each frame with a clean start arrives once, bad exactly when one
+of its blocks is lost, that the cut frame leaves within 4 µs of the first
+failed point, that the first frame after a run arrives intact, and that no
+false carrier appears.
 
 Ports
 -----

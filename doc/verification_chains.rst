@@ -239,9 +239,8 @@ delivered intact right after a lost terminate.
 At ``CW_PER_SB`` = 1 the client side reads 1 Gb/s from a line that delivers
 0.878 Gb/s, so frames stay below 200 bytes with gaps of up to 200 bytes. A
 frame marked by the elastic buffer fails a run without failed codewords. With
-failed codewords a lost terminate can stretch a frame until the buffer runs
-empty, which only marks a frame that is bad already, so the count is printed
-instead.
+failed codewords the count is printed instead, because a frame that the
+buffer marks there is bad already.
 
 .. list-table:: ``tb_rxchain`` plusargs
    :header-rows: 1

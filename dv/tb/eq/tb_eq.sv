@@ -203,6 +203,7 @@ module tb_eq;
   bit src_on = 0;
   bit src_zero_data = 1;
   bit src_silent = 0;
+  int src_hdr_amp = int'(HDR_AMP_DEFAULT);
   int src_blocks = 0;
   string profile_name = "15m";
   real snr_db = 25.01;
@@ -736,7 +737,7 @@ module tb_eq;
     int profile;
     profile = profile_name == "50m" ? PROFILE_50M : PROFILE_15M;
     if (src_tx != 0) qph_dpi_tx_free(src_tx);
-    src_tx = qph_dpi_tx_create(cw_per_sb, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT),
+    src_tx = qph_dpi_tx_create(cw_per_sb, int'(PILOT_AMP_DEFAULT), src_hdr_amp,
                                int'(DATA_SCALE_UNIT), 0, 0, taps);
     if (src_chan == 0) src_chan = qph_chan_create(profile, snr_db, 17, 0.0, 0.0);
     if (src_tx == 0 || src_chan == 0) fail("model transmitter or channel not created");
@@ -1348,11 +1349,13 @@ module tb_eq;
     thp_set_t fb_before;
     int tap_before;
     int tap_after;
+    int est_lag;
     start_model();
     train_from_start(CW_PER_SB, lag_used);
     source_to(0);
     pilots_over_block(1'b1, "a training block");
     show_state("before the silent blocks");
+    est_lag = model_state[ST_EST_LAG];
     gear = int'(status.gear);
     ffe_before = status.live_ffe;
     fb_before = status.live_fb;
@@ -1363,6 +1366,15 @@ module tb_eq;
     $display("cycle %0d: line sends S1 only for %0d blocks", cyc, silent_blocks);
     for (int b = 0; b < silent_blocks; b++) begin
       pilots_over_block(1'b0, $sformatf("silent block %0d", b));
+
+      // A block with silent S2 sub-blocks publishes no channel estimate. S1
+      // is sent in every block, so the check can run into the next one.
+      source_to(DECIDE_AGE + 8);
+      show_state($sformatf("after silent block %0d", b));
+      if (!status.est_valid || int'(status.est_main_lag) != est_lag) begin
+        fail($sformatf("estimate valid %0b lag %0d after silent block %0d, expected the lag %0d of the training blocks",
+                       status.est_valid, status.est_main_lag, b, est_lag));
+      end
     end
     src_silent = 0;
     show_state("after the silent blocks");
@@ -1383,6 +1395,27 @@ module tb_eq;
 
     // Train on once the pilots are back
     pilots_over_block(1'b1, "the first block after the silent ones");
+    train_to_offer(8);
+  endtask
+
+  // The partner sends its headers below a quarter of the pilot amplitude
+  task automatic test_weak_headers();
+    int zero[NUM_TAPS];
+    for (int i = 0; i < NUM_TAPS; i++) zero[i] = 0;
+    start_model();
+    source_open(CW_PER_SB, 1, zero);
+    $display("cycle %0d: headers at %0d, pilots at %0d", cyc, src_hdr_amp, PILOT_AMP_DEFAULT);
+
+    // The first block has no S2 sub-block behind its first header
+    source_to(0);
+    source_to(0);
+    source_to(100);
+    show_state("estimate block");
+    if (!model_state[ST_EST_VALID]) fail("no channel estimate after two whole blocks");
+    drv_lag = lag_override >= 0 ? lag_override : model_state[ST_EST_LAG];
+    restart_at(restart_position, EQ_MODE_TRAIN);
+    source_to(0);
+    pilots_over_block(1'b1, "a training block with weak headers");
     train_to_offer(8);
   endtask
 
@@ -1422,6 +1455,7 @@ module tb_eq;
     if (!$value$plusargs("profile=%s", profile_name)) profile_name = "15m";
     if (!$value$plusargs("restart_pos=%d", restart_position)) restart_position = 0;
     if (!$value$plusargs("converge_blocks=%d", converge_limit)) converge_limit = 4;
+    void'($value$plusargs("src_hdr_amp=%d", src_hdr_amp));
     mild = tap_mode == "mild";
     $display("tb_eq: test %s, taps %s, block of %0d symbols, latency %0d", test, tap_mode, BLK_LEN,
              EQ_LAT);
@@ -1468,6 +1502,7 @@ module tb_eq;
       "converge": test_converge();
       "gaps": test_gaps();
       "silent": test_silent(blocks);
+      "weak_headers": test_weak_headers();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -11,5 +11,6 @@ rtl/rx/qph_msd2_align.sv
 rtl/rx/qph_msd2_dec65.sv
 rtl/rx/qph_msd2_client.sv
 rtl/rx/qph_msd2.sv
+-f dv/model/files.f
 dv/tb/msd2/tb_msd2_pkg.sv
 dv/tb/msd2/tb_msd2.sv

@@ -4,6 +4,7 @@ module tb_msd2 #(
     parameter int CW_PER_SB = 8
 );
   import qph_pkg::*;
+  import qph_model_dpi::*;
   import tb_msd2_pkg::*;
 
   localparam int CW_PER_BLOCK = 28 * CW_PER_SB;
@@ -16,6 +17,10 @@ module tb_msd2 #(
   localparam int RESET_CYCLES = 20;
   localparam real RX_PERIOD_PS = 1.0e6 / 325.0;
   localparam real CLIENT_PERIOD_PS = 8000.0;
+
+  // A frame cut by a failed codeword leaves the client port within this time
+  // of the codeword's first point, the longest buffer latency with margin
+  localparam real CUT_END_PS = 1300.0 * RX_PERIOD_PS;
 
   typedef enum int {
     MARK_FAIL,
@@ -98,7 +103,18 @@ module tb_msd2 #(
   int quiet_fc_blocks = 0;
   int quiet_fail_cw[$];
   int spill_fail_cw[$];
+  bit random_fails;
   bit blk_forced[longint];
+  bit blk_failed[longint];
+
+  // Runs of failed codewords: first and last codeword, the frame open at the
+  // first failed block, and when that frame left the client port
+  int run_first[$];
+  int run_last[$];
+  real run_start_ps[int];
+  int cut_seq[int];
+  real cut_end_ps[int];
+  bit good_seqs[int];
   bit check_blocks;
   longint probe_blk = 1;
   longint slip_skip_blk = -1;
@@ -271,7 +287,8 @@ module tb_msd2 #(
     if (!expect_fail_marks) return 1'b0;
     foreach (quiet_fail_cw[i]) if (quiet_fail_cw[i] == cw) return 1'b1;
     foreach (spill_fail_cw[i]) if (spill_fail_cw[i] == cw) return 1'b1;
-    return cw >= 20 && cw <= last_cw - 12 && rng.chance(6);
+    foreach (run_first[i]) if (cw >= run_first[i] && cw <= run_last[i]) return 1'b1;
+    return random_fails && cw >= 20 && cw <= last_cw - 12 && rng.chance(6);
   endfunction
 
   // Offset of a received point from its constellation point, drawn so that
@@ -397,7 +414,17 @@ module tb_msd2 #(
         feed_l1[k][b] = !feed_l1[k][b];
       end
       mark_blocks(lo, hi, MARK_FAIL);
-      for (int m = lo; m <= hi; m++) blk_forced[m] = 1'b1;
+      for (int m = lo; m <= hi; m++) begin
+        blk_forced[m] = 1'b1;
+        blk_failed[m] = 1'b1;
+      end
+      foreach (run_first[i]) begin
+        if (cw != run_first[i]) continue;
+        run_start_ps[i] = start_ps;
+        if (line.blk_owner[lo] >= 0 && line.frames[line.blk_owner[lo]].start_blk < lo) begin
+          cut_seq[i] = line.blk_owner[lo];
+        end
+      end
       foreach (quiet_fail_cw[i]) if (quiet_fail_cw[i] == cw) quiet_fc_blocks += hi - lo + 1;
     end
     if (!fed || is_lenient(cw)) mark_blocks(lo, hi, MARK_LENIENT);
@@ -581,59 +608,41 @@ module tb_msd2 #(
     end
   end
 
-  // Reference 64B/65B decoder, one group per block, with the end of a frame
-  // marked bad in the group before when a later block asks for it
-  bit ref_in_frame = 1'b0;
+  // Reference 64B/65B decoder of the model, one group per block, with the end
+  // of a frame marked or cut in the group before when a later block asks for it
+  int ref_dec;
   client_word_t ref_held;
   bit ref_held_valid = 1'b0;
   client_word_t ref_words[$];
   int words_checked = 0;
 
-  function automatic void ref_decode(bit [64:0] blk, bit forced);
+  function automatic void ref_decode(bit [64:0] blk, bit failed, bit forced);
     client_word_t w;
-    bit [7:0] t;
-    int kind;
-    int lane_k;
-    bit mark_prev;
-    bit cut_prev;
-    bit error;
-    t = blk[8:1];
-    kind = int'(t[5:3]);
-    lane_k = int'(t[2:0]);
-    mark_prev = 1'b0;
-    cut_prev = 1'b0;
-    error = forced || (blk[0] && ((^t) != 1'b0 || kind > 2));
-    for (int l = 0; l < 8; l++) w.lane[l] = '{data: 8'h00, en: 1'b0, er: 1'b0};
-    if (error || (!blk[0] && !ref_in_frame) || (blk[0] && kind == 2 && !ref_in_frame)) begin
-      for (int l = 0; l < 8; l++) begin
-        w.lane[l] = ref_in_frame && error ?
-        '{data: 8'h00, en: 1'b1, er: 1'b1}
-        :
-        '{data: GMII_FALSE_CARRIER, en: 1'b0, er: 1'b1};
-      end
-    end else if (!blk[0]) begin
-      for (int l = 0; l < 8; l++) w.lane[l] = '{data: blk[8*l+1+:8], en: 1'b1, er: 1'b0};
-    end else if (kind == 0) begin
-      mark_prev = ref_in_frame;
-      ref_in_frame = 1'b0;
-    end else if (kind == 1) begin
-      mark_prev = ref_in_frame;
-      cut_prev = ref_in_frame && lane_k == 0;
-      ref_in_frame = 1'b1;
-      for (int l = lane_k; l < 8; l++) begin
-        w.lane[l] = '{data: l == lane_k ? 8'h55 : blk[8*(l-lane_k)+1+:8], en: 1'b1, er: t[6]};
-      end
-    end else begin
-      ref_in_frame = 1'b0;
-      mark_prev = t[6] && lane_k == 0;
-      for (int l = 0; l < lane_k; l++)
-      w.lane[l] = '{data: blk[8*(l+1)+1+:8], en: 1'b1, er: t[6]};
+    bit [64:0] sent;
+    int words[3];
+    int lanes[24];
+    int fix;
+
+    // A block cut by a new phase decodes as an error block from the line
+    sent = blk;
+    if (forced && !failed) begin
+      sent = '0;
+      sent[0] = 1'b1;
+      sent[8:1] = line.type_byte(3, 0, 1'b0);
+    end
+    words[0] = int'(sent[32:1]);
+    words[1] = int'(sent[64:33]);
+    words[2] = int'(sent[0]);
+    qph_dpi_dec65_block(ref_dec, words, int'(failed), lanes);
+    fix = qph_dpi_dec65_fix(ref_dec);
+    for (int l = 0; l < 8; l++) begin
+      w.lane[l] = '{data: 8'(lanes[3*l]), en: lanes[3*l+1] != 0, er: lanes[3*l+2] != 0};
     end
     if (ref_held_valid) begin
-      if (mark_prev) ref_held.lane[7].er = 1'b1;
-      if (cut_prev) begin
+      if (fix == 1) ref_held.lane[7].er = ref_held.lane[7].er || ref_held.lane[7].en;
+      if (fix == 2) begin
         ref_held.lane[7] = '{data: 8'h00, en: 1'b0, er: 1'b0};
-        if (ref_held.lane[6].en) ref_held.lane[6].er = 1'b1;
+        ref_held.lane[6].er = ref_held.lane[6].er || ref_held.lane[6].en;
       end
       ref_words.push_back(ref_held);
     end
@@ -664,11 +673,15 @@ module tb_msd2 #(
       if (dut.blk_err != forced) begin
         fail($sformatf("block %0d error flag %0d, expected %0d", probe_blk, dut.blk_err, forced));
       end
+      if (dut.blk_lost != blk_failed.exists(probe_blk)) begin
+        fail($sformatf("block %0d lost flag %0d, expected %0d", probe_blk, dut.blk_lost,
+                       blk_failed.exists(probe_blk)));
+      end
       if (!forced && dut.blk != line.blk_value[probe_blk]) begin
         fail($sformatf(
              "block %0d is %017x, sent %017x", probe_blk, dut.blk, line.blk_value[probe_blk]));
       end
-      ref_decode(line.blk_value[probe_blk], forced);
+      ref_decode(line.blk_value[probe_blk], blk_failed.exists(probe_blk), forced);
       probe_blk++;
       probe_count++;
     end
@@ -706,6 +719,7 @@ module tb_msd2 #(
         return;
       end
       f = line.frames[s];
+      good_seqs[s] = 1'b1;
       if (!f.may_good) fail($sformatf("frame %0d arrived intact but should be marked bad", s));
       if (!same_bytes(rx_bytes, f.data))
         fail($sformatf("frame %0d arrived with wrong contents", s));
@@ -724,6 +738,7 @@ module tb_msd2 #(
     end
 
     bad_frames++;
+    foreach (cut_seq[r]) if (cut_seq[r] == s && !cut_end_ps.exists(r)) cut_end_ps[r] = $realtime;
     if (seq_ok && line.frames[s].may_bad) begin
       f = line.frames[s];
       if (f.check_bytes && !same_bytes(rx_bytes, f.data)) begin
@@ -865,6 +880,70 @@ module tb_msd2 #(
     end
   end
 
+  // Frames against the failed codewords of the line: a frame with a clean
+  // start block arrives once, bad if any of its blocks is lost, and the
+  // frame open at a run ends within the bound
+  function automatic void check_runs();
+    int expect_good = 0;
+    int expect_bad = 0;
+    int cuts = 0;
+    int starts_after = 0;
+    foreach (line.frames[i]) begin
+      bit hit = 1'b0;
+      if (line.frames[i].start_blk < 0 || line.frames[i].end_blk < 0) continue;
+      if (blk_failed.exists(line.frames[i].start_blk)) continue;
+      for (longint m = line.frames[i].start_blk; m <= line.frames[i].end_blk; m++) begin
+        if (blk_failed.exists(m)) hit = 1'b1;
+      end
+      if (hit) expect_bad++;
+      else expect_good++;
+    end
+    $display("frames with a clean start: %0d expected intact and %0d bad, received %0d and %0d",
+             expect_good, expect_bad, good_frames, bad_frames);
+    if (good_frames != expect_good || bad_frames != expect_bad) begin
+      fail($sformatf("%0d good and %0d bad frames received, expected %0d and %0d", good_frames,
+                     bad_frames, expect_good, expect_bad));
+    end
+    foreach (run_first[r]) begin
+      longint lo;
+      longint hi;
+      int first_after;
+      if (cut_seq.exists(r)) begin
+        cuts++;
+        if (!cut_end_ps.exists(r)) begin
+          fail($sformatf("frame %0d open at failed codeword %0d never left marked bad",
+                         cut_seq[r], run_first[r]));
+        end else begin
+          $display("frame %0d cut by codewords %0d to %0d left %0.0f ns after the first failed point",
+                   cut_seq[r], run_first[r], run_last[r], (cut_end_ps[r] - run_start_ps[r]) / 1000.0);
+          if (cut_end_ps[r] - run_start_ps[r] > CUT_END_PS) begin
+            fail($sformatf("frame %0d ended %0.0f ns after the failed codeword, bound %0.0f ns",
+                           cut_seq[r], (cut_end_ps[r] - run_start_ps[r]) / 1000.0,
+                           CUT_END_PS / 1000.0));
+          end
+        end
+      end
+
+      // The first frame that starts in the good codeword after the run
+      lo = cw_blk_hi[run_last[r]] + 1;
+      hi = cw_blk_hi[run_last[r]+1];
+      first_after = -1;
+      foreach (line.frames[i]) begin
+        if (first_after < 0 && line.frames[i].start_blk >= lo && line.frames[i].start_blk <= hi) begin
+          first_after = i;
+        end
+      end
+      if (first_after >= 0) begin
+        $display("frame %0d starts in codeword %0d, the first good one after the run", first_after,
+                 run_last[r] + 1);
+        if (good_seqs.exists(first_after)) starts_after++;
+        else fail($sformatf("frame %0d after the run did not arrive intact", first_after));
+      end
+    end
+    if (cuts == 0) fail("no run of failed codewords met an open frame");
+    if (starts_after == 0) fail("no frame started in the first good codeword after a run");
+  endfunction
+
   initial begin
     int phase0;
     int quiet_cw[$];
@@ -882,6 +961,8 @@ module tb_msd2 #(
 
     rng = new(longint'(seed));
     line = new(rng);
+    ref_dec = qph_dpi_dec65_create();
+    if (ref_dec == 0) $fatal(1, "model decoder not created");
     scr = new();
     start_cw = 0;
     last_cw = CW_PER_BLOCK + 56;
@@ -893,6 +974,7 @@ module tb_msd2 #(
     check_blocks = 1'b1;
     xrun = 1'b0;
     expect_fail_marks = 1'b0;
+    random_fails = 1'b0;
     case (test)
       "random": ;
       "ppm": begin
@@ -912,9 +994,20 @@ module tb_msd2 #(
       end
       "fail": begin
         expect_fail_marks = 1'b1;
+        random_fails = 1'b1;
         check_gaps = 1'b0;
         last_cw = CW_PER_BLOCK;
         quiet_cw = '{45, 130};
+      end
+      "fail_runs": begin
+        // A run that cuts a long frame, one between frames, a longer one in
+        // traffic and a single codeword
+        expect_fail_marks = 1'b1;
+        check_gaps = 1'b0;
+        last_cw = CW_PER_BLOCK;
+        run_first = '{40, 80, 120, 170};
+        run_last = '{42, 81, 123, 170};
+        quiet_cw = '{80, 81};
       end
       "parity": begin
         line.inject_errors = 1'b1;
@@ -989,6 +1082,9 @@ module tb_msd2 #(
     if (slip_block > 0) begin
       line.busy_blk = (longint'(slip_block) * CW_PER_BLOCK * CW_BITS + phase0) / BLK_BITS;
     end
+    if (run_first.size() > 0) begin
+      line.busy_blk = (longint'(run_first[0]) * CW_BITS + phase0) / BLK_BITS;
+    end
     traffic_end_blk = (longint'(last_cw + 1) * CW_BITS) / BLK_BITS - 160;
 
     // The first block after the lock is dropped, the one after it is checked
@@ -1061,7 +1157,7 @@ module tb_msd2 #(
     if (check_gaps) $display("shortest gap between good frames %0d bytes", min_gap);
 
     // Counters and case checks
-    if (test == "fail") begin
+    if (test == "fail" || test == "fail_runs") begin
       if (cw_fail_count != 32'(failed_cw)) begin
         fail($sformatf("failed codeword count %0d, expected %0d", cw_fail_count, failed_cw));
       end
@@ -1069,15 +1165,13 @@ module tb_msd2 #(
         fail($sformatf(
              "blocks with errors %0d, at least %0d expected", blk_err_count, blk_forced.size()));
       end
-      if (fc_bytes < 8 * quiet_fc_blocks) begin
-        fail($sformatf(
-             "false carrier bytes %0d, at least %0d expected between frames",
-             fc_bytes,
-             8 * quiet_fc_blocks
-             ));
+      if (fc_bytes != 0) begin
+        fail($sformatf("false carrier bytes %0d, none expected from %0d blocks of failed codewords between frames",
+                       fc_bytes, quiet_fc_blocks));
       end
       if (failed_cw < 4) fail("too few codewords failed to exercise the marking");
     end
+    if (test == "fail_runs") check_runs();
     if (test == "break" && breaks_done != 2) fail($sformatf("%0d of 2 breaks made", breaks_done));
     if (test == "link_down") begin
       if (down_ps < 0.0 || up_ps < 0.0) fail("the link never went down and up");
