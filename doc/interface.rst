@@ -186,7 +186,8 @@ read 0. Every register is 16 bits wide. The access types are:
      - Read only and latching low (see ``STATUS.LINK``).
    * - win
      - Window onto the extended register at ``IND_ADDR``. A read returns that
-       register, so a window reads ``MODE`` (0x0400) after a reset.
+       register, so a window reads ``MODE`` (0x0400) after a reset. The reset
+       column of a window names that register instead of giving a number.
 
 The map is kept in ``sw/qph_regs.csv``. ``sw/gen_regs.py`` writes the C header
 ``sw/qph_regs.h`` (addresses, reset values, and a mask and shift for every
@@ -194,7 +195,10 @@ field) and the address package ``rtl/mgmt/qph_regs_pkg.sv`` from it, and
 ``make lint`` fails when either file differs from what the table gives. A
 reset value that differs at ``CW_PER_SB`` = 1 follows the full-size value
 after a slash in the table, and the header gives the register's reset at that
-size as ``..._RESET_SHORT``.
+size as ``..._RESET_SHORT``. For a window the generator takes the reset value
+of the register it names, after checking that this register lies at the reset
+address of ``IND_ADDR``, so ``QPH_C22_IND_DATA_RESET`` is what the first read
+returns.
 
 Clause 22 registers
 ~~~~~~~~~~~~~~~~~~~
@@ -381,14 +385,14 @@ read 1000 Mb/s and ``DUPLEX`` reads full duplex. The identifier comes from the
      - 15:0
      - ``DATA``
      - win
-     - 0x0
+     - ``MODE`` (0x0400)
      - Reads or writes the extended register at IND_ADDR
    * - 18
      - ``IND_DATA_INC``
      - 15:0
      - ``DATA``
      - win
-     - 0x0
+     - ``MODE`` (0x0400)
      - As IND_DATA and then increments IND_ADDR by one
 
 ``STATUS.LINK`` follows Clause 22. It goes to 0 as soon as the link goes down,

@@ -71,14 +71,25 @@ def load(path):
             count = parse_int(line, entry["count"], "count")
             msb = parse_int(line, entry["msb"], "msb")
             lsb = parse_int(line, entry["lsb"], "lsb")
-            # A second reset value after a slash applies to shortened blocks (CW_PER_SB = 1)
-            full_text, _, short_text = entry["reset"].partition("/")
-            reset = parse_int(line, full_text, "reset value")
-            short_reset = parse_int(line, short_text, "shortened reset value") if short_text else reset
             if not 0 <= lsb <= msb <= 15:
                 fail(line, f"bad bit range {msb}:{lsb}")
-            if reset >> (msb - lsb + 1) or short_reset >> (msb - lsb + 1):
-                fail(line, "reset value wider than its field")
+
+            # A window names the extended register that it shows after a reset,
+            # whose reset values are taken once the whole table is read
+            shown = None
+            if entry["access"] == "win":
+                shown = entry["reset"]
+                if not shown.isidentifier():
+                    fail(line, f"window reset '{shown}' is not a register name")
+                reset = short_reset = 0
+            else:
+                # A second reset value after a slash applies to shortened blocks (CW_PER_SB = 1)
+                full_text, _, short_text = entry["reset"].partition("/")
+                reset = parse_int(line, full_text, "reset value")
+                short_reset = (parse_int(line, short_text, "shortened reset value")
+                               if short_text else reset)
+                if reset >> (msb - lsb + 1) or short_reset >> (msb - lsb + 1):
+                    fail(line, "reset value wider than its field")
             key = (entry["space"], entry["register"])
             register = registers.get(key)
             if register is None:
@@ -93,10 +104,29 @@ def load(path):
                     fail(line, f"field {entry['field']} overlaps {other['name']}")
             register.fields.append({"name": entry["field"], "msb": msb, "lsb": lsb,
                                     "access": entry["access"], "reset": reset,
-                                    "short_reset": short_reset,
-                                    "description": entry["description"]})
+                                    "short_reset": short_reset, "shown": shown,
+                                    "line": line, "description": entry["description"]})
     check_addresses(registers.values())
+    resolve_windows(registers)
     return list(registers.values())
+
+
+def resolve_windows(registers):
+    """Give each window the reset values of the register at the reset of IND_ADDR."""
+    address_register = registers.get(("c22", "IND_ADDR"))
+    for register in registers.values():
+        for field in register.fields:
+            if field["shown"] is None:
+                continue
+            shown = registers.get(("ext", field["shown"]))
+            if shown is None:
+                fail(field["line"], f"window shows unknown extended register {field['shown']}")
+            if address_register is None or shown.address != address_register.reset:
+                fail(field["line"], f"{field['shown']} is not at the reset address of IND_ADDR")
+            if (field["msb"], field["lsb"]) != (15, 0):
+                fail(field["line"], "a window field must cover bits 15:0")
+            field["reset"] = shown.reset
+            field["short_reset"] = shown.short_reset
 
 
 def check_addresses(registers):

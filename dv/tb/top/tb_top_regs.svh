@@ -125,7 +125,14 @@
         count = parse_number(cells[2], ok[1]);
         msb = parse_number(cells[5], ok[2]);
         lsb = parse_number(cells[6], ok[3]);
-        if (slash < 0) begin
+        if (cells[7] == "win") begin
+          // A window names the register that it shows after a reset, which the
+          // case checks through IND_ADDR
+          reset_full = 0;
+          reset_short = 0;
+          ok[4] = 1'b1;
+          ok[5] = 1'b1;
+        end else if (slash < 0) begin
           reset_full = parse_number(reset_text, ok[4]);
           reset_short = reset_full;
           ok[5] = 1'b1;
