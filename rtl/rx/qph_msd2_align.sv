@@ -41,49 +41,49 @@ module qph_msd2_align
   typedef logic [OFFSET_W-1:0] offset_t;
 
   // Descrambler stage
-  scr_state_t                   scr_q;
-  scr_state_t                   scr_base;
-  scr_state_t                   scr_next;
-  chunk_bits_t                  scr_mask;
-  chunk_t                       dsc_d;
-  logic                         dsc_valid_q;
-  logic                         dsc_cut_q;
-  chunk_t                       dsc_q;
+  scr_state_t  scr_q;
+  scr_state_t  scr_base;
+  scr_state_t  scr_next;
+  chunk_bits_t scr_mask;
+  chunk_t      dsc_d;
+  logic        dsc_valid_q;
+  logic        dsc_cut_q;
+  chunk_t      dsc_q;
 
   // Aligner stage
-  logic                         locked_q;
-  logic                         pending_q;
-  phase_t                       pending_phase_q;
-  logic                         take;
-  logic                         mismatch;
-  acc_t                         acc_q;
-  count_bits_t                  blk_bits_q;
-  count_bits_t                  blk_bits_base;
-  count_bits_t                  blk_bits_sum;
-  logic                         full;
-  logic                         err_acc_q;
-  logic                         err_now;
-  logic                         lost_acc_q;
-  logic                         lost_now;
-  logic                         emit_lost_q;
-  logic                         skip_q;
-  logic                         emit_q;
-  logic                         emit_err_q;
-  offset_t                      offset_q;
-  logic                         mark_start_q;
-  logic                         mark_end_q;
-  logic                         cut_q;
-  count_t                       mismatch_count_q;
+  logic        locked_q;
+  logic        pending_q;
+  phase_t      pending_phase_q;
+  logic        take;
+  logic        mismatch;
+  acc_t        acc_q;
+  count_bits_t blk_bits_q;
+  count_bits_t blk_bits_base;
+  count_bits_t blk_bits_sum;
+  logic        full;
+  logic        err_acc_q;
+  logic        err_now;
+  logic        lost_acc_q;
+  logic        lost_now;
+  logic        emit_lost_q;
+  logic        skip_q;
+  logic        emit_q;
+  logic        emit_err_q;
+  offset_t     offset_q;
+  logic        mark_start_q;
+  logic        mark_end_q;
+  logic        cut_q;
+  count_t      mismatch_count_q;
 
   // Output stage
-  logic                         blk_valid_q;
-  blk65_t                       blk_q;
-  logic                         blk_err_q;
-  logic                         blk_lost_q;
-  logic                         sb_start_q;
-  logic                         sb_end_q;
-  logic                         cut_out_q;
-  logic                         blk_cut_q;
+  logic        blk_valid_q;
+  blk65_t      blk_q;
+  logic        blk_err_q;
+  logic        blk_lost_q;
+  logic        sb_start_q;
+  logic        sb_end_q;
+  logic        cut_out_q;
+  logic        blk_cut_q;
 
   // Register form of the generator: the seed's most significant bit in r[0]
   function automatic scr_state_t scr_seed();
@@ -97,7 +97,7 @@ module qph_msd2_align
   // Next CHUNK_BITS generator outputs, first in bit 0
   function automatic chunk_bits_t scr_bits(input scr_state_t state);
     chunk_bits_t bits;
-    scr_state_t r;
+    scr_state_t  r;
     r = state;
     for (int i = 0; i < CHUNK_BITS; i++) begin
       bits[i] = r[0];

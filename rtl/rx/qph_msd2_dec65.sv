@@ -26,35 +26,35 @@ module qph_msd2_dec65
 );
 
   // Classify stage
-  ctrl_type_t                 type_byte;
-  logic                       parity_ok;
-  blk_class_e                 class_d;
-  logic                       class_valid_q;
-  blk_class_e                 class_q;
-  lane_idx_t                  lane_q;
-  logic                       bad_q;
-  lane_bytes_t                data_q;
-  lane_bytes_t                start_data_q;
-  sb_marks_t                  class_marks_q;
-  logic                       class_cut_q;
-  logic                       close_q;
+  ctrl_type_t   type_byte;
+  logic         parity_ok;
+  blk_class_e   class_d;
+  logic         class_valid_q;
+  blk_class_e   class_q;
+  lane_idx_t    lane_q;
+  logic         bad_q;
+  lane_bytes_t  data_q;
+  lane_bytes_t  start_data_q;
+  sb_marks_t    class_marks_q;
+  logic         class_cut_q;
+  logic         close_q;
 
   // Group stage
-  logic                       in_frame_q;
-  logic                       in_frame_d;
-  logic                       hunt_q;
-  logic                       hunt_d;
-  client_word_t               word_d;
-  logic                       mark_prev;
-  logic                       cut_prev;
-  logic                       blk_bad;
-  client_word_t               held_q;
-  client_word_t               held_marked;
-  logic                       held_valid_q;
-  logic                       word_valid_q;
-  client_word_t               word_q;
-  sb_marks_t                  word_marks_q;
-  count_t                     blk_err_count_q;
+  logic         in_frame_q;
+  logic         in_frame_d;
+  logic         hunt_q;
+  logic         hunt_d;
+  client_word_t word_d;
+  logic         mark_prev;
+  logic         cut_prev;
+  logic         blk_bad;
+  client_word_t held_q;
+  client_word_t held_marked;
+  logic         held_valid_q;
+  logic         word_valid_q;
+  client_word_t word_q;
+  sb_marks_t    word_marks_q;
+  count_t       blk_err_count_q;
 
   // Check the control flag and the type byte
   assign type_byte = ctrl_type_t'(blk_i.payload[7:0]);
