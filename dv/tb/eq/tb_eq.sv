@@ -1367,12 +1367,13 @@ module tb_eq;
     for (int b = 0; b < silent_blocks; b++) begin
       pilots_over_block(1'b0, $sformatf("silent block %0d", b));
 
-      // A block with silent S2 sub-blocks publishes no channel estimate. S1
-      // is sent in every block, so the check can run into the next one.
-      source_to(DECIDE_AGE + 8);
+      // A block with silent S2 sub-blocks publishes no channel estimate. Check
+      // after the 64 cycles that a publication takes, still inside S1, which
+      // is sent in every block.
+      source_to(DECIDE_AGE + 80);
       show_state($sformatf("after silent block %0d", b));
       if (!status.est_valid || int'(status.est_main_lag) != est_lag) begin
-        fail($sformatf("estimate valid %0b lag %0d after silent block %0d, expected the lag %0d of the training blocks",
+        fail($sformatf("estimate across silent blocks: valid %0b lag %0d after block %0d, expected the lag %0d of the training blocks",
                        status.est_valid, status.est_main_lag, b, est_lag));
       end
     end
