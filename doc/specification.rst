@@ -338,14 +338,14 @@ a failed codeword cuts counts once in ``STAT_RX_FRAMES`` and
 blocks are counted in ``BLK_ERR``, and so are the blocks of decoded codewords
 that are out of place while no frame is open.
 
-When every codeword of a direction fails while the link stays up, the frame
-open at the first failure ends with ``rx_er`` on its last byte (variant A) or
-with ``tlast`` and ``tuser`` on its last beat (variant B), and from then on
-the port delivers nothing: ``rx_dv`` and ``rx_er`` stay low in variant A and
-``m_axis_tvalid_o`` stays low in variant B. This holds whether the link
-stays up or the header failures take it down (see Link up). A frame cut before
-its first byte after the SFD carries no packet byte, so variant B delivers no
-beat for it.
+When every codeword of a direction fails, the frame open at the first failure
+ends with ``rx_er`` on its last byte (variant A) or with ``tlast`` and
+``tuser`` on its last beat (variant B), and from then on the port delivers
+nothing: ``rx_dv`` and ``rx_er`` stay low in variant A and
+``m_axis_tvalid_o`` stays low in variant B. If header failures then take the
+link down, the rules of Link up keep the port silent. A frame cut before its
+first byte after the SFD carries no packet byte, so variant B delivers no beat
+for it.
 
 Bit stream, phase and scrambler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
