@@ -1181,8 +1181,8 @@ falls and block timing slips. With ``dd_enable`` rising only with data mode
 two blocks, but the loop of the offset still oscillates, because a pilot
 error that moves the offset reaches the loop through all 864
 decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
-symbol in blocks 2 to 4 of data mode and timing lock falls in block 4 on
-both channels, two to four blocks after data mode. With the
+symbol in blocks 2 to 4 of data mode, and timing lock falls in block 4 on
+both channels. With the
 decision-directed path off four blocks into data mode (and ``dd_enable``
 with Data) the phase comes back within 0.003 symbol within four blocks,
 and every codeword still fails for the rest of the run with the slicer at
@@ -1192,13 +1192,17 @@ A step of 20 ppm of both partner clocks four blocks into data mode, with the
 FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
 --step-block 4``), is not tracked by the loop at its reset values. The phase
 moves 0.32 symbol between pilots, the pilot-aided detector rejects the
-pilots, the decision-directed detector leaves its range of about 0.025 symbol, and the frequency word stays 19 ppm off while the phase slips by
+pilots, the decision-directed detector leaves its range of about 0.025
+symbol, and the frequency word stays 19 ppm off while the phase slips by
 about 4.4 symbols a block.
 
-Two rules follow for the loop and the startup. Any excursion that moves the
-phase by more than about 0.15 symbol against the FFE in Data loses the link
-until the equalizer is retrained, whatever the loop does afterwards, so a
-correction of the settle point must be slow against the FFE's tracking. And
-``dd_enable`` rises with Data, several blocks before the partner's precoded
-data reaches the detector, so anything that the loop learns from the
-decision-directed errors in those blocks is learnt on noise.
+Three rules follow for the loop and the startup. An excursion of the phase
+against the FFE in Data of 0.19 symbol lost the link until the equalizer is
+retrained, whatever the loop did afterwards, while 0.06 and 0.09 symbol did
+not, so a correction of the settle point must be slow against the FFE's
+tracking. An offset that the pilots move and that is added to every
+decision-directed error reaches the loop 66 times a pilot interval, so at
+the same shifts it is a pilot path 66 times as strong as the direct one.
+And ``dd_enable`` rises with Data, several blocks before the partner's
+precoded data reaches the detector, so anything that the loop learns from
+the decision-directed errors in those blocks is learnt on noise.
