@@ -73,6 +73,16 @@ module qph_mgmt_timing
           cfg_q.phase_load_length <= req_i.wdata[11:8];
           cfg_q.phase_load_enable <= req_i.wdata[15];
         end
+        EXT_TIM_PILOT_CLIP:    cfg_q.pilot_clip <= req_i.wdata[TIM_CLIP_W-1:0];
+        EXT_TIM_S1_GAIN: begin
+          cfg_q.s1_gain.kp <= req_i.wdata[4:0];
+          cfg_q.s1_gain.ki <= req_i.wdata[12:8];
+        end
+        EXT_TIM_DD_FILTER: begin
+          cfg_q.dd_mean  <= req_i.wdata[3:0];
+          cfg_q.dd_track <= req_i.wdata[11:8];
+        end
+        EXT_TIM_DD_BIAS:       cfg_q.dd_bias <= req_i.wdata[TIM_TED_W-1:0];
         default:               ;
       endcase
     end
@@ -107,6 +117,11 @@ module qph_mgmt_timing
           EXT_TIM_FREQ_LO: rdata_q <= status.freq_word[15:0];
           EXT_TIM_FREQ_HI: rdata_q[7:0] <= status.freq_word[FREQ_W-1:16];
           EXT_TIM_TED_OFFSET: rdata_q[TIM_TED_W-1:0] <= cfg_q.ted_offset;
+          EXT_TIM_DD_OFFSET: rdata_q[TIM_TED_W-1:0] <= status.dd_offset;
+          EXT_TIM_PILOT_CLIP: rdata_q[TIM_CLIP_W-1:0] <= cfg_q.pilot_clip;
+          EXT_TIM_S1_GAIN: rdata_q <= {3'd0, cfg_q.s1_gain.ki, 3'd0, cfg_q.s1_gain.kp};
+          EXT_TIM_DD_FILTER: rdata_q <= {4'd0, cfg_q.dd_track, 4'd0, cfg_q.dd_mean};
+          EXT_TIM_DD_BIAS: rdata_q[TIM_TED_W-1:0] <= cfg_q.dd_bias;
           default: ;
         endcase
       end

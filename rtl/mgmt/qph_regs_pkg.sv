@@ -146,5 +146,10 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TIM_FREQ_LO = 16'h050B;
   localparam logic [15:0] EXT_TIM_FREQ_HI = 16'h050C;
   localparam logic [15:0] EXT_TIM_TED_OFFSET = 16'h050D;
+  localparam logic [15:0] EXT_TIM_DD_OFFSET = 16'h050E;
+  localparam logic [15:0] EXT_TIM_PILOT_CLIP = 16'h050F;
+  localparam logic [15:0] EXT_TIM_S1_GAIN = 16'h0510;
+  localparam logic [15:0] EXT_TIM_DD_FILTER = 16'h0511;
+  localparam logic [15:0] EXT_TIM_DD_BIAS = 16'h0512;
 
 endpackage

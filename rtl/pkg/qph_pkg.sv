@@ -230,6 +230,8 @@ package qph_pkg;
   localparam int unsigned TIM_OFFSET_W = 6;
   localparam int unsigned TIM_TED_W = 14;
   localparam int unsigned TIM_GEAR_W = 2;
+  localparam int unsigned TIM_CLIP_W = 13;
+  localparam int unsigned TIM_FILTER_W = 4;
 
   typedef struct packed {
     logic [TIM_SHIFT_W-1:0] kp;
@@ -252,44 +254,69 @@ package qph_pkg;
     logic phase_load_enable;
     logic [TIM_LOAD_LENGTH_W-1:0] phase_load_length;
     logic signed [TIM_OFFSET_W-1:0] phase_offset;
+    logic [TIM_CLIP_W-1:0] pilot_clip;
+    loop_gain_t s1_gain;
+    logic [TIM_FILTER_W-1:0] dd_mean;
+    logic [TIM_FILTER_W-1:0] dd_track;
+    logic signed [TIM_TED_W-1:0] dd_bias;
   } timing_cfg_t;
 
-  localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd13};
-  localparam loop_gain_t LOOP_GAIN_SHORT_RESET = '{kp: 5'd5, ki: 5'd10};
+  // Gears 0 and 1 pull in, gear 2 tracks
+  localparam loop_gain_t [TIM_GEARS-1:0] LOOP_GAIN_RESET = {
+    loop_gain_t'{kp: 5'd9, ki: 5'd13},
+    loop_gain_t'{kp: 5'd8, ki: 5'd11},
+    loop_gain_t'{kp: 5'd7, ki: 5'd10}
+  };
+  localparam loop_gain_t [TIM_GEARS-1:0] LOOP_GAIN_SHORT_RESET = {
+    loop_gain_t'{kp: 5'd6, ki: 5'd10},
+    loop_gain_t'{kp: 5'd5, ki: 5'd8},
+    loop_gain_t'{kp: 5'd4, ki: 5'd7}
+  };
   localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd6, ki: 5'd13};
+  localparam loop_gain_t S1_GAIN_RESET = '{kp: 5'd11, ki: 5'd12};
+  localparam loop_gain_t S1_GAIN_SHORT_RESET = '{kp: 5'd8, ki: 5'd9};
 
   localparam timing_cfg_t TIMING_CFG_RESET = '{
-      gear: {TIM_GEARS{LOOP_GAIN_RESET}},
-      gear_length: '0,
+      gear: LOOP_GAIN_RESET,
+      gear_length: {8'd13, 8'd8},
       dd_gain: DD_GAIN_RESET,
       dd_length: 4'd8,
       dd_shift: 5'd10,
-      pilot_in_data: 1'b1,
+      pilot_in_data: 1'b0,
       pilot_s1: 1'b0,
       ted_offset: -14'sd1638,
       lock_thresh: 13'd409,
       unlock_thresh: 13'd1228,
-      lock_count: 8'd8,
+      lock_count: 8'd4,
       unlock_count: 8'd1,
       phase_load_enable: 1'b0,
       phase_load_length: 4'd12,
-      phase_offset: 6'sd9
+      phase_offset: 6'sd9,
+      pilot_clip: 13'd2048,
+      s1_gain: S1_GAIN_RESET,
+      dd_mean: 4'd4,
+      dd_track: 4'd3,
+      dd_bias: '0
   };
 
   // Shortened blocks carry their pilots seven times closer, so they start with
   // the larger gains that the acquisition guide gives for that size
   function automatic timing_cfg_t timing_cfg_reset(int unsigned cw_per_sb);
     timing_cfg_t cfg = TIMING_CFG_RESET;
-    if (cw_per_sb == 1) cfg.gear = {TIM_GEARS{LOOP_GAIN_SHORT_RESET}};
+    if (cw_per_sb == 1) begin
+      cfg.gear    = LOOP_GAIN_SHORT_RESET;
+      cfg.s1_gain = S1_GAIN_SHORT_RESET;
+    end
     return cfg;
   endfunction
 
   // Timing loop status for the registers
   typedef struct packed {
-    logic                  lock;
-    logic [TIM_GEAR_W-1:0] gear;
-    logic                  dd;
-    freq_word_t            freq_word;
+    logic                        lock;
+    logic [TIM_GEAR_W-1:0]       gear;
+    logic                        dd;
+    freq_word_t                  freq_word;
+    logic signed [TIM_TED_W-1:0] dd_offset;
   } timing_status_t;
 
   // Equalizer adaptation mode, set by the startup machine

@@ -30,7 +30,8 @@ module qph_timing
     output logic                         ted_valid_o,
     output ted_t                         ted_o,
     output logic                         dd_valid_o,
-    output ted_t                         dd_o
+    output ted_t                         dd_o,
+    output ted_t                         dd_offset_o
 );
 
   // Integrator with 8 fractional bits below the frequency word
@@ -71,15 +72,46 @@ module qph_timing
   localparam gear_t LAST_GEAR = gear_t'(TIM_GEARS - 1);
   localparam shifted_t ERROR_MAX = shifted_t'(2 ** (TED_W - 1) - 1);
 
+  // Decision-directed mean and offset: 4 fractional bits below the error unit
+  localparam int unsigned MEAN_F = 4;
+  localparam int unsigned MEAN_W = TED_W + MEAN_F;
+  localparam int unsigned MEAN_SUM_W = MEAN_W + 2;
+
+  typedef logic signed [MEAN_W-1:0] mean_t;
+  typedef logic signed [MEAN_SUM_W-1:0] mean_sum_t;
+
+  localparam mean_sum_t OFFSET_MAX = mean_sum_t'(ERROR_MAX) <<< MEAN_F;
+
   // Detectors
   logic pilot_valid;
   ted_t pilot;
   logic pilot_s2;
   logic pilot_used;
+  logic pilot_hold;
+  logic s2_seen_q;
   shifted_t shifted;
+  shifted_t clip_limit;
   ted_t pilot_error;
   logic dd_valid;
   ted_t dd;
+
+  // Decision-directed error, mean and offset
+  shifted_t dd_biased_sum;
+  ted_t dd_biased;
+  shifted_t dd_corrected_sum;
+  ted_t dd_error;
+  ted_t offset_whole;
+  mean_t mean_q;
+  logic mean_primed_q;
+  mean_t mean_scaled;
+  mean_sum_t mean_step;
+  mean_t mean_next;
+  mean_t offset_q;
+  logic offset_primed_q;
+  mean_t pilot_scaled;
+  mean_sum_t offset_step;
+  mean_sum_t offset_sum;
+  mean_t offset_next;
 
   // Loop state
   logic closed;
@@ -93,12 +125,13 @@ module qph_timing
   // Error selection
   logic usable;
   logic pilot_take;
+  logic hold_take;
+  logic first_take;
   logic dd_ready;
   ted_t dd_ready_value;
   logic dd_wait_q;
   ted_t dd_wait_value_q;
   logic take;
-  logic take_dd;
   ted_t take_value;
   loop_gain_t gain;
 
@@ -134,6 +167,9 @@ module qph_timing
 
   // Lock detector
   ted_mag_t magnitude;
+  logic [TIM_THRESH_W:0] magnitude_limit;
+  ted_mag_t magnitude_used;
+  logic gear_last;
   avg_t avg_q;
   avg_diff_t avg_diff;
   logic primed_q;
@@ -155,6 +191,12 @@ module qph_timing
     if (value > FREQ_MAX) return freq_word_t'(FREQ_MAX);
     if (value < FREQ_MIN) return freq_word_t'(FREQ_MIN);
     return freq_word_t'(value);
+  endfunction
+
+  function automatic ted_t saturate_error(shifted_t value);
+    if (value > ERROR_MAX) return ted_t'(ERROR_MAX);
+    if (value < -ERROR_MAX) return ted_t'(-ERROR_MAX);
+    return ted_t'(value);
   endfunction
 
   // Saturating count of consecutive errors
@@ -179,17 +221,32 @@ module qph_timing
       .ted_s2_o   (pilot_s2)
   );
 
-  // Drop S1 errors unless they are enabled. One S1 a block is 14 times as far
-  // apart as the S2 pilots, so gains set for S2 make an S1-only loop unstable
-  // at full size.
+  // Use S1 errors with the gear gains only when enabled. One S1 a block is 14
+  // times as far apart as the S2 pilots, so gains set for S2 make an S1-only
+  // loop unstable at full size.
   assign pilot_used = pilot_valid && (pilot_s2 || cfg_i.pilot_s1);
 
-  // Settle where the pilot-aided error equals TED_OFFSET. The detector zero
-  // lies about 0.3 symbol after the pulse maximum on both fiber channels, where
-  // the equalizer does 2 to 3 dB worse than at the maximum.
+  // Hold block timing on S1 errors with their own gains while no S2 error has
+  // arrived since the last S1 or the closing, which is while the partner
+  // sends S1 only
+  assign pilot_hold = pilot_valid && !pilot_s2 && !cfg_i.pilot_s1 && !s2_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_seen_q <= 1'b0;
+    end else if (closing) begin
+      s2_seen_q <= 1'b0;
+    end else if (pilot_valid) begin
+      s2_seen_q <= pilot_s2;
+    end
+  end
+
+  // Settle where the pilot-aided error equals TED_OFFSET, and limit the error
+  // to the detector's linear range. A limit of 0 acts as 8191.
   assign shifted = shifted_t'(pilot) - shifted_t'(cfg_i.ted_offset);
-  assign pilot_error = shifted > ERROR_MAX ? ted_t'(ERROR_MAX) :
-      (shifted < -ERROR_MAX ? ted_t'(-ERROR_MAX) : ted_t'(shifted));
+  assign clip_limit = cfg_i.pilot_clip == '0 ? ERROR_MAX : shifted_t'({1'b0, cfg_i.pilot_clip});
+  assign pilot_error = shifted > clip_limit ? ted_t'(clip_limit) :
+      (shifted < -clip_limit ? ted_t'(-clip_limit) : ted_t'(shifted));
 
   qph_timing_dd u_dd (
       .clk_i      (clk_i),
@@ -203,6 +260,52 @@ module qph_timing
       .dd_valid_o (dd_valid),
       .dd_o       (dd)
   );
+
+  // Add the test bias to every decision-directed error
+  assign dd_biased_sum = shifted_t'(dd) + shifted_t'(cfg_i.dd_bias);
+  assign dd_biased = saturate_error(dd_biased_sum);
+
+  // Correct it by the offset in Data
+  assign offset_whole = ted_t'(offset_q >>> MEAN_F);
+  assign dd_corrected_sum = shifted_t'(dd_biased) + shifted_t'(offset_whole);
+  assign dd_error = dd_enable_i ? saturate_error(dd_corrected_sum) : dd_biased;
+
+  // Average the decision-directed errors
+  assign mean_scaled = mean_t'(dd_biased) <<< MEAN_F;
+  assign mean_step = (mean_sum_t'(mean_scaled) - mean_sum_t'(mean_q)) >>> cfg_i.dd_mean;
+  assign mean_next = mean_primed_q ? mean_t'(mean_sum_t'(mean_q) + mean_step) : mean_scaled;
+
+  // Track the pilot error minus that mean at every pilot in use
+  assign pilot_scaled = mean_t'(pilot_error) <<< MEAN_F;
+  assign offset_step = (mean_sum_t'(pilot_scaled) - mean_sum_t'(mean_q) - mean_sum_t'(offset_q)) >>>
+      cfg_i.dd_track;
+  assign offset_sum = offset_primed_q ? mean_sum_t'(offset_q) + offset_step :
+      mean_sum_t'(pilot_scaled) - mean_sum_t'(mean_q);
+  assign offset_next = offset_sum > OFFSET_MAX ? mean_t'(OFFSET_MAX) :
+      (offset_sum < -OFFSET_MAX ? mean_t'(-OFFSET_MAX) : mean_t'(offset_sum));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_q          <= '0;
+      mean_primed_q   <= 1'b0;
+      offset_q        <= '0;
+      offset_primed_q <= 1'b0;
+    end else if (!dd_enable_i) begin
+      mean_q          <= '0;
+      mean_primed_q   <= 1'b0;
+      offset_q        <= '0;
+      offset_primed_q <= 1'b0;
+    end else begin
+      if (dd_valid) begin
+        mean_q        <= mean_next;
+        mean_primed_q <= 1'b1;
+      end
+      if (pilot_used && mean_primed_q) begin
+        offset_q        <= offset_next;
+        offset_primed_q <= 1'b1;
+      end
+    end
+  end
 
   // Close the loop when block timing is confirmed and the hold is off
   assign closed  = locked_i && !loop_hold_i;
@@ -244,19 +347,20 @@ module qph_timing
   assign usable = closed && !load && pulse_q == '0;
 
   assign pilot_take = usable && pilot_used && (!dd_enable_i || cfg_i.pilot_in_data);
+  assign hold_take = usable && pilot_hold;
+  assign first_take = pilot_take || hold_take;
   assign dd_ready = dd_valid || dd_wait_q;
-  assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd;
-  assign take = pilot_take || (usable && dd_ready);
-  assign take_dd = !pilot_take;
-  assign take_value = pilot_take ? pilot_error : dd_ready_value;
+  assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd_error;
+  assign take = first_take || (usable && dd_ready);
+  assign take_value = first_take ? pilot_error : dd_ready_value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dd_wait_q       <= 1'b0;
       dd_wait_value_q <= '0;
     end else begin
-      dd_wait_q <= pilot_take && dd_ready;
-      if (pilot_take && dd_ready) dd_wait_value_q <= dd_ready_value;
+      dd_wait_q <= first_take && dd_ready;
+      if (first_take && dd_ready) dd_wait_value_q <= dd_ready_value;
     end
   end
 
@@ -292,7 +396,12 @@ module qph_timing
   end
 
   // Scale the error by the gains of its source
-  assign gain   = take_dd ? cfg_i.dd_gain : cfg_i.gear[gear_now];
+  always_comb begin
+    gain = cfg_i.dd_gain;
+    if (pilot_take) gain = cfg_i.gear[gear_now];
+    else if (hold_take) gain = cfg_i.s1_gain;
+  end
+
   assign scaled = wide_t'(take_value) <<< GAIN_SHIFT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,13 +463,20 @@ module qph_timing
   end
 
   assign pulse_sum = wide_t'(freq_q) + wide_t'(delta_q);
-  assign freq_out  = closed && pulse_q != '0 ? saturate_freq(pulse_sum) : freq_q;
+  assign freq_out = closed && pulse_q != '0 ? saturate_freq(pulse_sum) : freq_q;
 
   // Filter the pilot error magnitude for the lock detector, from the first
-  // error after the loop closes
+  // error after the loop closes. Every magnitude is limited to twice the
+  // unlock level, so that one bad pilot cannot take the lock down.
   assign magnitude = pilot_error[TED_W-1] ? ted_mag_t'(-pilot_error) : ted_mag_t'(pilot_error);
-  assign avg_diff  = avg_diff_t'({magnitude, {FILTER_SHIFT{1'b0}}}) - avg_diff_t'(avg_q);
+  assign magnitude_limit = {cfg_i.unlock_thresh, 1'b0};
+  assign magnitude_used = magnitude_limit < (TIM_THRESH_W + 1)'(magnitude) ?
+      ted_mag_t'(magnitude_limit) : magnitude;
+  assign avg_diff = avg_diff_t'({magnitude_used, {FILTER_SHIFT{1'b0}}}) - avg_diff_t'(avg_q);
   assign avg_whole = ted_mag_t'(avg_q >> FILTER_SHIFT);
+
+  // Let the lock rise only once the pull-in gears are done
+  assign gear_last = gear_q == LAST_GEAR;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +497,7 @@ module qph_timing
       check_q <= pilot_used && usable;
       if (pilot_used && usable) begin
         primed_q <= 1'b1;
-        if (!primed_q) avg_q <= {magnitude, {FILTER_SHIFT{1'b0}}};
+        if (!primed_q) avg_q <= {magnitude_used, {FILTER_SHIFT{1'b0}}};
         else avg_q <= avg_t'(avg_diff_t'(avg_q) + (avg_diff >>> FILTER_SHIFT));
       end
       if (check_q) begin
@@ -392,7 +508,7 @@ module qph_timing
         end else if (avg_whole < cfg_i.lock_thresh) begin
           above_q <= '0;
           below_q <= count_up(below_q);
-          if (count_reached(below_q, cfg_i.lock_count)) lock_q <= 1'b1;
+          if (count_reached(below_q, cfg_i.lock_count) && gear_last) lock_q <= 1'b1;
         end else begin
           below_q <= '0;
           above_q <= '0;
@@ -420,12 +536,23 @@ module qph_timing
   assign ted_o       = pilot;
   assign dd_valid_o  = dd_valid;
   assign dd_o        = dd;
+  assign dd_offset_o = offset_whole;
 
   `QPH_ASSERT_KNOWN(a_freq_known, clk_i, rst_ni, {freq_q, lock_q, lost_q, gear_q})
   `QPH_ASSERT(a_hold_word, clk_i, rst_ni, !($past(loop_hold_i) && $past(rst_ni)) || freq_q == $past
               (freq_hold_i))
   `QPH_ASSERT(a_lock_closed, clk_i, rst_ni, !lock_q || $past(closed))
   `QPH_ASSERT_NEVER(a_wait_overrun, clk_i, rst_ni, dd_wait_q && dd_valid)
+  `QPH_ASSERT(a_lock_tracking, clk_i, rst_ni, !(lock_q && !$past(lock_q)) || $past(gear_last))
+  `QPH_ASSERT(a_offset_cleared, clk_i, rst_ni, $past(dd_enable_i)
+              || (mean_q == '0 && offset_q == '0 && !mean_primed_q && !offset_primed_q))
+  `QPH_ASSERT_NEVER(a_offset_unprimed_mean, clk_i, rst_ni, offset_primed_q && !mean_primed_q)
+  `QPH_ASSERT_NEVER(a_offset_range, clk_i, rst_ni,
+                    mean_sum_t'(offset_q) > OFFSET_MAX || mean_sum_t'(offset_q) < -OFFSET_MAX)
+  `QPH_ASSERT_NEVER(
+      a_pilot_clip, clk_i, rst_ni,
+      pilot_valid && (shifted_t'(pilot_error) > clip_limit || shifted_t'(pilot_error) < -clip_limit))
+  `QPH_ASSERT_NEVER(a_hold_in_use, clk_i, rst_ni, pilot_hold && pilot_used)
   `QPH_ASSERT_NEVER(a_gear_range, clk_i, rst_ni, gear_q > LAST_GEAR)
   `QPH_ASSERT_NEVER(a_lost_with_lock, clk_i, rst_ni, lost_q && lock_q)
 

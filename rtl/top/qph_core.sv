@@ -123,6 +123,7 @@ module qph_core
   qph_acq_pkg::ted_t ted;
   logic dd_valid;
   qph_acq_pkg::ted_t dd;
+  qph_acq_pkg::ted_t dd_offset;
   timing_status_t timing_status;
   logic eq_valid;
   ffe_out_t eq_out;
@@ -449,14 +450,16 @@ module qph_core
       .ted_valid_o        (ted_valid),
       .ted_o              (ted),
       .dd_valid_o         (dd_valid),
-      .dd_o               (dd)
+      .dd_o               (dd),
+      .dd_offset_o        (dd_offset)
   );
 
   assign timing_status = '{
           lock: timing_lock,
           gear: timing_gear,
           dd: dd_enable,
-          freq_word: pll_freq_o
+          freq_word: pll_freq_o,
+          dd_offset: dd_offset
       };
 
   // Equalizer

@@ -183,9 +183,12 @@
       if (main_lag_write) ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
       if (quality_threshold >= 0) ext_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
 
-      // Check the loop gains of this block size, which the acquisition guide gives
+      // Check the loop gains of this block size, which the acquisition guide gives:
+      // two pull-in gears and the tracking gear
       for (int g = 0; g < 3; g++) begin
-        logic [15:0] expected = cw_per_sb == 1 ? 16'h0A05 : 16'h0D08;
+        logic [15:0] full_gains[3] = '{16'h0A07, 16'h0B08, 16'h0D09};
+        logic [15:0] short_gains[3] = '{16'h0704, 16'h0805, 16'h0A06};
+        logic [15:0] expected = cw_per_sb == 1 ? short_gains[g] : full_gains[g];
         ext_read(inst, EXT_TIM_GEAR0 + 16'(g), value);
         if (value != expected)
           fail($sformatf("%s TIM_GEAR%0d reads 0x%04h after reset, expected 0x%04h", inst_name(inst), g, value,
