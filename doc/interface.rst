@@ -1431,26 +1431,26 @@ variant A.
 Timing loop registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-These registers set the gains, gears, decision-directed detector, lock
-detector and phase load of the timing loop, whose arithmetic the document
-*Acquisition and timing recovery* gives. They are used in the rx domain and
-reach it as one word, a few cycles after a write, so the loop never sees part
-of an update. The word is sent again whenever the rx domain leaves reset. At
-reset the loop runs one gear on S2 errors only, settles at a pilot-aided error
-of ``TIM_TED_OFFSET``, pilot-aided errors steer it in Data too, and the coarse
-phase is not loaded. ``LOOP_HOLD`` and the held frequency word stay in
+These registers set the gains, gears, error limit, decision-directed detector
+and offset, lock detector and phase load of the timing loop, whose arithmetic
+the document *Acquisition and timing recovery* gives. They are used in the rx
+domain and reach it as one word, a few cycles after a write, so the loop never
+sees part of an update. The word is sent again whenever the rx domain leaves
+reset. At reset the loop pulls in through two gears on S2 errors, holds on S1
+errors with the S1 gains while the partner sends S1 only, settles at a
+pilot-aided error of ``TIM_TED_OFFSET``, and in Data follows the
+decision-directed errors corrected by the offset, which the pilots set. The
+coarse phase is not loaded. ``LOOP_HOLD`` and the held frequency word stay in
 ``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
 
 The reset gains follow the ``CW_PER_SB`` parameter of ``qph_core``, so a core
-of either size starts up without a register write. A full-size core starts
-with ``KP`` = 8 and ``KI`` = 13. With ``CW_PER_SB`` = 1 the pilots are seven
-times closer and the core starts with ``KP`` = 5 and ``KI`` = 10, the reset
-values given in parentheses below. Every other size takes the full-size
-values.
+of either size starts up without a register write. With ``CW_PER_SB`` = 1 the
+pilots are seven times closer and the core starts with the larger gains given
+in parentheses below. Every other size takes the full-size values.
 
-``TIM_STATUS`` and the two frequency word registers come from one snapshot of
-the rx domain, taken again as soon as the previous one has arrived, so the
-three always belong together and are at most about 1 µs old.
+``TIM_STATUS``, the two frequency word registers and ``TIM_DD_OFFSET`` come
+from one snapshot of the rx domain, taken again as soon as the previous one
+has arrived, so they always belong together and are at most about 1 µs old.
 
 .. list-table:: Timing loop registers
    :header-rows: 1
@@ -1468,14 +1468,14 @@ three always belong together and are at most about 1 µs old.
      - 4:0
      - ``KP``
      - rw
-     - 0x08 (0x05)
+     - 0x07 (0x04)
      - Proportional shift of timing loop gear 0 (a unit error moves the frequency word by 2^(24 - KP))
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 0x0D (0x0A)
+     - 0x0A (0x07)
      - Integral shift of timing loop gear 0
    * - 0x0501
      - ``TIM_GEAR1``
@@ -1489,14 +1489,14 @@ three always belong together and are at most about 1 µs old.
      - 12:8
      - ``KI``
      - rw
-     - 0x0D (0x0A)
+     - 0x0B (0x08)
      - Integral shift of timing loop gear 1
    * - 0x0502
      - ``TIM_GEAR2``
      - 4:0
      - ``KP``
      - rw
-     - 0x08 (0x05)
+     - 0x09 (0x06)
      - Proportional shift of timing loop gear 2
    * -
      -
@@ -1510,14 +1510,14 @@ three always belong together and are at most about 1 µs old.
      - 7:0
      - ``GEAR0``
      - rw
-     - 0x00
+     - 0x08
      - Pilot-aided errors taken in gear 0 (0 skips the gear)
    * -
      -
      - 15:8
      - ``GEAR1``
      - rw
-     - 0x00
+     - 0x0D
      - Pilot-aided errors taken in gear 1 (0 skips the gear)
    * - 0x0504
      - ``TIM_DD_GAIN``
@@ -1559,8 +1559,8 @@ three always belong together and are at most about 1 µs old.
      - 15
      - ``PILOT_IN_DATA``
      - rw
-     - 0x1
-     - Pilot-aided timing errors steer the loop in Data too
+     - 0x0
+     - Pilot-aided timing errors also steer the loop directly in Data (in Data they always update the decision-directed offset)
    * - 0x0506
      - ``TIM_LOCK_THRESH``
      - 12:0
@@ -1580,7 +1580,7 @@ three always belong together and are at most about 1 µs old.
      - 7:0
      - ``LOCK``
      - rw
-     - 0x08
+     - 0x04
      - Consecutive errors below the lock level for timing lock (0 acts as 1)
    * -
      -
@@ -1652,6 +1652,55 @@ three always belong together and are at most about 1 µs old.
      - rw
      - 0x399A
      - Pilot-aided error at which the loop settles (1/4096; signed)
+   * - 0x050E
+     - ``TIM_DD_OFFSET``
+     - 13:0
+     - ``VALUE``
+     - ro
+     - 0x0000
+     - Offset added to every decision-directed timing error in Data (1/4096; signed)
+   * - 0x050F
+     - ``TIM_PILOT_CLIP``
+     - 12:0
+     - ``VALUE``
+     - rw
+     - 0x0800
+     - Limit of the pilot-aided timing error after TED_OFFSET (1/4096; 0 acts as 8191)
+   * - 0x0510
+     - ``TIM_S1_GAIN``
+     - 4:0
+     - ``KP``
+     - rw
+     - 0x0B (0x08)
+     - Proportional shift for S1 timing errors while the partner sends S1 only and PILOT_S1 is clear
+   * -
+     -
+     - 12:8
+     - ``KI``
+     - rw
+     - 0x0C (0x09)
+     - Integral shift for S1 timing errors while the partner sends S1 only and PILOT_S1 is clear
+   * - 0x0511
+     - ``TIM_DD_FILTER``
+     - 3:0
+     - ``MEAN``
+     - rw
+     - 0x4
+     - Each decision-directed error moves the decision-directed mean by 2^-MEAN of the difference
+   * -
+     -
+     - 11:8
+     - ``TRACK``
+     - rw
+     - 0x3
+     - Each pilot-aided error in Data moves the decision-directed offset by 2^-TRACK of the difference
+   * - 0x0512
+     - ``TIM_DD_BIAS``
+     - 13:0
+     - ``VALUE``
+     - rw
+     - 0x0000
+     - Test bias added to every decision-directed timing error (1/4096; signed)
 
 Test modes
 ~~~~~~~~~~
