@@ -74,6 +74,7 @@ module tb_acq_bench
   ted_t              ted;
   logic              dd_valid;
   ted_t              dd_value;
+  ted_t              dd_offset;
 
   qph_acq #(
       .CW_PER_SB(CW_PER_SB)
@@ -132,7 +133,8 @@ module tb_acq_bench
       .ted_valid_o        (ted_valid),
       .ted_o              (ted),
       .dd_valid_o         (dd_valid),
-      .dd_o               (dd_value)
+      .dd_o               (dd_value),
+      .dd_offset_o        (dd_offset)
   );
 
   // Case settings
@@ -224,6 +226,11 @@ module tb_acq_bench
   longint      model_prop_held;
   bit          model_wait;
   int          model_wait_value;
+  bit          model_s2_seen;
+  int          model_mean;
+  bit          model_mean_primed;
+  int          model_offset;
+  bit          model_offset_primed;
   int          model_gear;
   int          model_gear_count;
   int          model_pulse;
@@ -239,6 +246,8 @@ module tb_acq_bench
   longint      loop_checks;
   longint      s1_dropped;
   longint      errors_clipped;
+  longint      hold_taken;
+  longint      offset_updates;
   longint      lock_falls;
   longint      lost_pulses;
   int          gear_seen;
@@ -276,6 +285,11 @@ module tb_acq_bench
   real         freq_sum;
   real         ted_abs_sum;
   longint      ted_abs_count;
+  real         block_sum;
+  longint      block_count;
+  bit          worst_watch;
+  real         worst_from;
+  real         worst_since;
   longint      timing_lock_blocks  [$                 ];
   longint      timing_unlock_blocks[$                 ];
   bit          prev_lock;
@@ -296,6 +310,7 @@ module tb_acq_bench
   longint      cmodel_ted_checks;
   longint      cmodel_dd_checks;
   longint      cmodel_both;
+  int          cmodel_offset_due;
   int          cmodel_float;
   real         float_gap_sum;
   real         float_gap_max;
@@ -507,6 +522,7 @@ module tb_acq_bench
   // of the specification assume
   function automatic void reset_settings();
     cfg = timing_cfg_reset(CW_PER_SB);
+    override_cfg();
     $display("  loop registers at reset: gears %0d/%0d, %0d/%0d, %0d/%0d, lengths %0d and %0d, TED_OFFSET %0d",
              cfg.gear[0].kp, cfg.gear[0].ki, cfg.gear[1].kp, cfg.gear[1].ki, cfg.gear[2].kp, cfg.gear[2].ki,
              cfg.gear_length[0], cfg.gear_length[1], int'($signed(cfg.ted_offset)));
@@ -762,6 +778,18 @@ module tb_acq_bench
       timing_count++;
       freq_sum += real'(freq_word);
       freq_count++;
+    end
+
+    // Phase of every 97th sample for the block means and the worst deviation
+    if (locked && out_index % 97 == 0 && last_error_valid) begin
+      block_sum += last_error;
+      block_count++;
+      if (worst_watch) begin
+        real gap;
+        gap = last_error + timing_target - worst_from;
+        if (gap < 0.0) gap = -gap;
+        if (gap > worst_since) worst_since = gap;
+      end
     end
 
     watch_after_lock();
@@ -1059,30 +1087,86 @@ module tb_acq_bench
     bit loading;
     bit usable;
     bit pilot_used;
+    bit pilot_hold;
+    bit hold_take;
+    bit first_take;
     int pilot_error;
+    int limit;
+    int dd_biased;
+    int dd_error;
+    int gear_held;
     closed = tim_locked && !loop_hold;
     closing = closed && !model_closed;
     seed_word = coarse_valid ? int'(coarse_freq) : (model_fresh ? model_coarse : 0);
+    gear_held = model_gear;
 
-    // Pilot error in use, S1 only when enabled, measured from the offset
+    // Pilot error in use, S1 only when enabled, measured from the offset and
+    // limited. An S1 error with no S2 error since the last S1 or the closing
+    // holds the loop with the S1 gains.
     pilot_used = ted_valid && (!ted_s1 || cfg.pilot_s1);
+    pilot_hold = ted_valid && ted_s1 && !cfg.pilot_s1 && !model_s2_seen;
+    limit = cfg.pilot_clip == 0 ? TED_MAX : int'(cfg.pilot_clip);
     pilot_error = int'(ted) - int'($signed(cfg.ted_offset));
-    if (pilot_error > TED_MAX) pilot_error = TED_MAX;
-    if (pilot_error < -TED_MAX) pilot_error = -TED_MAX;
-    if (closed && ted_valid && ted_s1 && !cfg.pilot_s1) s1_dropped++;
-    if (closed && pilot_used && pilot_error != int'(ted) - int'($signed(cfg.ted_offset)))
+    if (pilot_error > limit) pilot_error = limit;
+    if (pilot_error < -limit) pilot_error = -limit;
+    if (closed && ted_valid && ted_s1 && !cfg.pilot_s1 && !pilot_hold) s1_dropped++;
+    if (closed && (pilot_used || pilot_hold) && pilot_error != int'(ted) - int'($signed(cfg.ted_offset)))
       errors_clipped++;
+    if (closing) model_s2_seen = 1'b0;
+    else if (ted_valid) model_s2_seen = !ted_s1;
+
+    // Decision-directed error with the test bias, corrected by the offset in Data
+    dd_biased = int'(dd_value) + int'($signed(cfg.dd_bias));
+    if (dd_biased > TED_MAX) dd_biased = TED_MAX;
+    if (dd_biased < -TED_MAX) dd_biased = -TED_MAX;
+    dd_error = dd_biased;
+    if (dd_enable) begin
+      dd_error = dd_biased + (model_offset >>> 4);
+      if (dd_error > TED_MAX) dd_error = TED_MAX;
+      if (dd_error < -TED_MAX) dd_error = -TED_MAX;
+    end
+
+    // Offset from the mean at the start of the cycle, then the mean
+    if (!dd_enable) begin
+      model_mean = 0;
+      model_mean_primed = 1'b0;
+      model_offset = 0;
+      model_offset_primed = 1'b0;
+    end else begin
+      if (pilot_used && model_mean_primed) begin
+        int next;
+        if (model_offset_primed)
+          next = model_offset + ((16 * pilot_error - model_mean - model_offset) >>> cfg.dd_track);
+        else next = 16 * pilot_error - model_mean;
+        if (next > 16 * TED_MAX) next = 16 * TED_MAX;
+        if (next < -16 * TED_MAX) next = -16 * TED_MAX;
+        if (verbose)
+          $display("  cycle %0d: offset %0d from pilot error %0d, mean %0d and offset %0d", cycle, next,
+                   pilot_error, model_mean, model_offset);
+        model_offset = next;
+        model_offset_primed = 1'b1;
+        offset_updates++;
+      end
+      if (dd_valid) begin
+        if (model_mean_primed) model_mean += (16 * dd_biased - model_mean) >>> cfg.dd_mean;
+        else model_mean = 16 * dd_biased;
+        model_mean_primed = 1'b1;
+      end
+    end
 
     // Error taken in this cycle, none from the closing with a phase load to
     // the end of the pulse
     loading = closing && coarse_valid && cfg.phase_load_enable;
     usable = closed && !loading && model_pulse == 0;
     pilot_take = usable && pilot_used && (!dd_enable || cfg.pilot_in_data);
+    hold_take = usable && pilot_hold;
+    first_take = pilot_take || hold_take;
+    if (hold_take) hold_taken++;
     dd_ready = dd_valid || model_wait;
-    dd_ready_value = model_wait ? model_wait_value : int'(dd_value);
-    take = pilot_take || (usable && dd_ready);
-    take_value = pilot_take ? pilot_error : dd_ready_value;
-    model_wait = pilot_take && dd_ready;
+    dd_ready_value = model_wait ? model_wait_value : dd_error;
+    take = first_take || (usable && dd_ready);
+    take_value = first_take ? pilot_error : dd_ready_value;
+    model_wait = first_take && dd_ready;
     if (model_wait) model_wait_value = dd_ready_value;
 
     // Gear of the error
@@ -1092,6 +1176,9 @@ module tb_acq_bench
     if (pilot_take) begin
       kp = int'(cfg.gear[gear_now].kp);
       ki = int'(cfg.gear[gear_now].ki);
+    end else if (hold_take) begin
+      kp = int'(cfg.s1_gain.kp);
+      ki = int'(cfg.s1_gain.ki);
     end else begin
       kp = int'(cfg.dd_gain.kp);
       ki = int'(cfg.dd_gain.ki);
@@ -1172,7 +1259,7 @@ module tb_acq_bench
           model_below = 0;
           model_above = model_above == 255 ? 255 : model_above + 1;
         end else if (level < int'(cfg.lock_thresh)) begin
-          if (model_below + 1 >= int'(cfg.lock_count)) model_lock = 1'b1;
+          if (model_below + 1 >= int'(cfg.lock_count) && gear_held == 2) model_lock = 1'b1;
           model_above = 0;
           model_below = model_below == 255 ? 255 : model_below + 1;
         end else begin
@@ -1184,6 +1271,7 @@ module tb_acq_bench
       if (pilot_used && usable) begin
         int magnitude;
         magnitude = pilot_error < 0 ? -pilot_error : pilot_error;
+        if (magnitude > 2 * int'(cfg.unlock_thresh)) magnitude = 2 * int'(cfg.unlock_thresh);
         if (!model_primed) model_avg = 4 * magnitude;
         else model_avg = model_avg + ((4 * magnitude - model_avg) >>> 2);
         model_primed = 1'b1;
@@ -1214,6 +1302,11 @@ module tb_acq_bench
     model_prop_held = 0;
     model_wait = 1'b0;
     model_wait_value = 0;
+    model_s2_seen = 1'b0;
+    model_mean = 0;
+    model_mean_primed = 1'b0;
+    model_offset = 0;
+    model_offset_primed = 1'b0;
     model_gear = 0;
     model_gear_count = 0;
     model_pulse = 0;
@@ -1251,6 +1344,12 @@ module tb_acq_bench
     settings[20] = int'(main_lag);
     settings[21] = int'(cfg.pilot_s1);
     settings[22] = int'($signed(cfg.ted_offset));
+    begin
+      int added[6];
+      added = '{int'(cfg.pilot_clip), int'(cfg.s1_gain.kp), int'(cfg.s1_gain.ki), int'(cfg.dd_mean),
+                int'(cfg.dd_track), int'($signed(cfg.dd_bias))};
+      for (int i = 23; i < TIMING_CFG; i++) settings[i] = added[i-23];
+    end
   endfunction
 
   function automatic void cmodel_mismatch(string msg);
@@ -1318,6 +1417,10 @@ module tb_acq_bench
     if (int'(dd_valid) != outputs[6] || (dd_valid && int'(dd_value) != outputs[7]))
       cmodel_mismatch($sformatf("dd_valid_o %0d dd_o %0d, model %0d %0d", dd_valid, dd_value,
                                 outputs[6], outputs[7]));
+    // The model gives the offset after the cycle, which the unit shows a cycle later
+    if (int'(dd_offset) != cmodel_offset_due)
+      cmodel_mismatch($sformatf("dd_offset_o %0d, model %0d", dd_offset, cmodel_offset_due));
+    for (int i = 8; i < TIMING_OUT; i++) cmodel_offset_due = outputs[i];
     if (ted_valid) cmodel_ted_checks++;
     if (dd_valid) cmodel_dd_checks++;
     if (ted_valid && dd_valid && tim_locked && !loop_hold) cmodel_both++;
@@ -1442,6 +1545,7 @@ module tb_acq_bench
           qph_dpi_timing_reset(cmodel);
           qph_dpi_timing_config(cmodel_float, cmodel_cfg);
           qph_dpi_timing_reset(cmodel_float);
+          cmodel_offset_due = 0;
         end
       end else begin
         if (cmodel_on) cmodel_compare();
@@ -1462,6 +1566,10 @@ module tb_acq_bench
                model_gear
                ));
           model_lock = lock;
+        end
+        if (int'(dd_offset) != (model_offset >>> 4)) begin
+          fail($sformatf("dd_offset_o %0d, reference %0d", dd_offset, model_offset >>> 4));
+          model_offset = 16 * int'(dd_offset);
         end
         if (lock_lost) lost_pulses++;
         if (int'(gear) > gear_seen) gear_seen = int'(gear);
@@ -1973,7 +2081,10 @@ module tb_acq_bench
             "error %0.4f at the design phase is not near zero", means[2]));
     endtask
 
-    // Loop in Data with the decision-directed detector, after a pilot-aided pull-in
+    // Loop in Data with the decision-directed detector, after a pilot-aided
+    // pull-in. An event in Data (+data_event) is a detector bias switched on
+    // at Data entry, a bad pilot or a clock step, and the block means of the
+    // phase from then on are held against the block before it.
     static task automatic test_dd_loop();
       real ppm;
       real max_rms;
@@ -1985,26 +2096,75 @@ module tb_acq_bench
       int  data_block;
       int  measure_from;
       int  first_pos;
+      int  reset_regs;
+      string data_event;
+      int  event_block;
+      int  bias;
+      real step_ppm;
+      real phase_bound;
+      real track_bound;
+      real before_phase;
+      real worst_block;
+      real block_phase;
+      int  bad_seen;
       ppm = 100.0;
       max_rms = 0.02;
       blocks = 10;
       data_block = 3;
+      reset_regs = 0;
+      data_event = "";
+      bias = 82;
+      step_ppm = 20.0;
+      phase_bound = 0.005;
+      track_bound = 0.02;
       void'($value$plusargs("ppm=%f", ppm));
       void'($value$plusargs("max_rms=%f", max_rms));
       void'($value$plusargs("blocks=%d", blocks));
       void'($value$plusargs("data_block=%d", data_block));
+      void'($value$plusargs("reset_regs=%d", reset_regs));
+      void'($value$plusargs("data_event=%s", data_event));
+      void'($value$plusargs("dd_bias=%d", bias));
+      void'($value$plusargs("step_ppm=%f", step_ppm));
+      void'($value$plusargs("bad_pilot=%d", bad_pilot));
+      void'($value$plusargs("phase_bound=%f", phase_bound));
+      void'($value$plusargs("track_bound=%f", track_bound));
+      event_block = data_event == "bias" ? data_block : data_block + 2;
+      void'($value$plusargs("event_block=%d", event_block));
       measure_from = data_block + 2;
       check_tags = 1'b0;
       loop_hold = 1'b0;
-      timing_target = ted_zero() - real'(main_lag);
+      if (reset_regs != 0) begin
+        reset_settings();
+        timing_target = model_reference() - real'(main_lag);
+      end else begin
+        timing_target = ted_zero() - real'(main_lag);
+      end
       first_pos = first_pos_pick();
       $display("dd_loop: %0.1f ppm, Data from block %0d, decision-directed gains 2^-%0d and 2^-%0d,",
                ppm, data_block, cfg.dd_gain.kp, cfg.dd_gain.ki);
-      $display("  2^%0d pairs an error, shift %0d, pilot errors %0s in Data", cfg.dd_length,
-               cfg.dd_shift, cfg.pilot_in_data ? "steer" : "do not steer");
+      $display("  2^%0d pairs an error, shift %0d, pilot errors %0s in Data, mean 2^-%0d, offset 2^-%0d, pilot limit %0d",
+               cfg.dd_length, cfg.dd_shift, cfg.pilot_in_data ? "steer" : "do not steer", cfg.dd_mean,
+               cfg.dd_track, cfg.pilot_clip);
+      if (data_event != "")
+        $display("  event %s in block %0d, block means within %0.3f symbol of the block before", data_event,
+                 event_block, data_event == "ppm_step" ? track_bound : phase_bound);
+      check(data_event == "" || data_event == "bias" || data_event == "bad_pilot" || data_event == "ppm_step",
+            $sformatf("unknown event %s", data_event));
       load_sets(timing_target);
+      bad_first = -1;
+      bad_large = 0;
+      bad_seen = 0;
+      worst_watch = 1'b0;
+      worst_block = 0.0;
+      before_phase = 0.0;
       begin_run(urand(), ppm, first_pos);
       for (int b = 1; b < blocks; b++) begin
+        // Keep the phase of the block before the event
+        if (data_event != "" && b == event_block) begin
+          check(block_count > 0, "no phase measured before the event");
+          before_phase = block_count > 0 ? block_sum / real'(block_count) + timing_target : 0.0;
+        end
+
         // Train the FFE and the partner's THP set at the phase where the
         // pilot-aided loop sat during the block before Data
         if (b == data_block) begin
@@ -2013,6 +2173,29 @@ module tb_acq_bench
           if (timing_count > 0) timing_target += timing_sum / real'(timing_count);
           load_sets(timing_target);
           dd_enable = 1'b1;
+          if (data_event == "bias") begin
+            cfg.dd_bias = TIM_TED_W'(bias);
+            $display("  decision-directed bias of %0d switched on with Data", bias);
+          end
+        end
+
+        // Apply the event at the start of its block
+        if (data_event != "" && b == event_block) begin
+          if (data_event == "bad_pilot") begin
+            check(lock, "no timing lock before the bad pilot");
+            bad_gain = real'(acc_main) / real'(PILOT_LEN);
+            if (bad_gain > 200.0 / 3.2) bad_gain = 200.0 / 3.2;
+            bad_sign = 1;
+            bad_first = bad_window_start();
+          end
+          if (data_event == "ppm_step") begin
+            qph_chan_set_ppm(chan, ppm + step_ppm);
+            $display("  clock step from %0.1f to %0.1f ppm", ppm, ppm + step_ppm);
+            ppm += step_ppm;
+          end
+          worst_from = before_phase;
+          worst_since = 0.0;
+          worst_watch = 1'b1;
         end
         if (b == data_block - 1 || b == measure_from) begin
           timing_sum = 0.0;
@@ -2024,14 +2207,46 @@ module tb_acq_bench
         measure_timing = b == data_block - 1 || b >= measure_from;
         dd_err_sum = 0.0;
         dd_err_count = 0;
+        block_sum = 0.0;
+        block_count = 0;
         run_to(block_start(b + 1, first_pos));
+        block_phase = block_count > 0 ? block_sum / real'(block_count) + timing_target : 0.0;
         $display(
-            "  block %0d: sampling %0.3f symbol from the design phase, %0.3f ppm off, lock %0d%s",
-            b, last_error, (real'(model_integ >>> INT_F) - real'(ppm_word(ppm))) / 4294.967296, lock,
-            dd_enable ? $sformatf(", Data, %0d errors of mean %0.4f", dd_err_count,
-                                  dd_err_count > 0 ? dd_err_sum / real'(dd_err_count) : 0.0) : "");
+            "  block %0d: sampling %0.4f symbol from the design phase (block mean %0.4f), %0.3f ppm off, lock %0d%s",
+            b, last_error, block_phase - timing_target,
+            (real'(model_integ >>> INT_F) - real'(ppm_word(ppm))) / 4294.967296, lock,
+            dd_enable ? $sformatf(", Data, %0d errors of mean %0.4f, offset %0d", dd_err_count,
+                                  dd_err_count > 0 ? dd_err_sum / real'(dd_err_count) : 0.0,
+                                  dd_offset) : "");
+        if (bad_first >= 0 && driven > bad_first + int'(PILOT_LEN) + ACQ_LAT + 64) begin
+          bad_first = -1;
+          bad_seen++;
+        end
+        if (data_event != "" && data_event != "ppm_step" && b >= event_block) begin
+          real gap;
+          gap = block_phase - before_phase;
+          if (gap < 0.0) gap = -gap;
+          if (gap > worst_block) worst_block = gap;
+          check(gap <= phase_bound, $sformatf("block %0d: mean phase %0.4f symbol from the block before the event",
+                                              b, block_phase - before_phase));
+        end
       end
       measure_timing = 1'b0;
+      worst_watch = 1'b0;
+      if (data_event != "") begin
+        $display("  event: block means at most %0.4f symbol and samples at most %0.4f symbol from the block before",
+                 worst_block, worst_since);
+        check(event_block < blocks - 1, "event too late to be measured");
+      end
+      if (data_event == "bad_pilot") begin
+        $display("  %0d bad pilot read beyond %0d, %0d pilot errors limited", bad_large, BAD_LEVEL, errors_clipped);
+        check(bad_seen == 1 && bad_large == 1, $sformatf("%0d of 1 bad pilot read beyond %0d", bad_large, BAD_LEVEL));
+        check(errors_clipped > 0, "no pilot error limited");
+      end
+      if (data_event == "ppm_step")
+        check(worst_since <= track_bound, $sformatf("phase %0.4f symbol from the block before the step",
+                                                    worst_since));
+      if (data_event == "bias") check(offset_updates > 0, "no offset update");
       $display("  timing lock in block%s, unlock in block%s, %0d decision-directed errors checked",
                blocks_text(timing_lock_blocks), blocks_text(timing_unlock_blocks), dd_checks);
       check(locked && lock, $sformatf("locked_o %0d lock_o %0d at the end", locked, lock));
@@ -2450,12 +2665,45 @@ module tb_acq_bench
       check(lost_blocks.size() == 0, "block timing lost");
     endtask
 
+    // Partner in S1-only with the registers at reset: S1 errors hold the loop
+    // with their own gains, and block timing must hold
+    static task automatic test_s1_hold();
+      int  blocks;
+      int  first_pos;
+      real ppm;
+      blocks = 20;
+      ppm = 100.0;
+      void'($value$plusargs("blocks=%d", blocks));
+      void'($value$plusargs("ppm=%f", ppm));
+      reset_settings();
+      check_tags = 1'b0;
+      loop_hold = 1'b0;
+      timing_target = model_reference() - real'(main_lag);
+      first_pos = first_pos_pick();
+      check(mode == "s1only" && !cfg.pilot_s1, "the hold needs +mode=s1only and PILOT_S1 clear");
+      $display("s1_hold: partner in S1-only for %0d blocks at %0.1f ppm, S1 gains 2^-%0d and 2^-%0d", blocks, ppm,
+               cfg.s1_gain.kp, cfg.s1_gain.ki);
+      begin_run(urand(), ppm, first_pos);
+      for (int b = 1; b < blocks; b++) begin
+        block_sum = 0.0;
+        block_count = 0;
+        run_to(block_start(b + 1, first_pos));
+        $display("  block %0d: locked_o %0d, %0d errors taken to hold, block mean %0.4f symbol from the reference", b,
+                 locked, hold_taken, block_count > 0 ? block_sum / real'(block_count) : 0.0);
+      end
+      $display("  block timing in block%s, S1 missed in block%s, lost in block%s", blocks_text(lock_blocks),
+               blocks_text(miss_blocks), blocks_text(lost_blocks));
+      check(lock_blocks.size() == 1 && lost_blocks.size() == 0 && locked, "block timing not held");
+      check(miss_blocks.size() == 0, "S1 missed");
+      check(hold_taken >= blocks - 4, $sformatf("only %0d errors taken to hold in %0d blocks", hold_taken, blocks));
+    endtask
+
   endclass
 
   // Loop registers: one gear unless a case asks for more
   function automatic void init_cfg();
     int value;
-    cfg = TIMING_CFG_RESET;
+    cfg = timing_cfg_reset(CW_PER_SB);
     for (int g = 0; g < 3; g++) begin
       cfg.gear[g].kp = CW_PER_SB == 1 ? 5'd5 : 5'd8;
       cfg.gear[g].ki = CW_PER_SB == 1 ? 5'd10 : 5'd13;
@@ -2464,6 +2712,7 @@ module tb_acq_bench
     cfg.unlock_thresh = 13'(3 * TED_ONE / 10);
     cfg.lock_count = 8'd8;
     cfg.unlock_count = 8'd1;
+    cfg.gear_length = '0;
 
     // Take S1 errors and settle at the detector zero, as the models of the loop do
     cfg.pilot_s1 = 1'b1;
@@ -2478,11 +2727,6 @@ module tb_acq_bench
     end
     if ($value$plusargs("gear0_length=%d", value)) cfg.gear_length[0] = 8'(value);
     if ($value$plusargs("gear1_length=%d", value)) cfg.gear_length[1] = 8'(value);
-    if ($value$plusargs("dd_kp=%d", value)) cfg.dd_gain.kp = 5'(value);
-    if ($value$plusargs("dd_ki=%d", value)) cfg.dd_gain.ki = 5'(value);
-    if ($value$plusargs("dd_length=%d", value)) cfg.dd_length = 4'(value);
-    if ($value$plusargs("dd_shift=%d", value)) cfg.dd_shift = 5'(value);
-    if ($value$plusargs("pilot_in_data=%d", value)) cfg.pilot_in_data = value != 0;
     if ($value$plusargs("pilot_s1=%d", value)) cfg.pilot_s1 = value != 0;
     if ($value$plusargs("ted_offset=%d", value)) cfg.ted_offset = TIM_TED_W'(value);
     if ($value$plusargs("lock_thresh=%d", value)) cfg.lock_thresh = 13'(value);
@@ -2492,6 +2736,22 @@ module tb_acq_bench
     if ($value$plusargs("phase_load=%d", value)) cfg.phase_load_enable = value != 0;
     if ($value$plusargs("load_length=%d", value)) cfg.phase_load_length = 4'(value);
     if ($value$plusargs("phase_offset=%d", value)) cfg.phase_offset = 6'(value);
+    override_cfg();
+  endfunction
+
+  // Settings of the changed loop, also on top of the reset values
+  function automatic void override_cfg();
+    int value;
+    if ($value$plusargs("dd_kp=%d", value)) cfg.dd_gain.kp = 5'(value);
+    if ($value$plusargs("dd_ki=%d", value)) cfg.dd_gain.ki = 5'(value);
+    if ($value$plusargs("dd_length=%d", value)) cfg.dd_length = 4'(value);
+    if ($value$plusargs("dd_shift=%d", value)) cfg.dd_shift = 5'(value);
+    if ($value$plusargs("pilot_in_data=%d", value)) cfg.pilot_in_data = value != 0;
+    if ($value$plusargs("pilot_clip=%d", value)) cfg.pilot_clip = TIM_CLIP_W'(value);
+    if ($value$plusargs("s1_kp=%d", value)) cfg.s1_gain.kp = 5'(value);
+    if ($value$plusargs("s1_ki=%d", value)) cfg.s1_gain.ki = 5'(value);
+    if ($value$plusargs("dd_mean=%d", value)) cfg.dd_mean = TIM_FILTER_W'(value);
+    if ($value$plusargs("dd_track=%d", value)) cfg.dd_track = TIM_FILTER_W'(value);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2587,6 +2847,9 @@ module tb_acq_bench
       cmodel_ted_checks = 0;
       cmodel_dd_checks = 0;
       cmodel_both = 0;
+      cmodel_offset_due = 0;
+      hold_taken = 0;
+      offset_updates = 0;
       if (cmodel_on) begin
         cmodel_settings(cmodel_cfg);
         cmodel = qph_dpi_timing_create(1, cmodel_cfg);
@@ -2643,14 +2906,16 @@ module tb_acq_bench
         "sweep": acq_cases::test_sweep();
         "lock_pullin": acq_cases::test_lock_pullin();
         "lock_bad_pilot": acq_cases::test_lock_bad_pilot();
+        "s1_hold": acq_cases::test_s1_hold();
         default:   fail($sformatf("unknown test %s", test_name));
       endcase
 
       if (chan != 0) qph_chan_free(chan);
       $display("checked %0d samples, %0d tags, %0d peaks, %0d detector outputs, %0d loop cycles",
                smp_checks, tag_checks, phase_checks, ted_checks, loop_checks);
-      $display("closed loop: %0d S1 errors unused, %0d pilot errors limited after the offset",
-               s1_dropped, errors_clipped);
+      $display("closed loop: %0d S1 errors unused, %0d taken to hold, %0d pilot errors limited after the offset",
+               s1_dropped, hold_taken, errors_clipped);
+      $display("decision-directed offset: %0d updates", offset_updates);
       if (test_name == "loop" && !cfg.pilot_s1)
         check(s1_dropped > 0, "no S1 error reached the closed loop to be dropped");
       $display("ran %0d cycles", cycle);
@@ -2660,7 +2925,7 @@ module tb_acq_bench
       if (test_name != "coarse" && test_name != "loop" && test_name != "ted" &&
           test_name != "silent" && test_name != "dd" && test_name != "dd_loop" &&
           test_name != "phase_load" && test_name != "reset_edge" && test_name != "sweep" &&
-          test_name != "lock_pullin" && test_name != "lock_bad_pilot") begin
+          test_name != "lock_pullin" && test_name != "lock_bad_pilot" && test_name != "s1_hold") begin
         check(tag_checks > 0 && phase_checks > 0, "no tag or peak checked");
       end
       if (cmodel_on) begin
