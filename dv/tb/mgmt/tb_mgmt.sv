@@ -927,6 +927,12 @@ module tb_mgmt;
       bad += !(timing_cfg.phase_offset == 6'(field_of(v, "TIM_PHASE_LOAD", "OFFSET")));
       bad += !(timing_cfg.phase_load_length == 4'(field_of(v, "TIM_PHASE_LOAD", "LENGTH")));
       bad += !(timing_cfg.phase_load_enable == 1'(field_of(v, "TIM_PHASE_LOAD", "ENABLE")));
+      bad += !(timing_cfg.pilot_clip == TIM_CLIP_W'(field_of(v, "TIM_PILOT_CLIP", "VALUE")));
+      bad += !(timing_cfg.s1_gain.kp == 5'(field_of(v, "TIM_S1_GAIN", "KP")));
+      bad += !(timing_cfg.s1_gain.ki == 5'(field_of(v, "TIM_S1_GAIN", "KI")));
+      bad += !(timing_cfg.dd_mean == TIM_FILTER_W'(field_of(v, "TIM_DD_FILTER", "MEAN")));
+      bad += !(timing_cfg.dd_track == TIM_FILTER_W'(field_of(v, "TIM_DD_FILTER", "TRACK")));
+      bad += !(timing_cfg.dd_bias == TIM_TED_W'(field_of(v, "TIM_DD_BIAS", "VALUE")));
       if (bad != 0 && why != "")
         check(1'b0, $sformatf(
               "%s: %0d rx settings differ (freq 0x%06h, expected 0x%06h)",

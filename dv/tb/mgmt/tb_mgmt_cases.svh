@@ -729,7 +729,8 @@ task automatic case_status();
         lock: 1'($urandom),
         gear: 2'($urandom_range(2)),
         dd: 1'($urandom),
-        freq_word: freq_word_t'($urandom)
+        freq_word: freq_word_t'($urandom),
+        dd_offset: TIM_TED_W'($urandom)
     };
     settle();
     expect_field("TIM_STATUS", "LOCK", timing_status.lock, "timing status");
@@ -737,6 +738,7 @@ task automatic case_status();
     expect_field("TIM_STATUS", "DD", timing_status.dd, "timing status");
     expect_field("TIM_FREQ_LO", "VALUE", timing_status.freq_word[15:0], "timing status");
     expect_field("TIM_FREQ_HI", "VALUE", timing_status.freq_word[23:16], "timing status");
+    expect_field("TIM_DD_OFFSET", "VALUE", {timing_status.dd_offset}, "timing status");
   end
   @(posedge clk_rx) timing_status <= '0;
   settle();
