@@ -1664,8 +1664,8 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 12:0
      - ``VALUE``
      - rw
-     - 0x0800
-     - Limit of the pilot-aided timing error after TED_OFFSET (1/4096; 0 acts as 8191)
+     - 0x0400
+     - Limit of the pilot-aided timing errors in use after TED_OFFSET (1/4096; 0 acts as 8191). S1 hold errors are not limited
    * - 0x0510
      - ``TIM_S1_GAIN``
      - 4:0
@@ -1701,6 +1701,13 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - rw
      - 0x0000
      - Test bias added to every decision-directed timing error (1/4096; signed)
+   * - 0x0513
+     - ``TIM_DD_LIMIT``
+     - 12:0
+     - ``VALUE``
+     - rw
+     - 0x0030
+     - Limit of the decision-directed offset (1/4096; 0 holds the offset at 0)
 
 Test modes
 ~~~~~~~~~~

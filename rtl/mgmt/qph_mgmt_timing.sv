@@ -83,6 +83,7 @@ module qph_mgmt_timing
           cfg_q.dd_track <= req_i.wdata[11:8];
         end
         EXT_TIM_DD_BIAS:       cfg_q.dd_bias <= req_i.wdata[TIM_TED_W-1:0];
+        EXT_TIM_DD_LIMIT:      cfg_q.dd_limit <= req_i.wdata[TIM_CLIP_W-1:0];
         default:               ;
       endcase
     end
@@ -122,6 +123,7 @@ module qph_mgmt_timing
           EXT_TIM_S1_GAIN: rdata_q <= {3'd0, cfg_q.s1_gain.ki, 3'd0, cfg_q.s1_gain.kp};
           EXT_TIM_DD_FILTER: rdata_q <= {4'd0, cfg_q.dd_track, 4'd0, cfg_q.dd_mean};
           EXT_TIM_DD_BIAS: rdata_q[TIM_TED_W-1:0] <= cfg_q.dd_bias;
+          EXT_TIM_DD_LIMIT: rdata_q[TIM_CLIP_W-1:0] <= cfg_q.dd_limit;
           default: ;
         endcase
       end

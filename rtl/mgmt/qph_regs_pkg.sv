@@ -151,5 +151,6 @@ package qph_regs_pkg;
   localparam logic [15:0] EXT_TIM_S1_GAIN = 16'h0510;
   localparam logic [15:0] EXT_TIM_DD_FILTER = 16'h0511;
   localparam logic [15:0] EXT_TIM_DD_BIAS = 16'h0512;
+  localparam logic [15:0] EXT_TIM_DD_LIMIT = 16'h0513;
 
 endpackage

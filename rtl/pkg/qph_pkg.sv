@@ -259,6 +259,7 @@ package qph_pkg;
     logic [TIM_FILTER_W-1:0] dd_mean;
     logic [TIM_FILTER_W-1:0] dd_track;
     logic signed [TIM_TED_W-1:0] dd_bias;
+    logic [TIM_CLIP_W-1:0] dd_limit;
   } timing_cfg_t;
 
   // Gears 0 and 1 pull in, gear 2 tracks
@@ -292,11 +293,12 @@ package qph_pkg;
       phase_load_enable: 1'b0,
       phase_load_length: 4'd12,
       phase_offset: 6'sd9,
-      pilot_clip: 13'd2048,
+      pilot_clip: 13'd1024,
       s1_gain: S1_GAIN_RESET,
       dd_mean: 4'd4,
       dd_track: 4'd3,
-      dd_bias: '0
+      dd_bias: '0,
+      dd_limit: 13'd48
   };
 
   // Shortened blocks carry their pilots seven times closer, so they start with

@@ -80,7 +80,6 @@ module qph_timing
   typedef logic signed [MEAN_W-1:0] mean_t;
   typedef logic signed [MEAN_SUM_W-1:0] mean_sum_t;
 
-  localparam mean_sum_t OFFSET_MAX = mean_sum_t'(ERROR_MAX) <<< MEAN_F;
 
   // Detectors
   logic pilot_valid;
@@ -107,9 +106,8 @@ module qph_timing
   mean_sum_t mean_step;
   mean_t mean_next;
   mean_t offset_q;
-  logic offset_primed_q;
   mean_t pilot_scaled;
-  mean_sum_t offset_step;
+  mean_sum_t offset_limit;
   mean_sum_t offset_sum;
   mean_t offset_next;
 
@@ -241,10 +239,13 @@ module qph_timing
     end
   end
 
-  // Settle where the pilot-aided error equals TED_OFFSET, and limit the error
-  // to the detector's linear range. A limit of 0 acts as 8191.
+  // Settle where the pilot-aided error equals TED_OFFSET, and limit an error in
+  // use to the detector's linear range. A limit of 0 acts as 8191. A hold error
+  // keeps the full range, because it is the only error of a block and the
+  // phase may have moved far since the closing.
   assign shifted = shifted_t'(pilot) - shifted_t'(cfg_i.ted_offset);
-  assign clip_limit = cfg_i.pilot_clip == '0 ? ERROR_MAX : shifted_t'({1'b0, cfg_i.pilot_clip});
+  assign clip_limit = pilot_hold || cfg_i.pilot_clip == '0 ? ERROR_MAX :
+      shifted_t'({1'b0, cfg_i.pilot_clip});
   assign pilot_error = shifted > clip_limit ? ted_t'(clip_limit) :
       (shifted < -clip_limit ? ted_t'(-clip_limit) : ted_t'(shifted));
 
@@ -275,35 +276,31 @@ module qph_timing
   assign mean_step = (mean_sum_t'(mean_scaled) - mean_sum_t'(mean_q)) >>> cfg_i.dd_mean;
   assign mean_next = mean_primed_q ? mean_t'(mean_sum_t'(mean_q) + mean_step) : mean_scaled;
 
-  // Track the pilot error minus that mean at every pilot in use
+  // Track the pilot error minus that mean at every pilot in use, from 0 and
+  // within DD_LIMIT. A first offset taken from one pilot would carry that
+  // pilot's noise, which exceeds the detector's linear range.
   assign pilot_scaled = mean_t'(pilot_error) <<< MEAN_F;
-  assign offset_step = (mean_sum_t'(pilot_scaled) - mean_sum_t'(mean_q) - mean_sum_t'(offset_q)) >>>
-      cfg_i.dd_track;
-  assign offset_sum = offset_primed_q ? mean_sum_t'(offset_q) + offset_step :
-      mean_sum_t'(pilot_scaled) - mean_sum_t'(mean_q);
-  assign offset_next = offset_sum > OFFSET_MAX ? mean_t'(OFFSET_MAX) :
-      (offset_sum < -OFFSET_MAX ? mean_t'(-OFFSET_MAX) : mean_t'(offset_sum));
+  assign offset_limit = mean_sum_t'({cfg_i.dd_limit, {MEAN_F{1'b0}}});
+  assign offset_sum = mean_sum_t'(offset_q) +
+      ((mean_sum_t'(pilot_scaled) - mean_sum_t'(mean_q) - mean_sum_t'(offset_q)) >>> cfg_i.dd_track);
+  assign offset_next = offset_sum > offset_limit ? mean_t'(offset_limit) :
+      (offset_sum < -offset_limit ? mean_t'(-offset_limit) : mean_t'(offset_sum));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mean_q          <= '0;
-      mean_primed_q   <= 1'b0;
-      offset_q        <= '0;
-      offset_primed_q <= 1'b0;
+      mean_q        <= '0;
+      mean_primed_q <= 1'b0;
+      offset_q      <= '0;
     end else if (!dd_enable_i) begin
-      mean_q          <= '0;
-      mean_primed_q   <= 1'b0;
-      offset_q        <= '0;
-      offset_primed_q <= 1'b0;
+      mean_q        <= '0;
+      mean_primed_q <= 1'b0;
+      offset_q      <= '0;
     end else begin
       if (dd_valid) begin
         mean_q        <= mean_next;
         mean_primed_q <= 1'b1;
       end
-      if (pilot_used && mean_primed_q) begin
-        offset_q        <= offset_next;
-        offset_primed_q <= 1'b1;
-      end
+      if (pilot_used && mean_primed_q) offset_q <= offset_next;
     end
   end
 
@@ -545,13 +542,13 @@ module qph_timing
   `QPH_ASSERT_NEVER(a_wait_overrun, clk_i, rst_ni, dd_wait_q && dd_valid)
   `QPH_ASSERT(a_lock_tracking, clk_i, rst_ni, !(lock_q && !$past(lock_q)) || $past(gear_last))
   `QPH_ASSERT(a_offset_cleared, clk_i, rst_ni, $past(dd_enable_i)
-              || (mean_q == '0 && offset_q == '0 && !mean_primed_q && !offset_primed_q))
-  `QPH_ASSERT_NEVER(a_offset_unprimed_mean, clk_i, rst_ni, offset_primed_q && !mean_primed_q)
-  `QPH_ASSERT_NEVER(a_offset_range, clk_i, rst_ni,
-                    mean_sum_t'(offset_q) > OFFSET_MAX || mean_sum_t'(offset_q) < -OFFSET_MAX)
+              || (mean_q == '0 && offset_q == '0 && !mean_primed_q))
+  `QPH_ASSERT(a_offset_range, clk_i, rst_ni, !$past(dd_enable_i && pilot_used && mean_primed_q)
+              || (mean_sum_t'(offset_q) <= $past(offset_limit) && mean_sum_t'(offset_q) >= -$past
+              (offset_limit)))
   `QPH_ASSERT_NEVER(
       a_pilot_clip, clk_i, rst_ni,
-      pilot_valid && (shifted_t'(pilot_error) > clip_limit || shifted_t'(pilot_error) < -clip_limit))
+      pilot_used && (shifted_t'(pilot_error) > clip_limit || shifted_t'(pilot_error) < -clip_limit))
   `QPH_ASSERT_NEVER(a_hold_in_use, clk_i, rst_ni, pilot_hold && pilot_used)
   `QPH_ASSERT_NEVER(a_gear_range, clk_i, rst_ni, gear_q > LAST_GEAR)
   `QPH_ASSERT_NEVER(a_lost_with_lock, clk_i, rst_ni, lost_q && lock_q)
