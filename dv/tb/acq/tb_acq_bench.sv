@@ -230,7 +230,6 @@ module tb_acq_bench
   int          model_mean;
   bit          model_mean_primed;
   int          model_offset;
-  bit          model_offset_primed;
   int          model_gear;
   int          model_gear_count;
   int          model_pulse;
@@ -1102,10 +1101,10 @@ module tb_acq_bench
 
     // Pilot error in use, S1 only when enabled, measured from the offset and
     // limited. An S1 error with no S2 error since the last S1 or the closing
-    // holds the loop with the S1 gains.
+    // holds the loop with the S1 gains and the full error range.
     pilot_used = ted_valid && (!ted_s1 || cfg.pilot_s1);
     pilot_hold = ted_valid && ted_s1 && !cfg.pilot_s1 && !model_s2_seen;
-    limit = cfg.pilot_clip == 0 ? TED_MAX : int'(cfg.pilot_clip);
+    limit = cfg.pilot_clip == 0 || pilot_hold ? TED_MAX : int'(cfg.pilot_clip);
     pilot_error = int'(ted) - int'($signed(cfg.ted_offset));
     if (pilot_error > limit) pilot_error = limit;
     if (pilot_error < -limit) pilot_error = -limit;
@@ -1131,20 +1130,16 @@ module tb_acq_bench
       model_mean = 0;
       model_mean_primed = 1'b0;
       model_offset = 0;
-      model_offset_primed = 1'b0;
     end else begin
       if (pilot_used && model_mean_primed) begin
         int next;
-        if (model_offset_primed)
-          next = model_offset + ((16 * pilot_error - model_mean - model_offset) >>> cfg.dd_track);
-        else next = 16 * pilot_error - model_mean;
-        if (next > 16 * TED_MAX) next = 16 * TED_MAX;
-        if (next < -16 * TED_MAX) next = -16 * TED_MAX;
+        next = model_offset + ((16 * pilot_error - model_mean - model_offset) >>> cfg.dd_track);
+        if (next > 16 * int'(cfg.dd_limit)) next = 16 * int'(cfg.dd_limit);
+        if (next < -16 * int'(cfg.dd_limit)) next = -16 * int'(cfg.dd_limit);
         if (verbose)
           $display("  cycle %0d: offset %0d from pilot error %0d, mean %0d and offset %0d", cycle, next,
                    pilot_error, model_mean, model_offset);
         model_offset = next;
-        model_offset_primed = 1'b1;
         offset_updates++;
       end
       if (dd_valid) begin
@@ -1306,7 +1301,6 @@ module tb_acq_bench
     model_mean = 0;
     model_mean_primed = 1'b0;
     model_offset = 0;
-    model_offset_primed = 1'b0;
     model_gear = 0;
     model_gear_count = 0;
     model_pulse = 0;
@@ -1344,12 +1338,13 @@ module tb_acq_bench
     settings[20] = int'(main_lag);
     settings[21] = int'(cfg.pilot_s1);
     settings[22] = int'($signed(cfg.ted_offset));
-    begin
-      int added[6];
-      added = '{int'(cfg.pilot_clip), int'(cfg.s1_gain.kp), int'(cfg.s1_gain.ki), int'(cfg.dd_mean),
-                int'(cfg.dd_track), int'($signed(cfg.dd_bias))};
-      for (int i = 23; i < TIMING_CFG; i++) settings[i] = added[i-23];
-    end
+    settings[23] = int'(cfg.pilot_clip);
+    settings[24] = int'(cfg.s1_gain.kp);
+    settings[25] = int'(cfg.s1_gain.ki);
+    settings[26] = int'(cfg.dd_mean);
+    settings[27] = int'(cfg.dd_track);
+    settings[28] = int'($signed(cfg.dd_bias));
+    settings[29] = int'(cfg.dd_limit);
   endfunction
 
   function automatic void cmodel_mismatch(string msg);
@@ -1420,7 +1415,7 @@ module tb_acq_bench
     // The model gives the offset after the cycle, which the unit shows a cycle later
     if (int'(dd_offset) != cmodel_offset_due)
       cmodel_mismatch($sformatf("dd_offset_o %0d, model %0d", dd_offset, cmodel_offset_due));
-    for (int i = 8; i < TIMING_OUT; i++) cmodel_offset_due = outputs[i];
+    cmodel_offset_due = outputs[8];
     if (ted_valid) cmodel_ted_checks++;
     if (dd_valid) cmodel_dd_checks++;
     if (ted_valid && dd_valid && tim_locked && !loop_hold) cmodel_both++;
@@ -2752,6 +2747,7 @@ module tb_acq_bench
     if ($value$plusargs("s1_ki=%d", value)) cfg.s1_gain.ki = 5'(value);
     if ($value$plusargs("dd_mean=%d", value)) cfg.dd_mean = TIM_FILTER_W'(value);
     if ($value$plusargs("dd_track=%d", value)) cfg.dd_track = TIM_FILTER_W'(value);
+    if ($value$plusargs("dd_limit=%d", value)) cfg.dd_limit = TIM_CLIP_W'(value);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -933,6 +933,7 @@ module tb_mgmt;
       bad += !(timing_cfg.dd_mean == TIM_FILTER_W'(field_of(v, "TIM_DD_FILTER", "MEAN")));
       bad += !(timing_cfg.dd_track == TIM_FILTER_W'(field_of(v, "TIM_DD_FILTER", "TRACK")));
       bad += !(timing_cfg.dd_bias == TIM_TED_W'(field_of(v, "TIM_DD_BIAS", "VALUE")));
+      bad += !(timing_cfg.dd_limit == TIM_CLIP_W'(field_of(v, "TIM_DD_LIMIT", "VALUE")));
       if (bad != 0 && why != "")
         check(1'b0, $sformatf(
               "%s: %0d rx settings differ (freq 0x%06h, expected 0x%06h)",
