@@ -11,6 +11,8 @@
 #define MAX_POINTS 64
 #define MAX_PROFILES 3
 
+enum { RUN_PLAIN, RUN_S1_ONLY, RUN_BAD_NOISE, RUN_BAD_INVERT, RUN_BAD_SKEW, RUN_STEP };
+
 typedef struct {
   int full;
   int cw_per_sb;
@@ -29,6 +31,13 @@ typedef struct {
   int acq;
   int acq_blocks;
   int loop_reset;
+  int run;
+  double step_ppm;
+  int fixed_only;
+  int phases;
+  const char *tim_set;
+  double ppms[4];
+  int ppm_count;
   int cw_given;
 } options_t;
 
@@ -48,7 +57,8 @@ static void usage(void) {
          "               [--codewords N] [--failures N] [--cw-per-sb N] [--seed N] [--verbose]\n"
          "               [--adapt] [--train-blocks N] [--track-blocks N]\n"
          "       qph_cli --acq [--profile 15m|50m]... [--cw-per-sb N] [--blocks N] [--seed N]\n"
-         "               [--loop-reset]\n");
+         "               [--loop-reset] [--s1-only | --bad-pilot noise|invert|skew | --step PPM]\n"
+         "               [--ppm X]... [--phases N] [--fixed-only] [--tim NAME=VALUE,...] [--verbose]\n");
 }
 
 static int parse(int argc, char **argv, options_t *opt) {
@@ -68,6 +78,34 @@ static int parse(int argc, char **argv, options_t *opt) {
       opt->acq = 1;
     } else if (!strcmp(arg, "--loop-reset")) {
       opt->loop_reset = 1;
+    } else if (!strcmp(arg, "--s1-only")) {
+      opt->run = RUN_S1_ONLY;
+    } else if (!strcmp(arg, "--bad-pilot") && value) {
+      if (!strcmp(value, "noise"))
+        opt->run = RUN_BAD_NOISE;
+      else if (!strcmp(value, "invert"))
+        opt->run = RUN_BAD_INVERT;
+      else if (!strcmp(value, "skew"))
+        opt->run = RUN_BAD_SKEW;
+      else
+        return -1;
+      i++;
+    } else if (!strcmp(arg, "--step") && value) {
+      opt->run = RUN_STEP;
+      opt->step_ppm = atof(value);
+      i++;
+    } else if (!strcmp(arg, "--fixed-only")) {
+      opt->fixed_only = 1;
+    } else if (!strcmp(arg, "--tim") && value) {
+      opt->tim_set = value;
+      i++;
+    } else if (!strcmp(arg, "--phases") && value) {
+      opt->phases = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--ppm") && value) {
+      if (opt->ppm_count == 4) return -1;
+      opt->ppms[opt->ppm_count++] = atof(value);
+      i++;
     } else if (!strcmp(arg, "--blocks") && value) {
       opt->acq_blocks = atoi(value);
       i++;
@@ -404,7 +442,21 @@ static double crossing(const options_t *opt, const result_t *res) {
 
 /* Acquisition and timing loop closed on the channel */
 #define ACQ_RING 4096
-#define ACQ_MEASURE_STRIDE 97
+#define ACQ_MAX_BLOCKS 64
+#define ACQ_BAD_PILOT 6
+
+typedef struct {
+  int64_t count;
+  double sum;
+  double sq;
+  double worst;
+  double freq_sum;
+  int block_timing;
+  int lock;
+  int gear;
+  int misses;
+  int errors;
+} block_stats_t;
 
 typedef struct {
   int detect_block;
@@ -412,6 +464,7 @@ typedef struct {
   int timing_lock_block;
   int timing_unlocks;
   int misses;
+  int losses;
   int start_gain;
   int final_gain;
   double final_gain_float;
@@ -421,28 +474,53 @@ typedef struct {
   double error_mean;
   double error_rms;
   int64_t measured;
+  double reference;
+  double static_offset;
+  int64_t block_timing_cycle;
+  int64_t timing_lock_cycle;
+  double error_max;
+  int event_block;
+  int last_block;
+  block_stats_t blocks[ACQ_MAX_BLOCKS];
 } acq_result_t;
 
-/* Phase where h(m - 1) equals h(m + 1) around the main cursor */
-/* Phase where (p(m - 1) - p(m + 1)) / p(m) of the pulse reads a level, pilot sidelobes neglected */
-static double ted_point(int profile, int main_lag, double level) {
-  double low = main_lag - (level < 0.0 ? 1.0 : 0.5), high = main_lag + 0.9;
-  int n;
-  for (n = 0; n < 40; n++) {
-    double mid = 0.5 * (low + high);
-    if (qph_channel_pulse(profile, mid - 1.0) - qph_channel_pulse(profile, mid + 1.0) -
-            level * qph_channel_pulse(profile, mid) <
-        0.0)
-      low = mid;
-    else
-      high = mid;
+/* Loop registers from a list of name=value */
+static void set_timing(qph_timing_config_t *cfg, const char *list) {
+  static const char *names[] = {"kp0", "ki0", "kp1", "ki1", "kp2", "ki2", "len0", "len1", "dd_kp", "dd_ki",
+                                "lock_thresh", "unlock_thresh", "lock_count", "unlock_count", "ted_offset",
+                                "pilot_s1", "pilot_clip", "s1_kp", "s1_ki", "dd_mean", "dd_track", "dd_bias",
+                                "pilot_in_data", "phase_load_enable", "phase_offset", "dd_limit"};
+  int *fields[] = {&cfg->gear_kp[0], &cfg->gear_ki[0], &cfg->gear_kp[1], &cfg->gear_ki[1], &cfg->gear_kp[2],
+                   &cfg->gear_ki[2], &cfg->gear_length[0], &cfg->gear_length[1], &cfg->dd_kp, &cfg->dd_ki,
+                   &cfg->lock_thresh, &cfg->unlock_thresh, &cfg->lock_count, &cfg->unlock_count, &cfg->ted_offset,
+                   &cfg->pilot_s1, &cfg->pilot_clip, &cfg->s1_kp, &cfg->s1_ki, &cfg->dd_mean, &cfg->dd_track,
+                   &cfg->dd_bias, &cfg->pilot_in_data, &cfg->phase_load_enable, &cfg->phase_offset, &cfg->dd_limit};
+  char name[32];
+  int value, used;
+  size_t k;
+
+  while (sscanf(list, " %31[a-z_0-9]=%d%n", name, &value, &used) == 2) {
+    for (k = 0; k < sizeof(names) / sizeof(names[0]); k++)
+      if (!strcmp(name, names[k])) break;
+    if (k == sizeof(names) / sizeof(names[0])) {
+      fprintf(stderr, "unknown loop register %s\n", name);
+      exit(2);
+    }
+    *fields[k] = value;
+    list += used;
+    if (*list == ',') list++;
   }
-  return 0.5 * (low + high);
 }
 
 static int tag_offset(int cw_per_sb, const qph_pos_t *tag) {
   int sb_len = QPH_SMALL_LEN + qph_data_sb_len(cw_per_sb);
   return tag->sb_index * sb_len + tag->sym + (tag->kind == QPH_SB_DATA ? QPH_SMALL_LEN : 0);
+}
+
+/* Level of symbol i of the bad pilot, 0 outside the sequence */
+static double skew_level(const uint8_t *s2, int i, int amp) {
+  if (i < 0 || i >= QPH_PILOT_LEN) return 0.0;
+  return qph_pam2_level(s2[QPH_PILOT_LEN * ACQ_BAD_PILOT + i], amp);
 }
 
 static void acq_run(const options_t *opt, int profile, double ppm, double phase, int start_gain, int first_pos,
@@ -466,16 +544,21 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   static int tx_pos[ACQ_RING];
   static int64_t tx_block[ACQ_RING];
   static double instant_at[ACQ_RING];
-  int64_t pushed = 0, cycle, cycles;
+  uint64_t rng[4];
+  uint8_t s2[QPH_S2_BITS];
+  int64_t pushed = 0, cycle, cycles, tx_now = 0;
   int freq_word = 0, gain_word = start_gain;
   int prev_valid = 0, prev_locked = 0, prev_lock = 0, k;
   double error_sum = 0.0, error_sq = 0.0, freq_sum = 0.0;
 
   memset(res, 0, sizeof(*res));
-  res->detect_block = res->lock_block = res->timing_lock_block = -1;
+  res->detect_block = res->lock_block = res->timing_lock_block = res->event_block = -1;
   res->start_gain = start_gain;
+  res->block_timing_cycle = res->timing_lock_cycle = -1;
   for (k = 1; k < len; k++)
     if (h[k] > h[main_lag]) main_lag = k;
+  qph_rng_seed(rng, seed ^ 0x5bd1e995u);
+  qph_s2_bits(s2);
 
   /* Transmitter, channel and the two receive units */
   qph_coef_design(h, len, 25.0, &coef);
@@ -492,12 +575,7 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   chan = qph_channel_create(&ch_cfg);
   acq = qph_acq_create(opt->cw_per_sb, fixed);
   qph_timing_default_config(&tim_cfg);
-  for (k = 0; k < 3; k++) {
-    tim_cfg.gear_kp[k] = opt->cw_per_sb == 1 ? 5 : 8;
-    tim_cfg.gear_ki[k] = opt->cw_per_sb == 1 ? 10 : 13;
-  }
-  tim_cfg.lock_thresh = 4096 / 10;
-  tim_cfg.unlock_thresh = 3 * 4096 / 10;
+  qph_timing_size_config(&tim_cfg, opt->cw_per_sb);
   tim_cfg.main_lag = main_lag;
 
   /* Use S1 errors and settle at the detector zero unless the reset values are asked for */
@@ -505,7 +583,10 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
     tim_cfg.pilot_s1 = 1;
     tim_cfg.ted_offset = 0;
   }
-  target = ted_point(profile, main_lag, tim_cfg.ted_offset / 4096.0) - main_lag;
+  if (opt->tim_set) set_timing(&tim_cfg, opt->tim_set);
+  target = qph_timing_reference(profile, tim_cfg.ted_offset) - main_lag;
+  res->reference = target;
+  res->static_offset = target + main_lag - qph_timing_pulse_max(profile);
   tim = qph_timing_create(&tim_cfg, fixed);
 
   /* Start the stream at a random place in a block */
@@ -529,6 +610,23 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
     while ((double)pushed <= instant + 1.0) {
       qph_tx_sym_t info;
       double dac = qph_tx_pull(tx, &info);
+      int active = info.pos.sym - QPH_GUARD_LEN;
+      int pilot = info.pos.kind == QPH_SB_S2 && info.pos.small_index == ACQ_BAD_PILOT && active >= 0 &&
+                  active < QPH_PILOT_LEN;
+
+      /* Partner sends S1 only, or one bad S2 pilot in the chosen block */
+      if (opt->run == RUN_S1_ONLY && info.pos.kind != QPH_SB_S1) dac = 0.0;
+      if (info.block == res->event_block && pilot && opt->run == RUN_BAD_INVERT) dac = -dac;
+      if (info.block == res->event_block && pilot && opt->run == RUN_BAD_NOISE)
+        dac = qph_gauss(rng) * tx_cfg.pilot_amp;
+
+      /* A skewed pilot passes the detector's tests and reads near +1.9 main cursors */
+      if (info.block == res->event_block && pilot && opt->run == RUN_BAD_SKEW)
+        dac = qph_pam2_level(s2[QPH_PILOT_LEN * ACQ_BAD_PILOT + active], tx_cfg.pilot_amp) +
+              1.1 * (skew_level(s2, active + 1, tx_cfg.pilot_amp) - skew_level(s2, active - 1, tx_cfg.pilot_amp));
+      if (info.block == res->event_block && info.index == 0 && opt->run == RUN_STEP)
+        qph_channel_set_ppm(chan, ppm + opt->step_ppm);
+      tx_now = info.block;
       tx_pos[pushed % ACQ_RING] = info.index;
       tx_block[pushed % ACQ_RING] = info.block;
       qph_channel_push(chan, dac);
@@ -556,28 +654,58 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
     if (n >= 0) {
       int64_t nearest = (int64_t)floor(instant_at[n % ACQ_RING] - target + 0.5);
       int64_t block = nearest >= 0 && nearest < pushed ? tx_block[nearest % ACQ_RING] : -1;
+      block_stats_t *stats = block >= 0 && block < ACQ_MAX_BLOCKS ? &res->blocks[block] : NULL;
       if (out.smp_valid && !prev_valid && res->detect_block < 0) res->detect_block = (int)block;
-      if (out.locked && !prev_locked && res->lock_block < 0) res->lock_block = (int)block;
-      if (tim_out.lock && !prev_lock && res->timing_lock_block < 0) res->timing_lock_block = (int)block;
+      if (out.locked && !prev_locked && res->lock_block < 0) {
+        res->lock_block = (int)block;
+        res->block_timing_cycle = cycle;
+      }
+      if (tim_out.lock && !prev_lock && res->timing_lock_block < 0) {
+        res->timing_lock_block = (int)block;
+        res->timing_lock_cycle = cycle;
+      }
+
+      /* Place the bad pilot or the clock step two blocks after the first lock */
+      if (res->event_block < 0 && opt->run != RUN_PLAIN && opt->run != RUN_S1_ONLY &&
+          res->timing_lock_cycle >= 0)
+        res->event_block = (int)tx_now + 2;
       if (!tim_out.lock && prev_lock) res->timing_unlocks++;
       if (out.s1_miss) res->misses++;
+      if (out.s1_lost) res->losses++;
       if (out.coarse_valid) {
         res->coarse_freq = out.coarse_freq;
         res->coarse_freq_float = out.coarse_freq_float;
       }
+      if (stats) {
+        stats->block_timing = out.locked;
+        stats->lock = tim_out.lock;
+        stats->gear = tim_out.gear;
+        stats->misses += out.s1_miss;
+        stats->errors += tim_out.ted_valid;
+        if (block > res->last_block) res->last_block = (int)block;
+      }
 
-      /* Sampling instant against the detector zero, second half of the run */
-      if (cycle >= cycles / 2 && out.smp_valid && out.locked && tim_out.lock && n % ACQ_MEASURE_STRIDE == 0 &&
-          block >= 0) {
+      /* Sampling instant against the timing reference */
+      if (out.smp_valid && out.locked && block >= 0) {
         int offset = tag_offset(opt->cw_per_sb, &out.smp_tag) - tx_pos[nearest % ACQ_RING];
         double error;
         if (offset > block_len / 2) offset -= block_len;
         if (offset < -block_len / 2) offset += block_len;
         error = instant_at[n % ACQ_RING] - (double)(nearest + offset) - target;
-        error_sum += error;
-        error_sq += error * error;
-        freq_sum += fixed ? tim_out.freq_word : tim_out.freq_float;
-        res->measured++;
+        if (stats) {
+          stats->count++;
+          stats->sum += error;
+          stats->sq += error * error;
+          stats->freq_sum += fixed ? tim_out.freq_word : tim_out.freq_float;
+          if (fabs(error) > stats->worst) stats->worst = fabs(error);
+        }
+        if (res->timing_lock_cycle >= 0 && fabs(error) > res->error_max) res->error_max = fabs(error);
+        if (cycle >= cycles / 2 && tim_out.lock) {
+          error_sum += error;
+          error_sq += error * error;
+          freq_sum += fixed ? tim_out.freq_word : tim_out.freq_float;
+          res->measured++;
+        }
       }
       prev_valid = out.smp_valid;
       prev_locked = out.locked;
@@ -597,83 +725,170 @@ static void acq_run(const options_t *opt, int profile, double ppm, double phase,
   qph_tx_free(tx);
 }
 
+/* One row a block: block timing, lock, gear, frequency and sampling error */
+static void print_blocks(const acq_result_t *r, double ppm) {
+  int b;
+  printf("    %5s %3s %4s %4s %4s %10s %9s %9s %9s\n", "block", "blk", "lock", "gear", "errs", "freq ppm", "mean",
+         "rms", "max");
+  for (b = 0; b <= r->last_block && b < ACQ_MAX_BLOCKS; b++) {
+    const block_stats_t *s = &r->blocks[b];
+    if (!s->count) {
+      printf("    %5d %3d %4d %4d %4d %10s %9s %9s %9s%s\n", b, s->block_timing, s->lock, s->gear, s->errors, "-", "-",
+             "-", "-", b == r->event_block ? "  <" : "");
+      continue;
+    }
+    printf("    %5d %3d %4d %4d %4d %10.3f %+9.4f %9.4f %9.4f%s\n", b, s->block_timing, s->lock, s->gear, s->errors,
+           (s->freq_sum / s->count - ppm * 1e-6 * 4294967296.0) / 4294.967296, s->sum / s->count,
+           sqrt(s->sq / s->count), s->worst, b == r->event_block ? "  <" : "");
+  }
+}
+
+/* Largest move of the block mean from the block before the event to the blocks after it */
+static double event_move(const acq_result_t *r) {
+  int b, before = r->event_block - 1;
+  double worst = 0.0, base;
+  if (before < 0 || before >= ACQ_MAX_BLOCKS || !r->blocks[before].count) return NAN;
+  base = r->blocks[before].sum / r->blocks[before].count;
+  for (b = r->event_block; b <= r->last_block && b < ACQ_MAX_BLOCKS; b++) {
+    if (!r->blocks[b].count) continue;
+    if (fabs(r->blocks[b].sum / r->blocks[b].count - base) > worst)
+      worst = fabs(r->blocks[b].sum / r->blocks[b].count - base);
+  }
+  return worst;
+}
+
+/* Targets of one run in one mode, with the failures printed */
+static int judge(const options_t *opt, const acq_result_t *r, const char *mode, double freq_ppm) {
+  int block_len = qph_block_len(opt->cw_per_sb);
+  int failures = 0;
+  double lock_after = r->timing_lock_cycle < 0 || r->block_timing_cycle < 0
+                          ? 99.0
+                          : (double)(r->timing_lock_cycle - r->block_timing_cycle) / block_len;
+
+  if (r->lock_block < 0 || r->losses) {
+    printf("  FAIL: %s mode: block timing %s, %d losses\n", mode, r->lock_block < 0 ? "never found" : "lost",
+           r->losses);
+    failures++;
+  }
+
+  /* Partner in S1-only: block timing kept for 20 blocks, no lock expected */
+  if (opt->run == RUN_S1_ONLY) {
+    if (r->lock_block < 0 || r->last_block - r->lock_block < 20) {
+      printf("  FAIL: %s mode: block timing held for %d blocks, 20 asked\n", mode,
+             r->lock_block < 0 ? 0 : r->last_block - r->lock_block);
+      failures++;
+    }
+    return failures;
+  }
+  if (lock_after > 2.0) {
+    printf("  FAIL: %s mode: timing lock %.2f blocks after block timing\n", mode, lock_after);
+    failures++;
+  }
+  if (r->timing_unlocks) {
+    printf("  FAIL: %s mode: timing lock fell %d times\n", mode, r->timing_unlocks);
+    failures++;
+  }
+  if (!(r->error_max <= 0.05)) {
+    printf("  FAIL: %s mode: sample %.4f symbol from the reference after timing lock\n", mode, r->error_max);
+    failures++;
+  }
+  if (r->measured < 100 || !(r->error_rms <= 0.02)) {
+    printf("  FAIL: %s mode: rms timing error %.4f symbol in the second half\n", mode, r->error_rms);
+    failures++;
+  }
+  if (opt->run != RUN_STEP && !(fabs(freq_ppm) < 1.0)) {
+    printf("  FAIL: %s mode: frequency word %.3f ppm off\n", mode, freq_ppm);
+    failures++;
+  }
+  if (opt->run != RUN_PLAIN && r->event_block < 0) {
+    printf("  FAIL: %s mode: no lock before the event\n", mode);
+    failures++;
+  }
+  return failures;
+}
+
 /* Both modes from the same start, each judged alone and against the other */
 static int acq_main(const options_t *opt) {
-  static const double ppms[2] = {100.0, -100.0};
+  static const double default_ppms[2] = {100.0, -100.0};
+  static const char *runs[] = {"plain", "partner sends S1 only", "S2 pilot 6 replaced by noise",
+                               "S2 pilot 6 inverted", "S2 pilot 6 skewed", "clock step"};
+  const double *ppms = opt->ppm_count ? opt->ppms : default_ppms;
+  int ppm_count = opt->ppm_count ? opt->ppm_count : 2;
+  int phases = opt->phases ? opt->phases : 1;
   uint64_t rng[4];
   int failures = 0;
-  int p, i, mode;
-  int lock_by = opt->cw_per_sb == 1 ? 6 : 8;
+  int p, i, ph, mode;
   double coarse_step = (double)qph_acq_freq_scale(opt->cw_per_sb) / 256.0;
 
   qph_rng_seed(rng, opt->seed);
   printf("acquisition and timing loop closed on the channel, %d codewords a data sub-block, %d blocks, 25 dB\n",
          opt->cw_per_sb, opt->acq_blocks);
-  printf("%s\n", opt->loop_reset ? "S2 errors only, settling where the detector reads TED_OFFSET (reset values)"
-                                  : "S1 and S2 errors, settling at the detector zero");
-  printf("%-8s %6s %6s %5s | %-5s %6s %5s %6s %6s %9s %9s %8s %8s\n", "channel", "ppm", "phase", "gain", "mode",
-         "detect", "lock", "t-lock", "gain", "coarse", "freq ppm", "mean", "rms");
+  printf("%s, %s", opt->loop_reset ? "loop registers at reset, settling where the detector reads TED_OFFSET"
+                                   : "S1 and S2 errors, settling at the detector zero",
+         runs[opt->run]);
+  if (opt->run == RUN_STEP) printf(" of %+.1f ppm", opt->step_ppm);
+  if (opt->tim_set) printf(", loop registers %s", opt->tim_set);
+  printf("\n%-8s %6s %6s %5s | %-5s %6s %5s %6s %6s %9s %9s %8s %8s %8s\n", "channel", "ppm", "phase", "gain",
+         "mode", "detect", "lock", "t-lock", "gain", "coarse", "freq ppm", "mean", "rms", "max");
   for (p = 0; p < opt->profile_count; p++) {
     int profile = opt->profiles[p];
-    for (i = 0; i < 2; i++) {
-      acq_result_t res[2];
-      double phase = (double)(qph_rng_next(rng) >> 11) * ldexp(1.0, -53);
-      int gain = 96 + (int)(qph_rng_next(rng) % 65);
-      int first_pos = 200 + (int)(qph_rng_next(rng) % (uint64_t)(qph_block_len(opt->cw_per_sb) - 600));
-      uint64_t seed = qph_rng_next(rng);
-      double offset_word = ppms[i] * 1e-6 * 4294967296.0;
+    for (i = 0; i < ppm_count; i++) {
+      for (ph = 0; ph < phases; ph++) {
+        acq_result_t res[2];
+        double drawn = (double)(qph_rng_next(rng) >> 11) * ldexp(1.0, -53);
+        double phase = opt->phases ? (double)ph / phases : drawn;
+        int gain = 96 + (int)(qph_rng_next(rng) % 65);
+        int first_pos = 200 + (int)(qph_rng_next(rng) % (uint64_t)(qph_block_len(opt->cw_per_sb) - 600));
+        uint64_t seed = qph_rng_next(rng);
+        double offset_word = (ppms[i] + (opt->run == RUN_STEP ? opt->step_ppm : 0.0)) * 1e-6 * 4294967296.0;
 
-      for (mode = 1; mode >= 0; mode--) {
-        acq_result_t *r = &res[mode];
-        double freq_ppm;
-        acq_run(opt, profile, ppms[i], phase, gain, first_pos, seed, mode, r);
-        freq_ppm = (r->freq_mean - offset_word) / 4294.967296;
-        printf("%-8s %6.0f %6.3f %5d | %-5s %6d %5d %6d %6.1f %9.1f %9.3f %8.4f %8.4f\n", qph_channel_name(profile),
-               ppms[i], phase, gain, mode ? "fixed" : "float", r->detect_block, r->lock_block, r->timing_lock_block,
-               r->final_gain_float, mode ? (double)r->coarse_freq : r->coarse_freq_float, freq_ppm, r->error_mean,
-               r->error_rms);
-        fflush(stdout);
+        for (mode = 1; mode >= 0; mode--) {
+          acq_result_t *r = &res[mode];
+          const char *name = mode ? "fixed" : "float";
+          double freq_ppm;
+          if (!mode && opt->fixed_only) break;
+          acq_run(opt, profile, ppms[i], phase, gain, first_pos, seed, mode, r);
+          freq_ppm = (r->freq_mean - offset_word) / 4294.967296;
+          if (opt->run == RUN_S1_ONLY && r->last_block >= 0 && r->blocks[r->last_block].count)
+            freq_ppm = (r->blocks[r->last_block].freq_sum / r->blocks[r->last_block].count - offset_word) /
+                       4294.967296;
+          printf("%-8s %6.0f %6.3f %5d | %-5s %6d %5d %6d %6.1f %9.1f %9.3f %8.4f %8.4f %8.4f\n",
+                 qph_channel_name(profile), ppms[i], phase, gain, name, r->detect_block, r->lock_block,
+                 r->timing_lock_block, r->final_gain_float, mode ? (double)r->coarse_freq : r->coarse_freq_float,
+                 freq_ppm, r->error_mean, r->error_rms, r->error_max);
+          printf("  reference %+.4f symbol from the main cursor lag, static offset %+.4f from the pulse maximum\n",
+                 r->reference, r->static_offset);
+          if (opt->run != RUN_PLAIN && opt->run != RUN_S1_ONLY)
+            printf("  event in block %d, block mean moved by up to %.4f symbol after it\n", r->event_block,
+                   event_move(r));
+          if (opt->verbose || mode) print_blocks(r, ppms[i] + (opt->run == RUN_STEP ? opt->step_ppm : 0.0));
+          fflush(stdout);
+          failures += judge(opt, r, name, freq_ppm);
+        }
+        if (opt->fixed_only || opt->run == RUN_S1_ONLY) continue;
 
-        /* Each mode alone: lock in time, stay locked, meet the timing error target */
-        if (r->lock_block < 0 || r->timing_lock_block < 0 || r->timing_lock_block > lock_by) {
-          printf("  FAIL: %s mode has no timing lock by block %d\n", mode ? "fixed" : "float", lock_by);
+        /* Fixed against float */
+        if (res[0].lock_block != res[1].lock_block || abs(res[0].timing_lock_block - res[1].timing_lock_block) > 1) {
+          printf("  FAIL: the modes lock in different blocks\n");
           failures++;
         }
-        if (r->timing_unlocks || r->misses) {
-          printf("  FAIL: %s mode lost lock or missed S1\n", mode ? "fixed" : "float");
+        if (fabs(res[0].final_gain_float - res[1].final_gain) > 2.0) {
+          printf("  FAIL: gain words more than 2 steps apart\n");
           failures++;
         }
-        if (r->measured < 100 || !(r->error_rms <= 0.02)) {
-          printf("  FAIL: %s mode rms timing error above 0.02 symbol\n", mode ? "fixed" : "float");
+        /* Truncating both phases to 1/32 sample moves D by less than 2 */
+        if (fabs(res[0].coarse_freq_float - res[1].coarse_freq) > 2.0 * coarse_step + 1.0) {
+          printf("  FAIL: coarse estimates more than two phase steps apart\n");
           failures++;
         }
-        if (!(fabs(freq_ppm) < 1.0)) {
-          printf("  FAIL: %s mode frequency word more than 1 ppm off\n", mode ? "fixed" : "float");
+        if (fabs(res[0].freq_mean - res[1].freq_mean) > 0.05 * 4294.967296) {
+          printf("  FAIL: mean frequency words more than 0.05 ppm apart\n");
           failures++;
         }
-      }
-
-      /* Fixed against float */
-      if (res[0].lock_block != res[1].lock_block || abs(res[0].timing_lock_block - res[1].timing_lock_block) > 1) {
-        printf("  FAIL: the modes lock in different blocks\n");
-        failures++;
-      }
-      if (fabs(res[0].final_gain_float - res[1].final_gain) > 2.0) {
-        printf("  FAIL: gain words more than 2 steps apart\n");
-        failures++;
-      }
-      /* Truncating both phases to 1/32 sample moves D by less than 2 */
-      if (fabs(res[0].coarse_freq_float - res[1].coarse_freq) > 2.0 * coarse_step + 1.0) {
-        printf("  FAIL: coarse estimates more than two phase steps apart\n");
-        failures++;
-      }
-      if (fabs(res[0].freq_mean - res[1].freq_mean) > 0.05 * 4294.967296) {
-        printf("  FAIL: mean frequency words more than 0.05 ppm apart\n");
-        failures++;
-      }
-      if (fabs(res[0].error_rms - res[1].error_rms) > 0.005 || fabs(res[0].error_mean - res[1].error_mean) > 0.01) {
-        printf("  FAIL: timing errors of the modes differ by more than 0.005 symbol rms or 0.01 mean\n");
-        failures++;
+        if (fabs(res[0].error_rms - res[1].error_rms) > 0.005 || fabs(res[0].error_mean - res[1].error_mean) > 0.01) {
+          printf("  FAIL: timing errors of the modes differ by more than 0.005 symbol rms or 0.01 mean\n");
+          failures++;
+        }
       }
     }
   }

@@ -652,6 +652,13 @@ static void timing_config_from_ints(const int *in, qph_timing_config_t *cfg) {
   cfg->main_lag = in[20];
   cfg->pilot_s1 = in[21];
   cfg->ted_offset = in[22];
+  cfg->pilot_clip = in[23];
+  cfg->s1_kp = in[24];
+  cfg->s1_ki = in[25];
+  cfg->dd_mean = in[26];
+  cfg->dd_track = in[27];
+  cfg->dd_bias = in[28];
+  cfg->dd_limit = in[29];
 }
 
 static void tag_from_ints(const int *in, qph_pos_t *tag) {
@@ -721,6 +728,7 @@ int qph_dpi_timing_cycle(int handle, const int *in_ints, int *out_ints, double *
   out_ints[5] = out.ted;
   out_ints[6] = out.dd_valid;
   out_ints[7] = out.dd;
+  out_ints[8] = out.dd_offset;
   *freq_float = out.freq_float;
   return 1;
 }

@@ -467,6 +467,13 @@ typedef struct {
   int phase_load_length;
   int phase_offset;
   int main_lag;
+  int pilot_clip;
+  int s1_kp;
+  int s1_ki;
+  int dd_mean;
+  int dd_track;
+  int dd_bias;
+  int dd_limit;
 } qph_timing_config_t;
 
 typedef struct {
@@ -498,11 +505,14 @@ typedef struct {
   int dd_valid;
   int dd;
   double dd_float;
+  int dd_offset;
+  double dd_offset_float;
 } qph_timing_out_t;
 
 typedef struct qph_timing qph_timing_t;
 
 void qph_timing_default_config(qph_timing_config_t *cfg);
+void qph_timing_size_config(qph_timing_config_t *cfg, int cw_per_sb);
 qph_timing_t *qph_timing_create(const qph_timing_config_t *cfg, int fixed);
 void qph_timing_free(qph_timing_t *t);
 void qph_timing_set_config(qph_timing_t *t, const qph_timing_config_t *cfg);

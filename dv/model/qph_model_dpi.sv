@@ -7,9 +7,9 @@ package qph_model_dpi;
   localparam int RX_SYM_REC = 6;
   localparam int RX_POINT_REC = 7;
   localparam int RX_STATS = 9;
-  localparam int TIMING_CFG = 23;
+  localparam int TIMING_CFG = 30;
   localparam int TIMING_IN = 19;
-  localparam int TIMING_OUT = 8;
+  localparam int TIMING_OUT = 9;
   localparam int ACQ_IN = 9;
   localparam int ACQ_OUT = 18;
   localparam int ACQ_FLOAT = 3;
@@ -128,10 +128,10 @@ package qph_model_dpi;
 
   // Timing loop: cfg {gear kp[3], gear ki[3], gear length[2], dd kp, dd ki, dd length, dd shift,
   // pilot in data, lock thresh, unlock thresh, lock count, unlock count, phase load enable, length,
-  // offset, main lag, pilot s1, ted offset}; in {smp valid, smp, tag[4], ffe valid, ffe, tag[4],
+  // offset, main lag, pilot s1, ted offset, pilot clip, s1 kp, s1 ki, dd mean, dd track, dd bias, dd limit}; in {smp valid, smp, tag[4], ffe valid, ffe, tag[4],
   // dd enable, locked, coarse valid, coarse freq, coarse phase, loop hold, freq hold}, a tag being
   // {kind, sb index, small index, sym}; out {freq word, lock, lock lost, gear, ted valid, ted, dd
-  // valid, dd}
+  // valid, dd, dd offset after the cycle}
   import "DPI-C" function int qph_dpi_timing_create(input int fixed, input int cfg[TIMING_CFG]);
   import "DPI-C" function void qph_dpi_timing_free(input int handle);
   import "DPI-C" function void qph_dpi_timing_config(input int handle, input int cfg[TIMING_CFG]);

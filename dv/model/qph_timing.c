@@ -46,6 +46,12 @@ struct qph_timing {
   int dd_out;
   double dd_out_float;
 
+  /* Decision-directed mean and offset, 1/16 of the error unit */
+  int64_t dd_mean, dd_offset;
+  double dd_mean_float, dd_offset_float;
+  int dd_mean_primed;
+  int s2_seen;
+
   /* Loop */
   int closed;
   int64_t coarse;
@@ -77,26 +83,49 @@ static int tag_follows(const qph_pos_t *tag, const qph_pos_t *prev) {
 
 /* Reset values of the timing loop registers */
 void qph_timing_default_config(qph_timing_config_t *cfg) {
-  int g;
   memset(cfg, 0, sizeof(*cfg));
-  for (g = 0; g < 3; g++) {
-    cfg->gear_kp[g] = 8;
-    cfg->gear_ki[g] = 13;
-  }
+  cfg->gear_kp[0] = 7;
+  cfg->gear_ki[0] = 10;
+  cfg->gear_kp[1] = 8;
+  cfg->gear_ki[1] = 11;
+  cfg->gear_kp[2] = 9;
+  cfg->gear_ki[2] = 13;
+  cfg->gear_length[0] = 8;
+  cfg->gear_length[1] = 13;
   cfg->dd_kp = 6;
   cfg->dd_ki = 13;
   cfg->dd_length = 8;
   cfg->dd_shift = 10;
-  cfg->pilot_in_data = 1;
+  cfg->pilot_in_data = 0;
   cfg->pilot_s1 = 0;
   cfg->ted_offset = -1638;
   cfg->lock_thresh = 409;
   cfg->unlock_thresh = 1228;
-  cfg->lock_count = 8;
+  cfg->lock_count = 4;
   cfg->unlock_count = 1;
   cfg->phase_load_length = 12;
   cfg->phase_offset = 9;
   cfg->main_lag = 2;
+  cfg->pilot_clip = 1024;
+  cfg->s1_kp = 11;
+  cfg->s1_ki = 12;
+  cfg->dd_mean = 4;
+  cfg->dd_track = 3;
+  cfg->dd_bias = 0;
+  cfg->dd_limit = 48;
+}
+
+/* Reset values that depend on the block size */
+void qph_timing_size_config(qph_timing_config_t *cfg, int cw_per_sb) {
+  if (cw_per_sb != 1) return;
+  cfg->gear_kp[0] = 4;
+  cfg->gear_ki[0] = 7;
+  cfg->gear_kp[1] = 5;
+  cfg->gear_ki[1] = 8;
+  cfg->gear_kp[2] = 6;
+  cfg->gear_ki[2] = 10;
+  cfg->s1_kp = 8;
+  cfg->s1_ki = 9;
 }
 
 qph_timing_t *qph_timing_create(const qph_timing_config_t *cfg, int fixed) {
@@ -247,13 +276,19 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   int closing = closed && !t->closed;
   int loading = closing && in->coarse_valid && cfg->phase_load_enable;
   int usable = closed && !loading && t->pulse == 0;
-  int ted_valid = 0, dd_valid = 0, ted_s1 = 0, ted_used;
-  int ted_value = 0, dd_value = 0, pilot_error;
+  int ted_valid = 0, dd_valid = 0, ted_s1 = 0, ted_used, hold;
+  int ted_value = 0, dd_value = 0, pilot_error, pilot_clip;
   double ted_float = 0.0, dd_float = 0.0, pilot_error_float;
+  int dd_error, dd_corrected;
+  double dd_error_float, dd_corrected_float;
+  int64_t mean_before = t->dd_mean, offset_before = t->dd_offset;
+  double mean_before_float = t->dd_mean_float, offset_before_float = t->dd_offset_float;
+  int mean_primed_before = t->dd_mean_primed;
   int pilot_take, dd_ready, take;
   int take_value = 0;
   double take_float = 0.0;
   int gear_now, count_now, kp, ki;
+  int gear_held = t->gear;
   int64_t integ_before = t->integ;
   double integ_before_float = t->integ_float;
   int lock_before = t->lock;
@@ -297,13 +332,66 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     out->freq_float = t->freq_float;
   }
 
-  /* Pilot error in use, measured from the offset */
+  /* Pilot error in use, measured from the offset and limited */
   ted_used = ted_valid && (!ted_s1 || cfg->pilot_s1);
-  pilot_error = qph_clip(ted_value - cfg->ted_offset, -TED_MAX, TED_MAX);
+  hold = ted_valid && ted_s1 && !cfg->pilot_s1 && !t->s2_seen;
+  pilot_clip = cfg->pilot_clip ? cfg->pilot_clip : TED_MAX;
+
+  /* Leave a hold error the full range, because it is the only error the loop gets in a block */
+  if (hold) pilot_clip = TED_MAX;
+  pilot_error = qph_clip(ted_value - cfg->ted_offset, -pilot_clip, pilot_clip);
   pilot_error_float = ted_float - cfg->ted_offset;
+  if (!hold) pilot_error_float = qph_clip_float(pilot_error_float, -pilot_clip, pilot_clip);
+
+  /* Note whether S2 errors come between the S1 errors */
+  if (closing || (ted_valid && ted_s1))
+    t->s2_seen = 0;
+  else if (ted_valid)
+    t->s2_seen = 1;
+
+  /* Bias the decision-directed error, then add the offset in Data */
+  dd_error = qph_clip(dd_value + cfg->dd_bias, -TED_MAX, TED_MAX);
+  dd_error_float = dd_float + cfg->dd_bias;
+  if (in->dd_enable) {
+    dd_corrected = qph_clip(dd_error + (int)qph_asr(offset_before, 4), -TED_MAX, TED_MAX);
+    dd_corrected_float = dd_error_float + offset_before_float / 16.0;
+  } else {
+    dd_corrected = dd_error;
+    dd_corrected_float = dd_error_float;
+  }
+
+  /* Mean of the decision-directed errors and the offset of the pilots from it */
+  if (!in->dd_enable) {
+    t->dd_mean = t->dd_offset = 0;
+    t->dd_mean_float = t->dd_offset_float = 0.0;
+    t->dd_mean_primed = 0;
+  } else {
+    if (dd_valid) {
+      int64_t target = 16 * (int64_t)dd_error;
+      double target_float = 16.0 * dd_error_float;
+      if (t->dd_mean_primed) {
+        t->dd_mean = mean_before + qph_floor_div(target - mean_before, (int64_t)1 << cfg->dd_mean);
+        t->dd_mean_float = mean_before_float + ldexp(target_float - mean_before_float, -cfg->dd_mean);
+      } else {
+        t->dd_mean = target;
+        t->dd_mean_float = target_float;
+      }
+      t->dd_mean_primed = 1;
+    }
+    if (ted_used && mean_primed_before) {
+      int64_t limit = 16 * (int64_t)cfg->dd_limit;
+      int64_t target = 16 * (int64_t)pilot_error - mean_before;
+      double target_float = 16.0 * pilot_error_float - mean_before_float;
+      t->dd_offset = offset_before + qph_floor_div(target - offset_before, (int64_t)1 << cfg->dd_track);
+      t->dd_offset_float = offset_before_float + ldexp(target_float - offset_before_float, -cfg->dd_track);
+      if (t->dd_offset > limit) t->dd_offset = limit;
+      if (t->dd_offset < -limit) t->dd_offset = -limit;
+      t->dd_offset_float = qph_clip_float(t->dd_offset_float, (double)-limit, (double)limit);
+    }
+  }
 
   /* Pick the error taken in this cycle, a pilot first and a held one next */
-  pilot_take = usable && ted_used && (!in->dd_enable || cfg->pilot_in_data);
+  pilot_take = usable && ((ted_used && (!in->dd_enable || cfg->pilot_in_data)) || hold);
   dd_ready = dd_valid || t->dd_wait;
   take = pilot_take || (usable && dd_ready);
   if (pilot_take) {
@@ -313,13 +401,13 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     take_value = t->dd_wait_value;
     take_float = t->dd_wait_float;
   } else {
-    take_value = dd_value;
-    take_float = dd_float;
+    take_value = dd_corrected;
+    take_float = dd_corrected_float;
   }
   if (pilot_take && dd_ready) {
     if (!t->dd_wait) {
-      t->dd_wait_value = dd_value;
-      t->dd_wait_float = dd_float;
+      t->dd_wait_value = dd_corrected;
+      t->dd_wait_float = dd_corrected_float;
     }
     t->dd_wait = 1;
   } else {
@@ -329,8 +417,16 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   /* Gains of the error */
   gear_now = closing ? first_gear(cfg) : t->gear;
   count_now = closing ? 0 : t->gear_count;
-  kp = pilot_take ? cfg->gear_kp[gear_now] : cfg->dd_kp;
-  ki = pilot_take ? cfg->gear_ki[gear_now] : cfg->dd_ki;
+  if (pilot_take && hold) {
+    kp = cfg->s1_kp;
+    ki = cfg->s1_ki;
+  } else if (pilot_take) {
+    kp = cfg->gear_kp[gear_now];
+    ki = cfg->gear_ki[gear_now];
+  } else {
+    kp = cfg->dd_kp;
+    ki = cfg->dd_ki;
+  }
 
   /* Integrator and loop word */
   if (in->loop_hold) {
@@ -373,7 +469,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   if (!closed) {
     t->gear = 0;
     t->gear_count = 0;
-  } else if (pilot_take) {
+  } else if (pilot_take && !hold) {
     int count = count_now + 1;
     if (gear_now != 2 && count == cfg->gear_length[gear_now]) {
       t->gear = (gear_now == 0 && cfg->gear_length[1] != 0) ? 1 : 2;
@@ -417,6 +513,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
       int under = t->fixed ? level < cfg->lock_thresh : level_float < cfg->lock_thresh;
       int unlock_count = cfg->unlock_count ? cfg->unlock_count : 1;
       int lock_count = cfg->lock_count ? cfg->lock_count : 1;
+      int tracking = gear_held == 2;
       if (over) {
         t->above = t->above < 255 ? t->above + 1 : 255;
         t->below = 0;
@@ -424,7 +521,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
       } else if (under) {
         t->below = t->below < 255 ? t->below + 1 : 255;
         t->above = 0;
-        if (t->below >= lock_count) t->lock = 1;
+        if (t->below >= lock_count && tracking) t->lock = 1;
       } else {
         t->below = 0;
         t->above = 0;
@@ -432,8 +529,11 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     }
     t->compare = ted_used && usable;
     if (ted_used && usable) {
+      int64_t limit = 2 * (int64_t)cfg->unlock_thresh;
       int64_t mag = pilot_error < 0 ? -pilot_error : pilot_error;
       double mag_float = fabs(pilot_error_float);
+      if (mag > limit) mag = limit;
+      if (mag_float > limit) mag_float = (double)limit;
       if (!t->primed) {
         t->avg = 4 * mag;
         t->avg_float = 4.0 * mag_float;
@@ -454,6 +554,8 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     t->coarse_fresh = 0;
   }
   t->closed = closed;
+  out->dd_offset = (int)qph_asr(t->dd_offset, 4);
+  out->dd_offset_float = t->dd_offset_float / 16.0;
 
   /* Detectors see this cycle's inputs */
   ted_sample(t, in);
