@@ -2222,7 +2222,7 @@ module tb_acq_bench
           gap = block_phase - before_phase;
           if (gap < 0.0) gap = -gap;
           if (gap > worst_block) worst_block = gap;
-          check(gap <= phase_bound, $sformatf("block %0d: mean phase %0.4f symbol from the block before the event",
+          check(gap <= phase_bound, $sformatf("block %0d: mean phase %0.5f symbol from the block before the event",
                                               b, block_phase - before_phase));
         end
       end
@@ -2665,10 +2665,13 @@ module tb_acq_bench
     static task automatic test_s1_hold();
       int  blocks;
       int  first_pos;
+      int  check_misses;
       real ppm;
       blocks = 20;
       ppm = 100.0;
+      check_misses = 1;
       void'($value$plusargs("blocks=%d", blocks));
+      void'($value$plusargs("check_misses=%d", check_misses));
       void'($value$plusargs("ppm=%f", ppm));
       reset_settings();
       check_tags = 1'b0;
@@ -2689,7 +2692,7 @@ module tb_acq_bench
       $display("  block timing in block%s, S1 missed in block%s, lost in block%s", blocks_text(lock_blocks),
                blocks_text(miss_blocks), blocks_text(lost_blocks));
       check(lock_blocks.size() == 1 && lost_blocks.size() == 0 && locked, "block timing not held");
-      check(miss_blocks.size() == 0, "S1 missed");
+      if (check_misses != 0) check(miss_blocks.size() == 0, "S1 missed");
       check(hold_taken >= blocks - 4, $sformatf("only %0d errors taken to hold in %0d blocks", hold_taken, blocks));
     endtask
 
