@@ -42,10 +42,15 @@ Features not built or not joined up
        pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
        on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
        on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
-       moves by more than 0.005 symbol in the blocks after Data starts. The 32-phase pull-in sweep and the lock-detector
-       cases of ``acq`` fail on this loop (see *Failing tests*), and no clock
-       step of 20 ppm is tracked without a lost frame (``top/ppm_sweep``,
-       ``top_full/ppm_step_20_*``).
+       moves by more than 0.005 symbol in the blocks after Data starts, and no
+       clock step of 20 ppm is tracked without a lost frame
+       (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). These top-level
+       figures are those of the loop before the pull-in gears, S1 hold errors
+       and decision-directed offset, and the top-level cases have not been run
+       on the changed loop. On the unit the changed loop meets the 32-phase
+       pull-in sweeps and the lock-detector cases of ``acq`` except one
+       full-size sweep, and misses the 20 ppm step in Data (see *Failing
+       tests*).
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -93,12 +98,14 @@ Limits of the design as built
      - The decision-directed detector reads the timing error only within about
        0.025 symbol of the phase the FFE was trained at (``acq/dd_15m``,
        ``acq/dd_50m``), because a larger offset closes the eye of the
-       THP-expanded lattice. With ``PILOT_IN_DATA`` cleared the loop must
-       therefore be settled before Data. ``acq/dd_loop_full`` enters Data in
-       block 6. In block 4 at full size the pilot-aided loop was still
-       0.6 ppm and 0.036 symbol off, and the loop then walked away in Data.
-       Keep ``PILOT_IN_DATA`` set (its reset value) unless the startup
-       sequence guarantees that.
+       THP-expanded lattice. The loop must therefore be settled before Data,
+       and the decision-directed offset is limited to ``TIM_DD_LIMIT`` (48 at
+       reset) so that it never asks the detector for more. Set from one pilot,
+       as first defined, the offset threw the loop out of that range at full
+       size. With ``PILOT_IN_DATA`` cleared (its reset value) a phase or
+       clock change that takes the detector out of its range is not pulled
+       back (see ``acq/dd_ppm_step_15m`` and ``acq/dd_ppm_step_full`` under
+       *Failing tests*).
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
        (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
@@ -188,7 +195,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - Timing loop: static offset, pull-in, lock and a 20 ppm clock step
-     - Missed after two attempts. The second was a loop with two pull-in gears
+     - Missed after the first two attempts. The second was a loop with two pull-in gears
        at reset, lock allowed only in the last gear with a limited error
        magnitude, and a decision-directed offset measured at the entry to Data
        and moved by the pilot errors. Built model first and bit-exact, it met
@@ -200,8 +207,15 @@ Missed targets
        frames of both directions were lost from about block 17 on while the
        link stayed up, with the decision-directed detectors of both ends
        switched off from block 19 (``top/auto_partner_reset`` failed too), so
-       it was taken out again. The best figures are those of the loop as it stands
-       (see *Acquisition and tracking targets at the top level*).
+       it was taken out again. The third attempt, built now, keeps the gears
+       and lock rules, limits the pilot errors, holds block timing on S1
+       errors while the partner sends S1 only, and in Data adds an offset that
+       the pilots set to every decision-directed error (see
+       :doc:`acquisition`). On the unit it meets every ``acq`` sweep but one
+       full-size sweep (0.0513 symbol) and holds block timing for 20 full-size
+       blocks of S1 only, but with the reset gains it does not track a 20 ppm
+       step in Data. The top-level figures of *Acquisition and tracking
+       targets at the top level* are still those of the loop before it.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on
@@ -276,54 +290,33 @@ the last run of ``make test`` and ``make test-long``.
 
    * - Case
      - Reason
-   * - ``acq/lock_bad_pilot_15m``
-     - Timing lock falls at each of the two bad pilots (unlock in blocks 6 and
-       9), because the lock filter takes the error magnitude unlimited.
-   * - ``acq/lock_bad_pilot_50m``
-     - Timing lock falls at each of the two bad pilots (unlock in blocks 6 and
-       9), because the lock filter takes the error magnitude unlimited.
-   * - ``acq/lock_pullin_15m``
-     - Timing lock rises while samples are still up to 0.054 symbol from the
-       timing reference against 0.05.
-   * - ``acq/lock_pullin_50m``
-     - Timing lock rises while samples are still up to 0.061 symbol from the
-       timing reference against 0.05.
-   * - ``acq/sweep_15m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_15m_m100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_15m_p100``
-     - After timing lock samples lie up to 0.081 symbol from the timing
-       reference against 0.05 (8,025 samples at start phase 0.153).
-   * - ``acq/sweep_50m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_50m_m100``
-     - After timing lock samples lie up to 0.081 symbol from the timing
-       reference against 0.05 (start phases 0.017 to 0.067 among others).
-   * - ``acq/sweep_50m_p100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_15m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_15m_m100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
+   * - ``acq/dd_bad_pilot_15m``
+     - The block mean of the phase moves 0.0057 symbol in the block of the
+       bad pilot against 0.005. The pilot, limited to 1024, moves the
+       decision-directed offset to ``DD_LIMIT``. Timing lock is kept.
+   * - ``acq/dd_bad_pilot_50m``
+     - The block mean of the phase moves 0.0062 symbol in the block of the
+       bad pilot against 0.005, for the same reason. Timing lock is kept.
+   * - ``acq/dd_bias_15m``
+     - With a decision-directed bias of +41 from Data entry the block mean of
+       the phase moves 0.00504 symbol in block 12 against 0.005
+       (``acq/dd_bias_50m``, -41, passes at 0.0046).
+   * - ``acq/dd_ppm_step_15m``
+     - The 20 ppm step in Data is not tracked. The decision-directed detector
+       leaves its range, the offset stops at ``DD_LIMIT``, the phase walks
+       1.78 symbol and timing lock falls (``DD_KP`` and ``DD_KI`` 6 and 13,
+       ``PILOT_IN_DATA`` clear).
+   * - ``acq/dd_ppm_step_full``
+     - As ``acq/dd_ppm_step_15m`` at full size. The phase walks 8.3 symbol
+       and timing lock falls.
+   * - ``acq/loop_s1only``
+     - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1
+       error a block is limited to ``PILOT_CLIP`` (1024), which slows the
+       pull-in. With the limit off the lock comes in block 12.
    * - ``acq/sweep_full_15m_p100``
-     - After timing lock samples lie up to 0.066 symbol from the timing
-       reference against 0.05.
-   * - ``acq/sweep_full_50m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_50m_m100``
-     - After timing lock samples lie up to 0.075 symbol from the timing
-       reference against 0.05.
-   * - ``acq/sweep_full_50m_p100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
+     - After timing lock 2,139 samples at start phase 0.653 lie up to 0.0513
+       symbol from the timing reference against 0.05. The other 31 phases stay
+       within 0.050.
    * - ``top/ppm_step_20_hi``
      - The step from +100 to +80 ppm is not tracked without a lost frame.
    * - ``top/ppm_step_20_mid``
