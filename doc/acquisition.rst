@@ -308,16 +308,40 @@ The sums are exact before saturation, ``sat32`` saturates to
 A unit error (the main cursor) is worth ``2^(24 - KP)`` steps of the frequency
 word at once and ``2^(24 - KI)`` steps for good.
 
-An error from S1 is used only while ``PILOT_S1`` is set. With the bit clear,
-which is its reset value, the loop and the lock detector see S2 errors alone.
-One S1 a block is 14 times as far from the next pilot as the S2 pilots are
-from each other, so gains that suit S2 make a loop on S1 alone unstable at full
-size. While the partner sends S1 only, the loop keeps the coarse frequency of
-its closing.
+An error from S1 is in use, exactly like an S2 error, only while
+``PILOT_S1`` is set. With the bit clear, which is its reset value, the gears,
+the lock detector and the decision-directed offset see S2 errors alone. One S1
+a block is 14 times as far from the next pilot as the S2 pilots are from each
+other, so gains that suit S2 make a loop on S1 alone unstable at full size.
 
-The loop and the lock detector take a pilot-aided error as ``t - TED_OFFSET``,
-limited to 8191 in magnitude, so the loop settles where the detector reads
-``TED_OFFSET`` instead of at its zero. The detector zero lies about 0.3 symbol
+While the partner sends S1 only, the loop holds block timing on S1 errors with
+gains of their own. A flag ``s2_seen`` is cleared in the cycle in which the
+loop closes and in every cycle in which an S1 error leaves the detector, and
+set in every cycle in which an S2 error leaves it. The closing wins over an S2
+error in the same cycle. With ``PILOT_S1`` clear, an S1 error is a hold error
+when ``s2_seen`` was clear at the start of its cycle, and is dropped otherwise.
+The loop takes a hold error with ``S1_KP`` and ``S1_KI`` in every state under
+the rules of any pilot-aided error below. A hold error does not count towards
+the gear, does not reach the lock detector and does not update the
+decision-directed offset. The gains must be stable at one error a block, which
+the suggested S1-only gains below are. A hold error keeps the full range of
+8191 after the offset, because it is the only error of a block: the confirming
+S1 gives no error, so the first hold error comes one block after the closing,
+when at 100 ppm the phase may have moved by up to 0.57 symbol from the coarse
+frequency error.
+
+The loop and the lock detector take a pilot-aided error in use as
+``t - TED_OFFSET``, limited to ``PILOT_CLIP`` in magnitude (a value of 0 acts
+as 8191)::
+
+   p = clip(t - TED_OFFSET, -PILOT_CLIP, PILOT_CLIP)
+
+Every use of an error in use (loop, gear count, lock detector and
+decision-directed offset) takes ``p``. The limit of 1024 at reset is a quarter
+of the main cursor, so one bad pilot moves the phase little. A hold error is
+``clip(t - TED_OFFSET, -8191, 8191)``. The loop settles where the detector
+reads ``TED_OFFSET`` instead of at its zero. The detector zero lies about
+0.3 symbol
 after the pulse maximum on both fiber channels, where the MMSE of the 16-tap
 equalizer is 2.6 dB (15 m) and 2.3 dB (50 m) worse than at the maximum and the
 training at the top level settled near an error power of 800, far above the
@@ -333,15 +357,18 @@ The shifts ``KP`` and ``KI`` depend on the source of the error:
    * - Error
      - Taken while
      - ``KP``, ``KI``
-   * - pilot-aided
+   * - pilot-aided, in use
      - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
      - ``KP_g``, ``KI_g`` of the current gear ``g``
-   * - decision-directed
+   * - S1 hold
+     - always
+     - ``S1_KP``, ``S1_KI``
+   * - decision-directed, ``d'`` below
      - always
      - ``DD_KP``, ``DD_KI``
 
-A pilot-aided error that the loop does not take still reaches the lock
-detector.
+A pilot-aided error in use that the loop does not take still reaches the lock
+detector and the decision-directed offset.
 
 The gear and its count start when the loop closes. The gear is the first
 of 0, 1 and 2 whose length is not 0 (gear 2 has no length), and the count is
@@ -349,13 +376,14 @@ of 0, 1 and 2 whose length is not 0 (gear 2 has no length), and the count is
 the count reaches ``GEAR0_LENGTH`` in gear 0 or ``GEAR1_LENGTH`` in gear 1 the
 gear moves on to the next gear whose length is not 0 and the count returns to
 0. The error that completes a count is taken in the old gear.
-Decision-directed errors leave the gear alone. While the loop is open the gear
-is 0.
+Decision-directed and hold errors leave the gear alone. While the loop is open
+the gear is 0. At reset gear 0 takes 8 errors and gear 1 takes 13.
 
-The loop takes one error a cycle. When a pilot-aided and a
+The loop takes one error a cycle. When a pilot-aided (or hold) and a
 decision-directed error are both to be taken in the same cycle, the
 pilot-aided one is taken first and the decision-directed one in the next
-cycle, under the conditions of that next cycle. An error is
+cycle, under the conditions of that next cycle, with the ``d'`` formed in its
+own cycle. An error is
 taken when it is valid in a cycle in which the loop is closed. Its update of
 ``I`` lands 2 cycles later and that of ``F`` 3 cycles later, and both land
 even if the loop has opened meanwhile, unless ``LOOP_HOLD`` or a new closing
@@ -393,9 +421,55 @@ sets ``I`` and ``F`` in the same cycle, which takes priority.
        block timing
 
 The decision-directed errors come every ``2^DD_LENGTH`` data symbol pairs
-whatever the block size. With ``DD_LENGTH`` = 8 and ``DD_SHIFT`` = 10,
-``DD_KP`` = 6 and ``DD_KI`` = 13 suit both block sizes (``acq/dd_loop_15m``,
-``acq/dd_loop_full``).
+whatever the block size.
+
+Decision-directed offset
+------------------------
+
+In Data the tracking FFE and a loop steered by the decision-directed detector
+share a continuum of fixed points, so the decision-directed errors must not
+decide where the loop settles. The loop keeps a running estimate ``O`` of the
+pilot-aided error minus the decision-directed error, refreshed at every pilot,
+and adds it to every decision-directed error before either path of the loop
+takes it. At low frequency the loop then follows the pilots, at high frequency
+the decision-directed detector.
+
+Every decision-directed error first gets the test bias ``DD_BIAS``, which is 0
+at reset::
+
+   d = clip(t_dd + DD_BIAS, -8191, 8191)
+
+Two signed registers with 4 fractional bits below the error unit (18 bits)
+hold the mean ``D`` of the decision-directed errors, with a primed flag, and
+the offset ``O``. While ``dd_enable_i`` is low both are 0 and ``D`` is
+unprimed, and a decision-directed error that leaves then (up to 4 cycles
+after the fall) is taken as ``d``. While ``dd_enable_i`` is high, every
+decision-directed error updates the mean in its cycle and is taken as ``d'``,
+formed from ``O`` as it stands at the start of the cycle::
+
+   D  = primed ? D + floor((16 d - D) / 2^DD_MEAN) : 16 d
+   d' = clip(d + floor(O / 16), -8191, 8191)
+
+Every pilot-aided error in use ``p`` that leaves the detector while ``D`` is
+primed updates the offset in its cycle, from ``D`` and ``O`` as they stand at
+the start of the cycle::
+
+   O = clip(O + floor((16 p - D - O) / 2^DD_TRACK), -16 DD_LIMIT, 16 DD_LIMIT)
+
+A pilot-aided error that leaves while ``D`` is not primed leaves ``O`` alone.
+``O`` starts from 0 and is never set from one pilot, because the noise of one
+pilot (about 0.03 symbol) exceeds the linear range of the decision-directed
+detector (about 90 in 1/4096, 0.025 symbol, see *Decision-directed timing
+error detector*). ``DD_LIMIT`` keeps the demand on that detector inside its
+range. A value of 0 holds ``O`` at 0.
+
+Neither update depends on the loop being closed. The loop settles where the
+mean of ``d'`` is zero, so ``O`` is minus the mean of ``d``, and because ``O``
+tracks the mean of ``p - d``, the mean of ``p`` is zero there. The pilots alone
+set the settle point and the decision-directed errors set the bandwidth. A
+bias on the decision-directed detector, such as ``DD_BIAS``, is taken out by
+``O`` as long as it stays within ``DD_LIMIT``. ``dd_offset_o`` and
+``TIM_DD_OFFSET`` give ``floor(O / 16)``.
 
 Phase load
 ----------
@@ -423,11 +497,15 @@ Lock detector
 
 The lock detector watches the magnitude of every pilot-aided error in use that
 arrives while the loop is closed, whether or not the loop takes it, and never
-the decision-directed errors or an error during the phase pulse. It keeps an average ``A`` with 2 fractional
-bits, set by the first error after the loop closes and then updated::
+the decision-directed errors, a hold error or an error during the phase pulse.
+The magnitude is first limited to ``2 * UNLOCK_THRESH``, so that one bad pilot
+cannot take the lock down. The detector keeps an average ``A`` with 2
+fractional bits, set by the first error after the loop closes and then
+updated::
 
-   A = 4 * |t|                               first error
-   A = A + floor((4 * |t| - A) / 4)          every later error
+   a = min(|p|, 2 * UNLOCK_THRESH)
+   A = 4 * a                                 first error
+   A = A + floor((4 * a - A) / 4)            every later error
    M = floor(A / 4)
 
 In the cycle after each error ``M`` is compared with the thresholds, and two
@@ -436,7 +514,8 @@ counts of consecutive errors are kept:
 * ``M > UNLOCK_THRESH``: the count above rises, the count below is cleared,
   and when the count above reaches ``UNLOCK_COUNT`` the lock falls.
 * ``M < LOCK_THRESH``: the count below rises, the count above is cleared, and
-  when the count below reaches ``LOCK_COUNT`` the lock rises.
+  when the count below reaches ``LOCK_COUNT`` the lock rises, but only while
+  the gear in that cycle is 2, so the lock never rises during the pull-in.
 * otherwise both counts are cleared and the lock keeps its value.
 
 Both counts stop at 255. A count register of 0 acts as 1. While the loop is
@@ -450,8 +529,11 @@ Floating-point mode
 The C model's floating-point mode keeps this structure with real numbers. It
 drops every ``floor``, every ``sat24`` and ``sat32`` and the limit of 8191 on
 the errors, so the pilot-aided error is ``4096 * e / h(m)``, the
-decision-directed error is ``S / 2^DD_SHIFT``, and ``I``, ``F``, the phase
-pulse, the lock average, the coarse phase and the coarse frequency are real.
+decision-directed error is ``S / 2^DD_SHIFT``, ``d' = d + O / 16``, and ``I``,
+``F``, ``D``, ``O``, the phase pulse, the lock average, the coarse phase and
+the coarse frequency are real. The limits ``PILOT_CLIP`` and ``DD_LIMIT`` are
+kept, because they are decisions of the design and not roundings, and a hold
+error is ``t - TED_OFFSET`` without a limit.
 The AGC takes ``lg(x) = 16 * log2(x)`` and moves a real gain word by
 ``0.75 * delta``, with the dead band of one step, the limit of 24 steps and
 the range 0 to 255 kept. The decisions also stay as they are: the peak
@@ -462,10 +544,10 @@ Loop registers
 --------------
 
 The loop settings are registers in the extended map (see the interface
-specification, section *Timing loop registers*). Their reset values are the
-gains of the table above for S1 and S2 at the core's ``CW_PER_SB`` (the
-full-size gains at any size other than 1), with S1 errors unused and the phase
-load off.
+specification, section *Timing loop registers*). Their reset values depend on
+the core's ``CW_PER_SB`` where two are given (the first at any size other
+than 1), with S1 errors in use only as hold errors, pilot-aided errors in Data
+only through the offset, and the phase load off.
 
 .. list-table:: Names used above
    :header-rows: 1
@@ -475,16 +557,31 @@ load off.
      - Reset
    * - ``KP_g``, ``KI_g``
      - ``TIM_GEAR0`` to ``TIM_GEAR2``, ``KP`` and ``KI``
-     - 8, 13 (5, 10 when ``CW_PER_SB`` is 1)
+     - 7/10, 8/11, 9/13 (4/7, 5/8, 6/10 when ``CW_PER_SB`` is 1)
    * - ``GEAR0_LENGTH``, ``GEAR1_LENGTH``
      - ``TIM_GEAR_LENGTH``
-     - 0, 0
+     - 8, 13
    * - ``DD_KP``, ``DD_KI``
      - ``TIM_DD_GAIN``
      - 6, 13
+   * - ``S1_KP``, ``S1_KI``
+     - ``TIM_S1_GAIN``
+     - 11, 12 (8, 9 when ``CW_PER_SB`` is 1)
    * - ``DD_LENGTH``, ``DD_SHIFT``, ``PILOT_S1``, ``PILOT_IN_DATA``
      - ``TIM_DD``
-     - 8, 10, 0, 1
+     - 8, 10, 0, 0
+   * - ``DD_MEAN``, ``DD_TRACK``
+     - ``TIM_DD_FILTER``
+     - 4, 3
+   * - ``DD_BIAS``
+     - ``TIM_DD_BIAS``
+     - 0
+   * - ``PILOT_CLIP``
+     - ``TIM_PILOT_CLIP``
+     - 1024
+   * - ``DD_LIMIT``
+     - ``TIM_DD_LIMIT``
+     - 48
    * - ``TED_OFFSET``
      - ``TIM_TED_OFFSET``
      - -1638
@@ -496,7 +593,7 @@ load off.
      - 1228
    * - ``LOCK_COUNT``, ``UNLOCK_COUNT``
      - ``TIM_LOCK_COUNT``
-     - 8, 1
+     - 4, 1
    * - ``PHASE_LOAD_ENABLE``, ``PHASE_LOAD_LENGTH``, ``PHASE_OFFSET``
      - ``TIM_PHASE_LOAD``
      - 0, 12, 9
@@ -672,7 +769,11 @@ Ports
    * - ``dd_valid_o``, ``dd_o``
      - out
      - logic, ``ted_t`` (14)
-     - decision-directed error, 1/4096
+     - decision-directed error of the detector, 1/4096, before the bias
+   * - ``dd_offset_o``
+     - out
+     - ``ted_t`` (14)
+     - ``floor(O / 16)``, the decision-directed offset, 1/4096
 
 ``ted_o`` and ``dd_o`` hold their last error between valid cycles and are 0
 after reset.
@@ -714,6 +815,10 @@ after reset.
    * - ``ted_valid_o``
      - ``lock_o``
      - 2
+   * - ``ted_valid_o`` of a pilot in use with ``D`` primed and
+       ``dd_enable_i`` high
+     - ``dd_offset_o``
+     - 1
    * - ``lock_o`` falling
      - ``lock_lost_o``
      - 1
@@ -748,33 +853,56 @@ again when Data starts, at the mean phase where the pilot-aided loop sat
 during the block before, which stands in for equalizer training. Every
 ``ted_o`` and ``dd_o`` is compared with an independent computation on the
 streams that ``qph_timing`` receives. ``freq_word_o``, ``lock_o``,
-``lock_lost_o`` and ``gear_o`` are compared in every cycle with a model of the
-loop, gear, phase pulse and lock rules above. ``+cw=8`` runs the full block
-size. Timing errors are measured against the sampling instants of the
-channel model, every 97th sample.
+``lock_lost_o``, ``gear_o`` and ``dd_offset_o`` are compared in every cycle
+with the bench's own model of the loop, gear, phase pulse, hold, offset and
+lock rules above. ``+cw=8`` runs the full block size. Timing errors are
+measured against the sampling instants of the channel model, every 97th
+sample.
 
 With ``+cmodel=1`` the bench also steps the C model of the loop (see
 :doc:`model`) on the inputs of ``qph_timing`` in every cycle and compares
-``freq_word_o``, ``lock_o``, ``lock_lost_o``, ``gear_o``, ``ted_o`` and
-``dd_o`` with it, so these outputs are checked against a model that contains
-its own detectors. The ``model_`` cases repeat the loop, gear, step, hold,
-reset, loss, phase load and decision-directed cases this way, and add a hold
-with three releases (``model_hold_twice``), a short hold after timing lock
-(``model_loop_rehold``) and 16 pairs an error (``model_dd_only``,
-``model_dd_collide``). Every ``model_`` case agrees with the model in every
-cycle. No run has had a pilot-aided and a decision-directed error in the same
-cycle, or an opening of the loop during the phase pulse, so those two rules
-are modelled but not compared.
+``freq_word_o``, ``lock_o``, ``lock_lost_o``, ``gear_o``, ``ted_o``, ``dd_o``
+and ``dd_offset_o`` with it, so these outputs are checked against a model that
+contains its own detectors. The model gives the offset after its cycle, which
+the unit shows one cycle later, so ``dd_offset_o`` is compared with the
+model's value of the cycle before. The ``model_`` cases repeat the loop, gear,
+step, hold, reset, loss, phase load and decision-directed cases this way, and
+add a hold with three releases (``model_hold_twice``), a short hold after
+timing lock (``model_loop_rehold``), 16 pairs an error (``model_dd_only``,
+``model_dd_collide``), a partner in S1-only for 20 blocks on both channels
+(``model_s1_hold``, ``model_s1_hold_50m``, 34 hold errors), a bias of +41 from
+Data entry (``model_dd_offset``) and a bad pilot in Data limited by
+``PILOT_CLIP`` (``model_dd_clip``), these last four at the reset values.
+Every ``model_`` case agrees with the model in every cycle (``make test``,
+``acq/model_*``: 41 cases, 20.7 million cycles, 4,947 pilot-aided and 27,853
+decision-directed errors, 67 pilot errors limited, 34 hold errors and 490
+offset updates). No run has had a pilot-aided and a decision-directed error in the
+same cycle, or an opening of the loop during the phase pulse, so those two
+rules are modelled but not compared.
 
-The bench sets ``PILOT_S1`` and a ``TED_OFFSET`` of 0 unless a case gives
-``+pilot_s1`` or ``+ted_offset``, and its own loop reference follows both
-rules. In the ``loop`` cases the timing error is then measured against the
-phase where ``(p(m - 1) - p(m + 1)) / p(m)`` of the channel pulse ``p`` equals
+The bench sets ``PILOT_S1``, a ``TED_OFFSET`` of 0 and one gear (both gear
+lengths 0) unless a case gives ``+pilot_s1``, ``+ted_offset`` or the gear
+settings, and takes every other loop register from the reset values of its
+block size. The ``sweep``, ``lock_`` and ``s1_hold`` cases and the cases with
+``+reset_regs=1`` take every loop register at its reset value. The bench's
+own loop reference follows all of these settings. In the ``loop`` cases the
+timing error is measured against the phase where
+``(p(m - 1) - p(m + 1)) / p(m)`` of the channel pulse ``p`` equals
 ``TED_OFFSET / 4096``, which neglects the pilot sidelobes. A ``loop`` case with
 ``PILOT_S1`` cleared fails if no S1 error reached the closed loop to be
-dropped. The bench counts the pilot errors that the limit of 8191 cuts after
-the offset, and none of the cases below has had one, so that limit is modelled
-but not compared.
+dropped. The bench counts the pilot errors that the limit cuts after the
+offset. With ``PILOT_CLIP`` at 1024 most loop cases have some.
+
+The ``dd_loop`` cases with ``+data_event`` change one thing in Data and hold
+the mean phase of every later block against the block before the change:
+``bias`` sets ``DD_BIAS`` to ``+dd_bias`` in the cycle in which
+``dd_enable_i`` rises, and ``bad_pilot`` replaces S2 5 of one block by the
+bad pilot of ``lock_bad_pilot``. Each block mean must stay within 0.005
+symbol. ``ppm_step`` moves the partner's clock by ``+step_ppm`` at the start
+of a block, and every sample from then on must stay within 0.02 symbol of the
+phase before the step. ``s1_hold`` runs a partner that sends S1 only with
+``PILOT_S1`` clear and requires block timing to be kept without a missed S1
+and a hold error in nearly every block.
 
 With ``+acqmodel=1`` the bench steps the C model of ``qph_acq`` (see
 :doc:`model`) on the unit's own inputs in every cycle, reset cycles included,
@@ -891,19 +1019,20 @@ checked on its own in a closed loop by ``qph_cli --acq``
      - 50 m, -100 ppm, ``CW_PER_SB`` = 8, loop registers at reset (S2 errors
        only, ``TED_OFFSET`` = -1638): timing lock in block 4, within 0.05 ppm,
        mean -0.008 and rms 0.018 symbol about the mean from the phase where
-       the detector reads -0.40, 0.019 in all
+       the detector reads -0.40, 0.020 in all
    * - ``model_tim_15m_p100``, ``model_tim_50m_p100``
      - ``TED_OFFSET`` = -1638, S1 errors unused and used: timing lock in
        blocks 3 and 4, rms 0.016 and 0.015 symbol in all
    * - ``dd_loop_full``
-     - 50 m, +100 ppm, ``CW_PER_SB`` = 8, decision-directed detector alone in
-       Data from block 6 (``DD_KP`` = 6, ``DD_KI`` = 13): rms timing error
-       0.0010 symbol over blocks 8 to 11, frequency word within 0.001 ppm
+     - 50 m, +100 ppm, ``CW_PER_SB`` = 8, decision-directed errors with the
+       offset in Data from block 6 (``DD_KP`` = 6, ``DD_KI`` = 13): rms timing
+       error 0.0077 symbol over blocks 8 to 11 (0.0031 about the mean),
+       frequency word within 0.001 ppm
    * - ``dd_loop_full_pilots``
-     - the same with ``PILOT_IN_DATA`` set: rms timing error 0.0007 symbol
+     - the same with ``PILOT_IN_DATA`` set: rms timing error 0.0059 symbol
    * - ``dd_loop_15m``
-     - 15 m, -100 ppm, ``CW_PER_SB`` = 1, decision-directed detector alone in
-       Data from block 8: rms timing error 0.0008 symbol over blocks 10 to 13
+     - 15 m, -100 ppm, ``CW_PER_SB`` = 1, Data from block 8: rms timing error
+       0.0017 symbol over blocks 10 to 13
    * - ``loop_gears``
      - gears of 6 and 12 pilot errors before gear 2, timing lock in block 3,
        within 0.08 ppm
@@ -912,7 +1041,36 @@ checked on its own in a closed loop by ``qph_cli --acq``
        returns one block later, block timing kept, one ``lock_lost_o`` pulse
        per fall of ``lock_o``, with ``UNLOCK_COUNT`` 1 and 2
    * - ``loop_s1only``, ``loop_s1only_full``
-     - timing lock in block 13, frequency within 0.01 ppm
+     - ``PILOT_S1`` set, one gear: timing lock in blocks 17 and 8, frequency
+       within 0.03 and 0.07 ppm. ``loop_s1only`` misses its bound of block 16
+       (block 12 with ``PILOT_CLIP`` = 0)
+   * - ``s1_hold_full``
+     - 50 m, -100 ppm, ``CW_PER_SB`` = 8, partner in S1-only for 20 blocks,
+       registers at reset: block timing kept with no missed S1, 17 hold
+       errors, block means up to 0.37 symbol from the reference while the
+       loop pulls in (block 4) and within 0.012 from block 9
+   * - ``sweep_*``, ``sweep_full_*``
+     - 32 start phases each, registers at reset: timing lock one block after
+       block timing in every run, worst sample after lock 0.041 to 0.047
+       symbol at ``CW_PER_SB`` = 1 and 0.044 to 0.050 at full size, except
+       0.0513 in ``sweep_full_15m_p100`` (one phase)
+   * - ``lock_pullin_15m``, ``lock_pullin_50m``
+     - every rise in gear 2, worst sample after lock 0.042 and 0.040 symbol
+   * - ``lock_bad_pilot_15m``, ``lock_bad_pilot_50m``
+     - both bad pilots read beyond 6144, timing lock rises once in block 3
+       and never falls
+   * - ``dd_bias_15m``, ``dd_bias_50m``
+     - bias of +41 and -41 from Data entry: block means at most 0.0050 and
+       0.0046 symbol from the block before Data, samples at most 0.008.
+       ``dd_bias_15m`` misses the bound of 0.005 (0.00504 in block 12)
+   * - ``dd_bad_pilot_15m``, ``dd_bad_pilot_50m``
+     - one bad pilot in block 10: timing lock kept, block mean moves 0.0057
+       and 0.0062 symbol against 0.005, because the limited pilot moves the
+       offset to ``DD_LIMIT``
+   * - ``dd_ppm_step_15m``, ``dd_ppm_step_full``
+     - 20 ppm step in Data (``DD_KP`` = 6, ``DD_KI`` = 13, ``PILOT_IN_DATA``
+       clear): not tracked, the detector leaves its range, the offset stops
+       at ``DD_LIMIT`` and timing lock falls
    * - ``phase_load_15m``, ``phase_load_50m``
      - S1 only, 4 phases each: the pulse moves the sampling instant by
        ``P / 32`` within 0.02 symbol. The instant then lies from -0.02 to 0.44
@@ -932,6 +1090,6 @@ S1 alone it moves the loop 0.03 symbol early of the pulse's own detector
 zero. With all 14 pilots it stays within 0.01 symbol.
 
 The requirement of at most 2% of a symbol rms timing error after lock is met
-on the unit by ``dd_loop_full`` (0.0010 symbol), ``dd_loop_full_pilots``
-(0.0007) and ``loop_full`` (0.017). These runs use the bench's FFE and a
+on the unit by ``dd_loop_full`` (0.0077 symbol), ``dd_loop_full_pilots``
+(0.0059) and ``loop_full`` (0.017). These runs use the bench's FFE and a
 fixed partner, so they do not replace the two-instance runs.

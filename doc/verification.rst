@@ -103,13 +103,26 @@ taken in every cycle.
        detector reads beyond +6144 and -6144
      - both bad pilots read beyond 6144 at ``ted_o``, timing lock rises once
        and never falls, no ``lock_lost_o`` pulse, block timing kept
+   * - ``s1_hold``
+     - the partner sends S1 only for ``+blocks`` (20) blocks with
+       ``PILOT_S1`` clear
+     - block timing kept with no missed S1, a hold error in nearly every
+       block
+   * - ``dd_loop`` with ``+data_event``
+     - a decision-directed bias switched on at Data entry, one bad pilot in
+       Data, or a clock step of ``+step_ppm`` in Data
+     - every block mean of the phase within 0.005 symbol of the block before
+       the event (bias, bad pilot), or every sample within 0.02 symbol of the
+       phase before the step
 
 The 15 m sweep at +100 ppm and the 50 m sweep at -100 ppm run in
 ``make test``. The other four shortened sweeps and the six full-size sweeps
 (``+cw=8``) run in ``make test-long``. A shortened sweep of 32 phases takes
-about 40 s of CPU time. On the loop as it stands these cases fail and are
-listed in :doc:`known_issues`: samples after timing lock lie up to 0.081
-symbol from the reference, and each bad pilot takes the lock down.
+about 20 s of CPU time. On the loop as it stands every sweep and lock case
+passes except ``acq/sweep_full_15m_p100`` (one phase at 0.0513 symbol), the
+S1-only hold keeps block timing, and of the Data cases the bias and bad-pilot
+cases miss 0.005 symbol by up to 0.0012 and the 20 ppm step is not tracked
+(see :doc:`known_issues`).
 
 Top-level testbench
 -------------------
