@@ -745,7 +745,7 @@ decision cycle.
      - see *Gears*
      - ``rc``, ``rb``, ``LENGTH``
    * - ``EQ_TRACK.SHIFT``
-     - 8
+     - 14
      - ``rc`` of decision-directed tracking
    * - ``EQ_CONV.THRESHOLD``
      - 336

@@ -1155,7 +1155,7 @@ otherwise.
      - 3:0
      - ``SHIFT``
      - rw
-     - 0x8
+     - 0xE
      - FFE step of decision-directed tracking is 2^-(14 + SHIFT)
    * - 0x0406
      - ``EQ_CONV_THRESHOLD``
@@ -1528,14 +1528,14 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 4:0
      - ``KP``
      - rw
-     - 0x06
+     - 0x01
      - Proportional shift for decision-directed timing errors
    * -
      -
      - 12:8
      - ``KI``
      - rw
-     - 0x0D
+     - 0x06
      - Integral shift for decision-directed timing errors
    * - 0x0505
      - ``TIM_DD``
@@ -1696,7 +1696,7 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 11:8
      - ``TRACK``
      - rw
-     - 0x3
+     - 0x4
      - Each pilot-aided error in Data moves the decision-directed offset by 2^-TRACK of the difference
    * - 0x0512
      - ``TIM_DD_BIAS``
@@ -1710,7 +1710,7 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 12:0
      - ``VALUE``
      - rw
-     - 0x0030
+     - 0x0060
      - Limit of the decision-directed offset (1/4096; 0 holds the offset at 0)
 
 Test modes

@@ -273,7 +273,7 @@ package qph_pkg;
     loop_gain_t'{kp: 5'd5, ki: 5'd8},
     loop_gain_t'{kp: 5'd4, ki: 5'd7}
   };
-  localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd6, ki: 5'd13};
+  localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd1, ki: 5'd6};
   localparam loop_gain_t S1_GAIN_RESET = '{kp: 5'd11, ki: 5'd12};
   localparam loop_gain_t S1_GAIN_SHORT_RESET = '{kp: 5'd8, ki: 5'd9};
 
@@ -296,9 +296,9 @@ package qph_pkg;
       pilot_clip: 13'd1024,
       s1_gain: S1_GAIN_RESET,
       dd_mean: 4'd4,
-      dd_track: 4'd3,
+      dd_track: 4'd4,
       dd_bias: '0,
-      dd_limit: 13'd48
+      dd_limit: 13'd96
   };
 
   // Shortened blocks carry their pilots seven times closer, so they start with

@@ -77,7 +77,7 @@ package qph_eq_pkg;
   localparam eq_adapt_cfg_t ADAPT_CFG_RESET = '{
       conv_run: 4'd2,
       conv_threshold: 16'd336,
-      track_shift: 4'd8,
+      track_shift: 4'd14,
       gears: '{
           '{length: 8'd0, fb_shift: 4'd8, ffe_shift: 4'd6},
           '{length: 8'd13, fb_shift: 4'd4, ffe_shift: 4'd5},
