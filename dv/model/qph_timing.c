@@ -103,8 +103,9 @@ void qph_timing_default_config(qph_timing_config_t *cfg) {
   cfg->unlock_thresh = 1228;
   cfg->lock_count = 4;
   cfg->unlock_count = 1;
+  cfg->phase_load_enable = 1;
   cfg->phase_load_length = 12;
-  cfg->phase_offset = 9;
+  cfg->phase_offset = 0;
   cfg->main_lag = 2;
   cfg->pilot_clip = 1024;
   cfg->s1_kp = 11;
@@ -126,6 +127,8 @@ void qph_timing_size_config(qph_timing_config_t *cfg, int cw_per_sb) {
   cfg->gear_ki[2] = 10;
   cfg->s1_kp = 8;
   cfg->s1_ki = 9;
+  cfg->phase_load_enable = 0;
+  cfg->phase_offset = 9;
 }
 
 qph_timing_t *qph_timing_create(const qph_timing_config_t *cfg, int fixed) {
