@@ -36,6 +36,8 @@ typedef struct {
   int dd_off;
   int dd_off_from;
   int dd_with_mode;
+  int bias_at_data;
+  int bias_set;
   int agc_hold;
   int quiet;
   int response;
@@ -56,6 +58,7 @@ typedef struct {
   double ted_sum;
   int dd_n;
   double dd_sum;
+  double dd_offset_sum;
   int64_t freq_n;
   double freq_sum;
   int cw, cw_fail;
@@ -180,11 +183,12 @@ typedef struct {
   int hdr_bad;
   int lock_falls;
   double freq_worst;
+  double spread;
 } summary_t;
 
 static void usage(void) {
   printf("usage: qph_cli --link [--profile 15m|50m]... [--blocks N] [--seed N] [--freeze] [--dd-off]\n"
-         "                      [--dd-off-from N] [--dd-with-mode]\n"
+         "                      [--dd-off-from N] [--dd-with-state] [--bias-at-data N]\n"
          "                      [--agc-hold] [--step-ppm X] [--step-block N] [--main-lag N]\n"
          "                      [--set NAME=VALUE]... [--label TEXT] [--quiet]\n");
 }
@@ -202,6 +206,10 @@ static int find_setting(link_options_t *opt, const char *name, int **field) {
       {"ted_offset", &opt->tim.ted_offset}, {"lock_count", &opt->tim.lock_count},
       {"lock_thresh", &opt->tim.lock_thresh}, {"unlock_thresh", &opt->tim.unlock_thresh},
       {"unlock_count", &opt->tim.unlock_count}, {"track_shift", &opt->track_shift},
+      {"pilot_clip", &opt->tim.pilot_clip}, {"s1_kp", &opt->tim.s1_kp},
+      {"s1_ki", &opt->tim.s1_ki},           {"dd_mean", &opt->tim.dd_mean},
+      {"dd_track", &opt->tim.dd_track},     {"dd_bias", &opt->tim.dd_bias},
+      {"dd_limit", &opt->tim.dd_limit},
   };
   size_t i;
 
@@ -222,6 +230,7 @@ static int parse(int argc, char **argv, link_options_t *opt) {
   opt->main_lag = 2;
   opt->step_block = -1;
   opt->dd_off_from = -1;
+  opt->dd_with_mode = 1;
   qph_timing_default_config(&opt->tim);
   opt->track_shift = -1;
   for (i = 1; i < argc; i++) {
@@ -233,6 +242,12 @@ static int parse(int argc, char **argv, link_options_t *opt) {
       opt->dd_off = 1;
     } else if (!strcmp(arg, "--dd-with-mode")) {
       opt->dd_with_mode = 1;
+    } else if (!strcmp(arg, "--dd-with-state")) {
+      opt->dd_with_mode = 0;
+    } else if (!strcmp(arg, "--bias-at-data") && value) {
+      opt->bias_at_data = atoi(value);
+      opt->bias_set = 1;
+      i++;
     } else if (!strcmp(arg, "--dd-off-from") && value) {
       opt->dd_off_from = atoi(value);
       i++;
@@ -487,6 +502,10 @@ static void block_decision(direction_t *dir, const link_options_t *opt) {
   dir->eq_mode = QPH_EQ_MODE_DATA;
   dir->data_block = dir->decide_block;
   if (opt->freeze) dir->eq_freeze = 1;
+  if (opt->bias_set) {
+    dir->tim_cfg.dd_bias = opt->bias_at_data;
+    qph_timing_set_config(dir->tim, &dir->tim_cfg);
+  }
   if (opt->agc_hold) {
     dir->held_gain = dir->gain_word;
     dir->agc_enable = 0;
@@ -626,6 +645,7 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
   }
   if (tout.dd_valid) {
     st->dd_sum += tout.dd;
+    st->dd_offset_sum += tout.dd_offset;
     st->dd_n++;
   }
 
@@ -717,7 +737,7 @@ static double snr_of(const block_stat_t *st) {
 
 static void print_direction(const direction_t *dir, const link_options_t *opt, summary_t *sum) {
   int64_t from = dir->data_block - SHOW_BEFORE, to = dir->data_block + opt->blocks, b;
-  double first_mean = NAN;
+  double first_mean = NAN, low = INFINITY, high = -INFINITY;
 
   memset(sum, 0, sizeof(*sum));
   sum->first_fail = -1;
@@ -730,8 +750,8 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
   if (!opt->quiet) {
     printf("%s, partner clock %+.0f ppm, data mode from receive block %lld, dd_enable from block %lld\n", dir->name,
            dir->ppm, (long long)dir->data_block, (long long)dir->dd_block);
-    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s", "blk", "eq", "dd", "phase", "rms",
-           "pilot", "dd err", "a5", "a6", "a7", "freq ppm", "cw fail", "hdr", "snr dB", "gain", "lck");
+    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s", "blk", "eq", "dd", "phase", "rms",
+           "pilot", "dd err", "dd off", "a5", "a6", "a7", "freq ppm", "cw fail", "hdr", "snr dB", "gain", "lck");
     if (opt->response) printf(" %7s %7s %7s %7s %7s %8s", "g(-1)", "g(0)", "g(1)", "g(2)", "g(3)", "sym err");
     printf("\n");
   }
@@ -741,9 +761,10 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     double rms = st->phase_n ? sqrt(st->phase_sq / st->phase_n) : NAN;
     double freq = st->freq_n ? st->freq_sum / st->freq_n : NAN;
     if (!opt->quiet)
-      printf("%4lld %2s %2d %8.4f %7.4f %7.0f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
+      printf("%4lld %2s %2d %8.4f %7.4f %7.0f %7.1f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
              (long long)(b - dir->data_block), st->eq_mode == QPH_EQ_MODE_DATA ? "D" : "T", st->dd_enable, mean,
              rms, st->ted_n ? st->ted_sum / st->ted_n : NAN, st->dd_n ? st->dd_sum / st->dd_n : NAN,
+             st->dd_n ? st->dd_offset_sum / st->dd_n : NAN,
              st->taps[0] / 8192.0, st->taps[1] / 8192.0, st->taps[2] / 8192.0, freq, st->cw_fail, st->cw,
              st->hdr_bad, snr_of(st), st->gain, st->lock);
     if (!opt->quiet && opt->response) {
@@ -758,6 +779,11 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     if (rms > sum->worst_rms || isnan(rms)) sum->worst_rms = isnan(rms) ? INFINITY : rms;
     if (fabs(freq) > sum->freq_worst) sum->freq_worst = fabs(freq);
     sum->walk = mean - first_mean;
+    if (b >= dir->data_block + 2) {
+      low = isnan(mean) ? -INFINITY : fmin(low, mean);
+      high = isnan(mean) ? INFINITY : fmax(high, mean);
+      sum->spread = high - low;
+    }
     sum->failed += st->cw_fail;
     sum->codewords += st->cw;
     if (st->cw_fail && sum->first_fail < 0) sum->first_fail = (int)(b - dir->data_block);
@@ -866,18 +892,22 @@ int qph_link_main(int argc, char **argv) {
   printf("closed-loop link, %d codewords a data sub-block, %d blocks from data mode, A at 0 ppm, B at +100 ppm\n",
          QPH_CW_PER_SB_FULL, opt.blocks);
   printf("FFE tracking %s in data mode, decision-directed path %s%s\n", opt.freeze ? "frozen" : "on",
-         opt.dd_off ? "off" : "on in Data", opt.agc_hold ? ", AGC held from data mode" : "");
+         opt.dd_off ? "off" : opt.dd_with_mode ? "on in Data from data mode" : "on in Data",
+         opt.agc_hold ? ", AGC held from data mode" : "");
+  printf("DD_KP %d DD_KI %d DD_MEAN %d DD_TRACK %d DD_LIMIT %d PILOT_IN_DATA %d, DD_BIAS %d from data mode\n",
+         opt.tim.dd_kp, opt.tim.dd_ki, opt.tim.dd_mean, opt.tim.dd_track, opt.tim.dd_limit, opt.tim.pilot_in_data,
+         opt.bias_set ? opt.bias_at_data : opt.tim.dd_bias);
   for (p = 0; p < opt.profile_count; p++) run_link(&opt, opt.profiles[p], sums[p]);
 
   printf("\nsummary over the blocks from data mode (phase in symbols from the timing reference)\n");
-  printf("%-6s %-7s %9s %9s %9s %9s %12s %6s %5s %5s\n", "channel", "dir", "max|mean|", "max rms", "walk",
-         "max ppm", "cw failed", "first", "hdr", "unlk");
+  printf("%-6s %-7s %9s %9s %9s %9s %9s %12s %6s %5s %5s\n", "channel", "dir", "max|mean|", "max rms", "walk",
+         "spread", "max ppm", "cw failed", "first", "hdr", "unlk");
   for (p = 0; p < opt.profile_count; p++)
     for (d = 1; d >= 0; d--) {
       const summary_t *s = &sums[p][d];
-      printf("%-6s %-7s %9.4f %9.4f %9.4f %9.3f %5d/%-6d %6d %5d %5d\n", qph_channel_name(opt.profiles[p]),
-             d ? "B to A" : "A to B", s->worst_mean, s->worst_rms, s->walk, s->freq_worst, s->failed, s->codewords,
-             s->first_fail, s->hdr_bad, s->lock_falls);
+      printf("%-6s %-7s %9.4f %9.4f %9.4f %9.4f %9.3f %5d/%-6d %6d %5d %5d\n", qph_channel_name(opt.profiles[p]),
+             d ? "B to A" : "A to B", s->worst_mean, s->worst_rms, s->walk, s->spread, s->freq_worst, s->failed,
+             s->codewords, s->first_fail, s->hdr_bad, s->lock_falls);
     }
   return 0;
 }
