@@ -125,7 +125,7 @@ void qph_eq_adapt_default_cfg(qph_eq_adapt_cfg_t *cfg) {
   memcpy(cfg->ffe_shift, ffe_shift, sizeof(ffe_shift));
   memcpy(cfg->fb_shift, fb_shift, sizeof(fb_shift));
   memcpy(cfg->length, length, sizeof(length));
-  cfg->track_shift = 8;
+  cfg->track_shift = 14;
   cfg->conv_threshold = 336;
   cfg->conv_run = 2;
 }

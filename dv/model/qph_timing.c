@@ -92,8 +92,8 @@ void qph_timing_default_config(qph_timing_config_t *cfg) {
   cfg->gear_ki[2] = 13;
   cfg->gear_length[0] = 8;
   cfg->gear_length[1] = 13;
-  cfg->dd_kp = 6;
-  cfg->dd_ki = 13;
+  cfg->dd_kp = 1;
+  cfg->dd_ki = 6;
   cfg->dd_length = 8;
   cfg->dd_shift = 10;
   cfg->pilot_in_data = 0;
@@ -111,9 +111,9 @@ void qph_timing_default_config(qph_timing_config_t *cfg) {
   cfg->s1_kp = 11;
   cfg->s1_ki = 12;
   cfg->dd_mean = 4;
-  cfg->dd_track = 3;
+  cfg->dd_track = 4;
   cfg->dd_bias = 0;
-  cfg->dd_limit = 48;
+  cfg->dd_limit = 96;
 }
 
 /* Reset values that depend on the block size */
