@@ -209,6 +209,12 @@ Missed targets
        blocks of S1 only, but with the reset gains it does not track a 20 ppm
        step in Data. The top-level figures of *Acquisition and tracking
        targets at the top level* are still those of the loop before it.
+       The link run of the C model (``qph_cli --link``) reproduces the walk
+       of the loop before it and shows why the loss outlived the
+       decision-directed paths: the pilots pulled the phase back faster than
+       the tracking FFE followed, its decisions became random and it never
+       recovered without a retrain (see :doc:`acquisition`, section *Loop and
+       tracking equalizer in Data*).
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on

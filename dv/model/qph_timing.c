@@ -92,8 +92,8 @@ void qph_timing_default_config(qph_timing_config_t *cfg) {
   cfg->gear_ki[2] = 13;
   cfg->gear_length[0] = 8;
   cfg->gear_length[1] = 13;
-  cfg->dd_kp = 6;
-  cfg->dd_ki = 13;
+  cfg->dd_kp = 1;
+  cfg->dd_ki = 6;
   cfg->dd_length = 8;
   cfg->dd_shift = 10;
   cfg->pilot_in_data = 0;
@@ -103,16 +103,17 @@ void qph_timing_default_config(qph_timing_config_t *cfg) {
   cfg->unlock_thresh = 1228;
   cfg->lock_count = 4;
   cfg->unlock_count = 1;
+  cfg->phase_load_enable = 1;
   cfg->phase_load_length = 12;
-  cfg->phase_offset = 9;
+  cfg->phase_offset = 0;
   cfg->main_lag = 2;
   cfg->pilot_clip = 1024;
   cfg->s1_kp = 11;
   cfg->s1_ki = 12;
   cfg->dd_mean = 4;
-  cfg->dd_track = 3;
+  cfg->dd_track = 4;
   cfg->dd_bias = 0;
-  cfg->dd_limit = 48;
+  cfg->dd_limit = 96;
 }
 
 /* Reset values that depend on the block size */
@@ -126,6 +127,8 @@ void qph_timing_size_config(qph_timing_config_t *cfg, int cw_per_sb) {
   cfg->gear_ki[2] = 10;
   cfg->s1_kp = 8;
   cfg->s1_ki = 9;
+  cfg->phase_load_enable = 0;
+  cfg->phase_offset = 9;
 }
 
 qph_timing_t *qph_timing_create(const qph_timing_config_t *cfg, int fixed) {
