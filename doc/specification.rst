@@ -789,9 +789,12 @@ report has shown ``converged`` low, in Train and in the retrain step of a
 fallback alike.
 
 In Offer and Data the header carries ``offer_valid`` with the set offered last.
-In Data ``dd_enable`` is asserted for the timing loop. The equalizer mode is
-Train in Train and Offer, and in Data it is Data once the partner's live set is
-the offered set number (Train before that, Fallback during a fallback).
+The equalizer mode is Train in Train and Offer, and in Data it is Data once the
+partner's live set is the offered set number (Train before that, Fallback
+during a fallback). ``dd_enable`` is asserted for the timing loop in Data
+while the equalizer mode is not Train, so the decision-directed detector starts
+with the partner's first precoded codewords. Asserted from the start of Data,
+it would learn for several blocks on zero data sub-blocks.
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in

@@ -357,7 +357,8 @@ module qph_link_fsm (
   end
 
   assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
-  assign dd_enable_o = state_q == LS_DATA;
+  // Start the decision-directed detector with the partner's precoded data
+  assign dd_enable_o = state_q == LS_DATA && eq_mode_o != EQ_MODE_TRAIN;
   assign acq_restart_o = relink && !retrain;
 
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
