@@ -41,7 +41,7 @@ TB_LISTS := $(wildcard dv/tb/*/files.f)
 CASE_LISTS := $(wildcard dv/tb/*/cases.txt)
 TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
 
-.PHONY: all lint test test-long elab model mutants clean $(addprefix tb-,$(TBS))
+.PHONY: all lint test test-long elab model mutants formal clean $(addprefix tb-,$(TBS))
 
 all: lint elab test
 
@@ -159,6 +159,12 @@ export CCACHE_DIR CCACHE_SLOPPINESS
 
 mutants: $(addprefix $(BUILD)/,$(addsuffix /vectors.done,$(VECTOR_TBS))) $(addprefix $(BUILD)/,$(addsuffix /Vtb,$(MUTANT_TBS)))
 	@python3 dv/mutants/run.py --build $(BUILD)/mutants --vectors $(BUILD) --models $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
+
+# SymbiYosys proofs of dv/formal, two at a time
+FORMAL_JOBS ?= 2
+
+formal:
+	@python3 dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,31 @@
+[tasks]
+data
+data_cover
+resets
+
+[options]
+data: mode bmc
+data: depth 64
+data_cover: mode cover
+data_cover: depth 64
+resets: mode prove
+multiclock on
+
+[engines]
+data: abc bmc3
+data_cover: smtbmc yices
+resets: abc pdr
+
+[script]
+data: read_slang -DSYNTHESIS -G DATA=1 two_clocks.sv qph_sync.sv qph_cdc_link.sv qph_async_fifo.sv async_fifo_prove.sv --top async_fifo_prove
+data_cover: read_slang -DSYNTHESIS -G DATA=1 two_clocks.sv qph_sync.sv qph_cdc_link.sv qph_async_fifo.sv async_fifo_prove.sv --top async_fifo_prove
+resets: read_slang -DSYNTHESIS -G DATA=0 two_clocks.sv qph_sync.sv qph_cdc_link.sv qph_async_fifo.sv async_fifo_prove.sv --top async_fifo_prove
+prep -top async_fifo_prove
+
+[files]
+../../rtl/common/qph_assert.svh
+../../rtl/common/qph_sync.sv
+../../rtl/common/qph_cdc_link.sv
+../../rtl/common/qph_async_fifo.sv
+two_clocks.sv
+async_fifo_prove.sv
