@@ -7,4 +7,5 @@ rtl/rx/qph_bch_syndrome.sv
 rtl/rx/qph_bch_bm.sv
 rtl/rx/qph_bch_chien.sv
 rtl/rx/qph_bch_dec.sv
+dv/formal/qph_bch_dec_sva.sv
 dv/tb/bch_dec/tb_bch_dec.sv

@@ -9,6 +9,8 @@ rtl/common/qph_cdc_handshake.sv
 rtl/common/qph_async_fifo.sv
 rtl/common/qph_ram_1p.sv
 rtl/common/qph_ram_1r1w.sv
+dv/formal/qph_cdc_handshake_sva.sv
+dv/formal/qph_async_fifo_sva.sv
 // Behavioural models of the memory macros, left out of synthesis
 rtl/macro/fakeram7_128x64.sv
 rtl/macro/fakeram7_256x32.sv

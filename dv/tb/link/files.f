@@ -6,5 +6,6 @@ rtl/rx/qph_hdr_bch_dec.sv
 rtl/rx/qph_hdr_receiver.sv
 rtl/rx/qph_link_fsm.sv
 rtl/rx/qph_link.sv
+dv/formal/qph_link_fsm_sva.sv
 -Idv/tb/link
 dv/tb/link/tb_link.sv

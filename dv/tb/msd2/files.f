@@ -11,5 +11,7 @@ rtl/rx/qph_msd2_align.sv
 rtl/rx/qph_msd2_dec65.sv
 rtl/rx/qph_msd2_client.sv
 rtl/rx/qph_msd2.sv
+dv/formal/qph_async_fifo_sva.sv
+dv/formal/qph_msd2_client_sva.sv
 dv/tb/msd2/tb_msd2_pkg.sv
 dv/tb/msd2/tb_msd2.sv
