@@ -29,6 +29,10 @@ def tasks_of(path):
             continue
         if section == "tasks":
             names.append(line.split()[0])
+        elif section == "engines":
+            match = re.fullmatch(r"(?:(\w+)\s*:\s*)?(.+)", line)
+            task, engine = match.groups()
+            options.setdefault(task, {})["engine"] = engine.split()[-1]
         elif section == "options":
             match = re.fullmatch(r"(?:(\w+)\s*:\s*)?(\w+)\s+(\S+)", line)
             if match:
@@ -40,7 +44,12 @@ def tasks_of(path):
         settings.update(options.get(name, {}))
         mode = settings.get("mode", "bmc")
         depth = settings.get("depth", "20")
-        kind = mode if mode == "prove" else f"{mode} depth {depth}"
+        if mode != "prove":
+            kind = f"{mode} depth {depth}"
+        elif settings.get("engine") == "pdr":
+            kind = "prove pdr"
+        else:
+            kind = f"prove k-ind {depth}"
         label = path.stem if name is None else f"{path.stem}_{name}"
         result.append((label, path, name, kind))
     return result
