@@ -4,7 +4,8 @@ module async_fifo_prove #(
     parameter int unsigned DEPTH  = 4,
     parameter int unsigned WIDTH  = 2,
     parameter int unsigned STAGES = 2,
-    parameter bit          DATA   = 1'b1  // prove the data path, else the resets
+    parameter bit          DATA   = 1'b1,  // prove the data path, else the resets
+    parameter bit          UP     = 1'b0   // start with both sides up and empty
 ) (
     (* gclk *) input logic             gclk,
                input logic             wr_tick,
@@ -21,7 +22,9 @@ module async_fifo_prove #(
 
   logic clk_wr, clk_rd, wr_edge, rd_edge, rst_wr_n, rst_rd_n, init;
 
-  two_clocks u_clocks (
+  two_clocks #(
+      .START_IN_RESET(!UP)
+  ) u_clocks (
       .gclk_i     (gclk),
       .tick_a_i   (wr_tick),
       .tick_b_i   (rd_tick),
@@ -70,6 +73,11 @@ module async_fifo_prove #(
   assign wr_take = wr_valid && wr_ready;
   assign rd_take = rd_valid && rd_ready;
 
+  // Clear the model in the first step, or start it empty with both sides up
+  logic clear_model;
+
+  assign clear_model = init && !UP;
+
   // Count the words held, as a model of the FIFO
   // A word written while the read side is already down stays counted until
   // the write side clears, which happens only once the read side is known to
@@ -77,7 +85,7 @@ module async_fifo_prove #(
   logic [AW:0] held_q;
 
   always @(posedge gclk) begin
-    if (init || wr_edge && dut.wr_clr) held_q <= '0;
+    if (clear_model || wr_edge && dut.wr_clr) held_q <= '0;
     else held_q <= held_q + (AW + 1)'(wr_edge && wr_take) - (AW + 1)'(rd_edge && rd_take);
   end
 
@@ -92,7 +100,7 @@ module async_fifo_prove #(
   assign track_read = tracking_q && rd_edge && rd_take && ahead_q == '0;
 
   always @(posedge gclk) begin
-    if (init || wr_edge && dut.wr_clr) begin
+    if (clear_model || wr_edge && dut.wr_clr) begin
       tracking_q <= 1'b0;
     end else if (!tracking_q && wr_edge && wr_take && pick) begin
       tracking_q   <= 1'b1;
@@ -114,12 +122,44 @@ module async_fifo_prove #(
     else if (rd_edge && rd_edges_q != '1) rd_edges_q <= rd_edges_q + 1'b1;
   end
 
-  // Count the words written in a session, for the cover
+  // Count the words written in a session, for the covers
   logic [3:0] written_q;
 
   always @(posedge gclk) begin
-    if (init || wr_edge && dut.wr_clr) written_q <= '0;
+    if (clear_model || wr_edge && dut.wr_clr) written_q <= '0;
     else if (wr_edge && wr_take && written_q != '1) written_q <= written_q + 1'b1;
+  end
+
+  // Start as both sides are right after the reset rendezvous, if asked
+  // Both link sides are ready and see each other ready, both pointers and
+  // their synchronized copies are zero, and the memory holds any values.
+  always @* begin
+    if (UP && init) begin
+      assume (dut.u_wr_link.state_q == 2'b11 && dut.u_rd_link.state_q == 2'b11);
+      assume (dut.wr_bin_q == '0 && dut.wr_gray_q == '0 && dut.rd_bin_q == '0 && dut.rd_gray_q == '0);
+      assume (dut.wr_up_q && dut.rd_up_q);
+      assume (held_q == '0 && !tracking_q && written_q == '0);
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_up_link
+    always @* begin
+      if (UP && init) begin
+        assume (dut.u_wr_link.g_sync[i].u_seen.sync_q == '1);
+        assume (dut.u_wr_link.g_sync[i].u_echo.sync_q == '1);
+        assume (dut.u_rd_link.g_sync[i].u_seen.sync_q == '1);
+        assume (dut.u_rd_link.g_sync[i].u_echo.sync_q == '1);
+      end
+    end
+  end
+
+  for (genvar i = 0; i <= AW; i++) begin : g_up_pointer
+    always @* begin
+      if (UP && init) begin
+        assume (dut.g_rd_ptr_sync[i].u_sync.sync_q == '0);
+        assume (dut.g_wr_ptr_sync[i].u_sync.sync_q == '0);
+      end
+    end
   end
 
   // Properties
@@ -133,8 +173,10 @@ module async_fifo_prove #(
         if (wr_edge && wr_take) assert (held_q != (AW + 1)'(DEPTH));
         if (rd_edge && rd_take) assert (held_q != '0);
 
-        // the picked word read behind two others
+        // the picked word read behind two others, and with both sides up
+        // from the start, read from a full FIFO
         cover (track_read && written_q > 4'(2));
+        if (UP) cover (track_read && held_q == (AW + 1)'(DEPTH));
       end else begin
         // no accept or read in reset, and none once the other side's reset
         // has been seen

@@ -1,6 +1,8 @@
 // Two free-running clocks with their resets
 
-module two_clocks (
+module two_clocks #(
+    parameter bit START_IN_RESET = 1'b1
+) (
     input  logic gclk_i,
     input  logic tick_a_i,
     input  logic tick_b_i,
@@ -32,21 +34,22 @@ module two_clocks (
   assign edge_b_o = !clk_b_q && tick_b_i;
   assign init_o   = init_q;
 
-  // Start both sides in reset. A reset falls at any step and rises only where
-  // its own clock does not rise, as after a reset synchronizer.
+  // Start both sides in reset unless asked not to. A reset falls at any step
+  // and rises only where its own clock does not rise, as after a reset
+  // synchronizer.
   logic rst_a_nq, rst_b_nq;
 
   always @(posedge gclk_i) begin
     if (init_q) begin
-      rst_a_nq <= 1'b0;
-      rst_b_nq <= 1'b0;
+      rst_a_nq <= !START_IN_RESET;
+      rst_b_nq <= !START_IN_RESET;
     end else begin
       rst_a_nq <= !rst_a_req_i && (rst_a_nq || !edge_a_o);
       rst_b_nq <= !rst_b_req_i && (rst_b_nq || !edge_b_o);
     end
   end
 
-  assign rst_a_no = !init_q && rst_a_nq;
-  assign rst_b_no = !init_q && rst_b_nq;
+  assign rst_a_no = init_q ? !START_IN_RESET : rst_a_nq;
+  assign rst_b_no = init_q ? !START_IN_RESET : rst_b_nq;
 
 endmodule
