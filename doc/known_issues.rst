@@ -72,8 +72,15 @@ Features not built or not joined up
        comparisons rests on pipeline latencies from the unit documents,
        because the specification bounds when a codeword is counted only from
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Coverage target
+     - ``make coverage`` does not exist yet.
+   * - Bounded proofs of the dual-clock FIFO and the elastic buffer reader
+     - The data properties of ``qph_async_fifo`` are proved by bmc only, to
+       60 steps of the global clock from reset and to 20 steps from the state
+       after the reset rendezvous. Neither depth reaches a pointer wrap or a
+       read after a flush, and pdr did not close within 5 minutes. The reader
+       ``qph_msd2_client`` is proved to 20 cycles. The reset properties of
+       the FIFO are proved without a bound.
 
 Limits of the design as built
 -----------------------------

@@ -1392,6 +1392,136 @@ counts and two figures), the figure computed with ``E / 15`` (four figures),
 and in the mixed pair a source at B that never sets ``tuser`` (two frames
 unmarked at A and ``STAT_TX_BAD_FRAMES`` of B against the scoreboard).
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proof harnesses in ``dv/formal``, one
+``.sby`` file per unit with a task per property group, two proofs at a time.
+It prints the name, kind, result and run time of each proof as it ends and
+fails if a proof fails, leaves a cover unreached, stops with an error or runs
+past 240 s. The harnesses instantiate the RTL unchanged and read it with
+``SYNTHESIS`` defined, so the concurrent assertions of the RTL are left out.
+Each property is written again as a concurrent assertion in a bind file beside
+the harnesses (``qph_async_fifo_sva``, ``qph_cdc_handshake_sva``,
+``qph_msd2_client_sva``, ``qph_bch_dec_sva`` and ``qph_link_fsm_sva``). The
+testbenches ``common``, ``msd2``, ``bch_dec`` and ``link`` compile them in, so
+they run in ``make test`` on every instance of the unit in those models. The
+THP property is the RTL's own ``a_unit_scale``.
+
+The two crossings are proved in the multiclock mode of SymbiYosys. Each clock
+toggles at any step of a global clock, so the two run at any ratio and either
+may stop. A reset falls at any step and rises only at a step where its own
+clock does not rise, as ``qph_reset_sync`` releases it. Metastability is not
+modelled, so a synchronizer never takes the extra cycle, and the bounds taken
+from the unit documents still allow ``STAGES + 1`` cycles. A clock edge takes
+two steps of the global clock, and the reset rendezvous about 30.
+
+The data properties use tracked data. A word is picked at random as it is
+written, the harness counts the words ahead of it, and the word must be read
+with its value exactly when those have been read. For the elastic buffer
+reader two byte values mark two frame bytes, each taken once, the first ahead
+of the second. The reader never looks at the data of a byte, so the two marks
+stand for any two bytes and every other byte can be zero.
+
+The decoder's slots are proved by induction over three cycles. The syndromes,
+the key equation, the root search results and the buffer contents are cut to
+free values, which leaves the stage control of the decoder as built. The
+harness ages the two newest codewords from their last input point and states,
+from the pipeline table of :doc:`bch_dec`, which stage holds a codeword of
+each age. Those invariants are proved with the properties.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+   :widths: 26 13 14 7 40
+
+   * - Property
+     - Unit
+     - Kind and depth
+     - Time (s)
+     - Leaves out
+   * - Every word read once, in order and unchanged, none written while full
+       or read while empty
+     - ``qph_async_fifo`` (``DEPTH`` 4, ``WIDTH`` 2, ``STAGES`` 2)
+     - bmc, 60 steps from reset (``async_fifo_data``)
+     - 35
+     - Depth. The rendezvous takes about 30 of the 60 steps, and the cover
+       reaches a word read behind two others at step 53 but no full FIFO.
+       pdr did not close within 5 minutes.
+   * - The same
+     - ``qph_async_fifo`` (as above)
+     - bmc, 20 steps from the state right after the rendezvous, with both
+       sides up and empty (``async_fifo_up``)
+     - 11
+     - Depth. The cover reaches a read from a full FIFO at step 15, but no
+       pointer wrap (step 43) and no read after a flush.
+   * - No word taken in reset, and none from the ``STAGES + 1``-th edge after
+       the other side's reset fell
+     - ``qph_async_fifo`` (as above)
+     - prove, pdr (``async_fifo_resets``)
+     - 1
+     - Metastability
+   * - One load for every transfer, no transfer while one is in flight, the
+       word loaded is the word sent and the port shows it, and once the
+       source has seen a reset it stays busy until it has sent its word again
+       and the destination has loaded it
+     - ``qph_cdc_handshake`` (``WIDTH`` 2, ``AUTO_SEND`` 1, ``STAGES`` 2)
+     - prove, pdr (``cdc_handshake_prove``)
+     - 22
+     - Metastability, ``AUTO_SEND`` 0
+   * - Frame data only from entries taken, each byte once and in order, and
+       no frame data from an empty window
+     - ``qph_msd2_client`` (as built)
+     - bmc, 20 cycles (``msd2_client_bmc``)
+     - 47
+     - The buffer itself, whose read port is free here: valid, fill, flush
+       and the entries are inputs. Depth: the cover reaches both marked bytes
+       sent at step 6 and frame data again after an empty window inside a
+       frame at step 12.
+   * - No slot written while its codeword waits, output only from a waiting
+       slot, and every codeword's first point out within 700 cycles of its
+       last input point
+     - ``qph_bch_dec`` (as built)
+     - prove, induction over 3 cycles (``bch_dec_prove``)
+     - 8
+     - The datapath (syndromes, key equation, root search results and buffer
+       contents are free values)
+   * - The DAC word at unit data scale is the loop output of its symbol,
+       which its 9 bits keep inside the modulo range [-16, 16)
+     - ``qph_thp`` (16 taps, as built)
+     - prove, pdr (``thp_prove``)
+     - 11
+     - Data scales other than unit. The congruence of the loop output with
+       the exact feedback sum modulo 32 is checked in simulation only
+       (``a_loop_exact``, ``a_chain_exact``).
+   * - Only the steps of the state table, at most one a cycle, S1-only only
+       after a relink or a restart, Data only from Offer
+     - ``qph_link_fsm`` (as built)
+     - prove, pdr (``link_fsm_prove``)
+     - 3
+     - Nothing. The inputs are free, including combinations that the rest
+       of ``qph_link`` never makes.
+
+Every group also has a cover task (``<unit>_cover``, ``async_fifo_data_cover``
+and ``async_fifo_up_cover``) that must reach the events named above, so that
+no proof passes because its assumptions leave nothing to check. The whole of
+``make formal`` took 109 s on two jobs of a shared machine. Each proof was
+also run on a copy of the RTL with a one-line fault in the unit (a word
+sampled out of turn, a full or empty flag stuck low, a skipped guard of the
+state table, a skipped byte position, the loop output one symbol late, a slot
+advanced at the first point) and did not pass.
+
+The properties of the startup machine are written against the state table
+and read the machine only through its ports. They rest on four things that a
+change to the relink causes or to the link-down conditions could touch:
+every relink increments ``relink_count_o`` in the cycle the state changes, a
+relink leads to S1-only or, from Offer and Data, to Train, a load increments
+``load_seq_o`` in the cycle Offer moves to Data, and the guards of the three
+forward steps are the inputs named in the specification (``locked_i``;
+``converged``, ``offer_valid``, ``timing_lock_i`` in this cycle and the one
+before, and ``hdr_good_i``). A new cause that moves the state without counting
+a relink, or a link-down condition that changes the state, breaks the first
+two.
+
 Run time
 --------
 
@@ -1479,6 +1609,11 @@ The same command on a clean clone of commit 098ca8e, which adds the two
 listed) and 143 s for ``make mutants`` (25 killed, 3 proved equivalent, 2
 waived). That is within the aim of 30 minutes, but no run has been made on a
 machine with two cores alone.
+
+Neither run included ``make formal``, which ``bash .ci/run`` now runs after
+``make test``. On its own it took 109 s on two jobs of the shared machine (see
+Formal proofs), which brings the last run to about 27 minutes. The whole of
+``bash .ci/run`` has not been run again since.
 
 The same command on a clean clone of commit c26ca0e, before the last three
 measures, took 1,767 s (29.4 minutes) and 3,471 s of CPU time and passed with
