@@ -1423,6 +1423,12 @@ reader two byte values mark two frame bytes, each taken once, the first ahead
 of the second. The reader never looks at the data of a byte, so the two marks
 stand for any two bytes and every other byte can be zero.
 
+The proofs by induction carry invariants that are proved with the
+properties. For the FIFO without resets these say that both links stay up,
+each pointer and its Gray code agree, the copies of a pointer in the other
+domain lag it in order, the writer's view of the fill is at most ``DEPTH`` and
+the picked word sits in the entry where the reader will find it.
+
 The decoder's slots are proved by induction over three cycles. The syndromes,
 the key equation, the root search results and the buffer contents are cut to
 free values, which leaves the stage control of the decoder as built. The
@@ -1451,9 +1457,15 @@ each age. Those invariants are proved with the properties.
      - ``qph_async_fifo`` (as above)
      - bmc, 20 steps from the state right after the rendezvous, with both
        sides up and empty (``async_fifo_up``)
-     - 11
+     - 9
      - Depth. The cover reaches a read from a full FIFO at step 15, but no
        pointer wrap (step 43) and no read after a flush.
+   * - The same
+     - ``qph_async_fifo`` (as above)
+     - prove, induction over 4 steps from the state right after the
+       rendezvous (``async_fifo_steady``)
+     - 2
+     - Resets after the start
    * - No word taken in reset, and none from the ``STAGES + 1``-th edge after
        the other side's reset fell
      - ``qph_async_fifo`` (as above)

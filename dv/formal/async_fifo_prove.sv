@@ -5,7 +5,8 @@ module async_fifo_prove #(
     parameter int unsigned WIDTH  = 2,
     parameter int unsigned STAGES = 2,
     parameter bit          DATA   = 1'b1,  // prove the data path, else the resets
-    parameter bit          UP     = 1'b0   // start with both sides up and empty
+    parameter bit          UP     = 1'b0,  // start with both sides up and empty
+    parameter bit          STEADY = 1'b0   // no reset after the start
 ) (
     (* gclk *) input logic             gclk,
                input logic             wr_tick,
@@ -158,6 +159,75 @@ module async_fifo_prove #(
       if (UP && init) begin
         assume (dut.g_rd_ptr_sync[i].u_sync.sync_q == '0);
         assume (dut.g_wr_ptr_sync[i].u_sync.sync_q == '0);
+      end
+    end
+  end
+
+  // Hold both sides out of reset, if asked, and state what holds then
+  // The invariants below make the data properties provable by induction.
+  // They are proved with them: the links stay up, each pointer and its Gray
+  // code agree, the copies of a pointer in the other domain lag it in order,
+  // the writer's view of the fill is at most DEPTH, and the picked word sits
+  // where the reader will find it.
+  typedef logic [AW:0] ptr_t;
+  typedef logic [AW+2:0] sum_t;
+
+  function automatic ptr_t to_bin(ptr_t gray);
+    ptr_t bin;
+    bin[AW] = gray[AW];
+    for (int i = AW - 1; i >= 0; i--) bin[i] = bin[i+1] ^ gray[i];
+    return bin;
+  endfunction
+
+  ptr_t rd_seen_new, rd_seen_old, wr_seen_new, wr_seen_old;
+
+  for (genvar i = 0; i <= AW; i++) begin : g_view
+    assign rd_seen_new[i] = dut.g_rd_ptr_sync[i].u_sync.sync_q[0];
+    assign rd_seen_old[i] = dut.g_rd_ptr_sync[i].u_sync.sync_q[1];
+    assign wr_seen_new[i] = dut.g_wr_ptr_sync[i].u_sync.sync_q[0];
+    assign wr_seen_old[i] = dut.g_wr_ptr_sync[i].u_sync.sync_q[1];
+  end
+
+  ptr_t held, rd_lag_new, rd_lag_old, wr_lag_new, wr_lag_old, wr_lead;
+
+  assign held       = dut.wr_bin_q - dut.rd_bin_q;
+  assign rd_lag_new = dut.rd_bin_q - to_bin(rd_seen_new);
+  assign rd_lag_old = to_bin(rd_seen_new) - to_bin(rd_seen_old);
+  assign wr_lag_new = dut.wr_bin_q - to_bin(wr_seen_new);
+  assign wr_lag_old = to_bin(wr_seen_new) - to_bin(wr_seen_old);
+  assign wr_lead    = to_bin(wr_seen_old) - dut.rd_bin_q;
+
+  always @* begin
+    if (STEADY) begin
+      assume (!wr_rst_req && !rd_rst_req);
+      if (!init) begin
+        assert (dut.u_wr_link.state_q == 2'b11 && dut.u_rd_link.state_q == 2'b11);
+        assert (dut.wr_up && dut.rd_up && dut.wr_up_q && dut.rd_up_q);
+        assert (dut.wr_gray_q == (dut.wr_bin_q ^ (dut.wr_bin_q >> 1)));
+        assert (dut.rd_gray_q == (dut.rd_bin_q ^ (dut.rd_bin_q >> 1)));
+        assert (held_q == held);
+        assert (sum_t'(held) + sum_t'(rd_lag_new) + sum_t'(rd_lag_old) <= sum_t'(DEPTH));
+        assert (sum_t'(wr_lag_new) + sum_t'(wr_lag_old) + sum_t'(wr_lead) == sum_t'(held));
+        if (tracking_q) assert (ahead_q < held_q);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_steady_link
+    always @* begin
+      if (STEADY && !init) begin
+        assert (dut.u_wr_link.g_sync[i].u_seen.sync_q == '1);
+        assert (dut.u_wr_link.g_sync[i].u_echo.sync_q == '1);
+        assert (dut.u_rd_link.g_sync[i].u_seen.sync_q == '1);
+        assert (dut.u_rd_link.g_sync[i].u_echo.sync_q == '1);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_steady_entry
+    always @* begin
+      if (STEADY && !init && tracking_q && AW'(dut.rd_bin_q + ahead_q) == AW'(entry)) begin
+        assert (dut.mem_q[entry] == track_data_q);
       end
     end
   end
