@@ -74,13 +74,13 @@ Features not built or not joined up
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
    * - Coverage target
      - ``make coverage`` does not exist yet.
-   * - Bounded proofs of the dual-clock FIFO and the elastic buffer reader
+   * - Bounded proof of the dual-clock FIFO across resets
      - The data properties of ``qph_async_fifo`` are proved without a bound
        only for a FIFO that is not reset after the start. Across resets they
        are proved by bmc, to 60 steps of the global clock from reset and to
        20 steps from the state after the reset rendezvous, which reach no
-       read after a flush. The reader ``qph_msd2_client`` is proved to 20
-       cycles. The reset properties of the FIFO are proved without a bound.
+       read after a flush. The reset properties of the FIFO are proved
+       without a bound.
 
 Limits of the design as built
 -----------------------------

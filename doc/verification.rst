@@ -1427,7 +1427,10 @@ The proofs by induction carry invariants that are proved with the
 properties. For the FIFO without resets these say that both links stay up,
 each pointer and its Gray code agree, the copies of a pointer in the other
 domain lag it in order, the writer's view of the fill is at most ``DEPTH`` and
-the picked word sits in the entry where the reader will find it.
+the picked word sits in the entry where the reader will find it. For the
+elastic buffer reader they say that a marked byte waits in the window at most
+once, only after it was taken and before it was sent, the first ahead of the
+second.
 
 The decoder's slots are proved by induction over three cycles. The syndromes,
 the key equation, the root search results and the buffer contents are cut to
@@ -1449,7 +1452,7 @@ each age. Those invariants are proved with the properties.
        or read while empty
      - ``qph_async_fifo`` (``DEPTH`` 4, ``WIDTH`` 2, ``STAGES`` 2)
      - bmc, 60 steps from reset (``async_fifo_data``)
-     - 35
+     - 25
      - Depth. The rendezvous takes about 30 of the 60 steps, and the cover
        reaches a word read behind two others at step 53 but no full FIFO.
        pdr did not close within 5 minutes.
@@ -1457,14 +1460,14 @@ each age. Those invariants are proved with the properties.
      - ``qph_async_fifo`` (as above)
      - bmc, 20 steps from the state right after the rendezvous, with both
        sides up and empty (``async_fifo_up``)
-     - 9
+     - 7
      - Depth. The cover reaches a read from a full FIFO at step 15, but no
        pointer wrap (step 43) and no read after a flush.
    * - The same
      - ``qph_async_fifo`` (as above)
      - prove, induction over 4 steps from the state right after the
        rendezvous (``async_fifo_steady``)
-     - 2
+     - 1
      - Resets after the start
    * - No word taken in reset, and none from the ``STAGES + 1``-th edge after
        the other side's reset fell
@@ -1478,30 +1481,30 @@ each age. Those invariants are proved with the properties.
        and the destination has loaded it
      - ``qph_cdc_handshake`` (``WIDTH`` 2, ``AUTO_SEND`` 1, ``STAGES`` 2)
      - prove, pdr (``cdc_handshake_prove``)
-     - 22
+     - 20
      - Metastability, ``AUTO_SEND`` 0
    * - Frame data only from entries taken, each byte once and in order, and
        no frame data from an empty window
      - ``qph_msd2_client`` (as built)
-     - bmc, 20 cycles (``msd2_client_bmc``)
-     - 47
+     - prove, induction over 3 cycles (``msd2_client_prove``)
+     - 12
      - The buffer itself, whose read port is free here: valid, fill, flush
-       and the entries are inputs. Depth: the cover reaches both marked bytes
-       sent at step 6 and frame data again after an empty window inside a
-       frame at step 12.
+       and the entries are inputs. The cover reaches both marked bytes sent
+       at step 6 and frame data again after an empty window inside a frame
+       at step 12.
    * - No slot written while its codeword waits, output only from a waiting
        slot, and every codeword's first point out within 700 cycles of its
        last input point
      - ``qph_bch_dec`` (as built)
      - prove, induction over 3 cycles (``bch_dec_prove``)
-     - 8
+     - 6
      - The datapath (syndromes, key equation, root search results and buffer
        contents are free values)
    * - The DAC word at unit data scale is the loop output of its symbol,
        which its 9 bits keep inside the modulo range [-16, 16)
      - ``qph_thp`` (16 taps, as built)
      - prove, pdr (``thp_prove``)
-     - 11
+     - 9
      - Data scales other than unit. The congruence of the loop output with
        the exact feedback sum modulo 32 is checked in simulation only
        (``a_loop_exact``, ``a_chain_exact``).
@@ -1509,14 +1512,14 @@ each age. Those invariants are proved with the properties.
        after a relink or a restart, Data only from Offer
      - ``qph_link_fsm`` (as built)
      - prove, pdr (``link_fsm_prove``)
-     - 3
+     - 2
      - Nothing. The inputs are free, including combinations that the rest
        of ``qph_link`` never makes.
 
-Every group also has a cover task (``<unit>_cover``, ``async_fifo_data_cover``
-and ``async_fifo_up_cover``) that must reach the events named above, so that
+Every group also has a cover task (``<unit>_cover``, ``async_fifo_data_cover``,
+``async_fifo_up_cover`` and ``async_fifo_steady_cover``) that must reach the events named above, so that
 no proof passes because its assumptions leave nothing to check. The whole of
-``make formal`` took 109 s on two jobs of a shared machine. Each proof was
+``make formal`` took 69 s on two jobs of a shared machine. Each proof was
 also run on a copy of the RTL with a one-line fault in the unit (a word
 sampled out of turn, a full or empty flag stuck low, a skipped guard of the
 state table, a skipped byte position, the loop output one symbol late, a slot
@@ -1623,8 +1626,8 @@ waived). That is within the aim of 30 minutes, but no run has been made on a
 machine with two cores alone.
 
 Neither run included ``make formal``, which ``bash .ci/run`` now runs after
-``make test``. On its own it took 109 s on two jobs of the shared machine (see
-Formal proofs), which brings the last run to about 27 minutes. The whole of
+``make test``. On its own it took 69 s on two jobs of the shared machine (see
+Formal proofs), which brings the last run to about 26 minutes. The whole of
 ``bash .ci/run`` has not been run again since.
 
 The same command on a clean clone of commit c26ca0e, before the last three

@@ -1,16 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS qph_pkg.sv qph_msd2_pkg.sv qph_msd2_client.sv msd2_client_prove.sv --top msd2_client_prove

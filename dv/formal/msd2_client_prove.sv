@@ -115,6 +115,65 @@ module msd2_client_prove
     ran_empty_q <= !init_q && (ran_empty_q || gmii_rx_dv && gmii_rx_er && empty_q);
   end
 
+  // Find the marked bytes still to be sent in the window
+  // The invariants below make the properties provable by induction. They are
+  // proved with them: a marked byte waits at most once, only once taken and
+  // not yet sent, the first ahead of the second, and the byte being sent is
+  // no longer waiting.
+  logic [4:0] first_waiting, second_waiting;
+  logic [4:0] first_rank, second_rank;
+
+  always_comb begin
+    first_waiting  = '0;
+    second_waiting = '0;
+    first_rank     = '0;
+    second_rank    = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dut.cur_valid_q && 3'(lane) >= dut.pos_q && dut.cur_q.lane[lane].en) begin
+        if (dut.cur_q.lane[lane].data == FIRST) begin
+          first_waiting = first_waiting + 1'b1;
+          first_rank    = 5'(lane) - 5'(dut.pos_q);
+        end
+        if (dut.cur_q.lane[lane].data == SECOND) begin
+          second_waiting = second_waiting + 1'b1;
+          second_rank    = 5'(lane) - 5'(dut.pos_q);
+        end
+      end
+      if (dut.nxt_valid_q && dut.nxt_q.lane[lane].en) begin
+        if (dut.nxt_q.lane[lane].data == FIRST) begin
+          first_waiting = first_waiting + 1'b1;
+          first_rank    = 5'(LANES + lane) - 5'(dut.pos_q);
+        end
+        if (dut.nxt_q.lane[lane].data == SECOND) begin
+          second_waiting = second_waiting + 1'b1;
+          second_rank    = 5'(LANES + lane) - 5'(dut.pos_q);
+        end
+      end
+    end
+  end
+
+  logic out_first, out_second;
+
+  assign out_first  = dut.out_q.en && !dut.out_q.er && dut.out_q.data == FIRST;
+  assign out_second = dut.out_q.en && !dut.out_q.er && dut.out_q.data == SECOND;
+
+  always @* begin
+    if (!init_q) begin
+      assert (!dut.nxt_valid_q || dut.cur_valid_q);
+      assert (dut.cur_valid_q || dut.pos_q == '0);
+      if (first_sent_q) assert (first_taken_q);
+      if (second_sent_q) assert (second_taken_q);
+      assert (first_waiting <= 5'd1 && second_waiting <= 5'd1);
+      if (first_waiting != '0)
+        assert (first_taken_q && !first_sent_q && !second_sent_q && !out_first);
+      if (second_waiting != '0) assert (second_taken_q && !second_sent_q && !out_second);
+      if (first_waiting != '0 && second_waiting != '0) assert (first_rank < second_rank);
+      if (second_waiting != '0 || second_taken_q) assert (first_taken_q);
+      if (out_first) assert (first_taken_q && !first_sent_q && !second_sent_q);
+      if (out_second) assert (second_taken_q && !second_sent_q);
+    end
+  end
+
   // Properties
   always @* begin
     if (!init_q && rst_n) begin
