@@ -77,8 +77,15 @@ Features not built or not joined up
        comparisons rests on pipeline latencies from the unit documents,
        because the specification bounds when a codeword is counted only from
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Coverage target
+     - ``make coverage`` does not exist yet.
+   * - Bounded proof of the dual-clock FIFO across resets
+     - The data properties of ``qph_async_fifo`` are proved without a bound
+       only for a FIFO that is not reset after the start. Across resets they
+       are proved by bmc, to 60 steps of the global clock from reset and to
+       20 steps from the state after the reset rendezvous, which reach no
+       read after a flush. The reset properties of the FIFO are proved
+       without a bound.
 
 Limits of the design as built
 -----------------------------
