@@ -1116,17 +1116,20 @@ below.
      - ``EQ_ADAPT.FREEZE`` from the block where the equalizer enters data mode
    * - ``--dd-off``, ``--dd-off-from N``
      - ``dd_enable`` held low, or from ``N`` blocks after data mode
-   * - ``--dd-with-mode``
-     - ``dd_enable`` rises with the equalizer's data mode instead of with
-       Data
+   * - ``--dd-with-state``
+     - ``dd_enable`` rises with Data instead of with the equalizer's data
+       mode, as the startup did before the change
+   * - ``--bias-at-data N``
+     - ``DD_BIAS`` = ``N`` from the block where the equalizer enters data
+       mode
    * - ``--agc-hold``
      - ``AGC_HOLD`` from data mode at the gain word reached
    * - ``--step-ppm X``, ``--step-block N``
      - both partner clocks step by ``X`` ppm ``N`` blocks after data mode
    * - ``--set NAME=VALUE``
-     - a timing loop register (``dd_kp``, ``gear_ki2``, ``pilot_in_data`` and
-       the others of ``qph_timing_config_t``) or ``track_shift``
-       (``EQ_TRACK.SHIFT``)
+     - a timing loop register (``dd_kp``, ``dd_track``, ``dd_limit``,
+       ``gear_ki2``, ``pilot_in_data`` and the others of
+       ``qph_timing_config_t``) or ``track_shift`` (``EQ_TRACK.SHIFT``)
    * - ``--main-lag N``
      - ``MAIN_LAG`` of both ends
    * - ``--response``, ``--quiet``, ``--label TEXT``
@@ -1150,11 +1153,11 @@ startup of the specification (section *Link controller and startup*):
    the trained feedback taps in the header format, numbered one above the
    partner's ``tx_set``.
 #. Data when a good partner header in Offer or Data offers a set. The load
-   announces the set with ``COUNTDOWN_LEN`` = 4, and ``dd_enable`` rises.
+   announces the set with ``COUNTDOWN_LEN`` = 4.
 #. The equalizer mode becomes Data at the block start that the partner's
    countdown names for the offered set, or while the partner's ``tx_set`` is
-   that set. Data sub-blocks carry precoded codewords from the announced
-   block on and zeros before it.
+   that set, and ``dd_enable`` rises with it. Data sub-blocks carry precoded
+   codewords from the announced block on and zeros before it.
 
 The headers are real. The transmitter sends them with the fields of its
 end, and the receiver decodes them from the BPSK decisions of the feedback
@@ -1171,6 +1174,8 @@ as follows:
   payload is idle blocks).
 * The training restart on a rise of the equalizer's ``pilots`` flag is left
   out, because the partner's S2 pilots always arrive before timing lock.
+* ``dd_enable`` and ``DD_BIAS`` change at the decision of the block start
+  that enters data mode, not at the equalizer output.
 * The equalizer model returns an output 17 cycles after its sample, so the
   decision-directed detector gets it 4 cycles later, at the 21 cycles of
   ``eq_o``.
@@ -1187,13 +1192,13 @@ the summary covers blocks 0 to 39.
 
    * - Column
      - Meaning
-   * - ``phase``, ``rms``
-     - mean and rms of the sampling instant minus ``D_ref`` (see
-       :doc:`model`, section *Timing reference*), every 16th sample, in
-       symbols
-   * - ``pilot``, ``dd err``
-     - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only) and mean
-       decision-directed error, in 1/4096
+   * - ``phase``, ``rms``, ``peak``
+     - mean, rms and largest magnitude of the sampling instant minus
+       ``D_ref`` (see :doc:`model`, section *Timing reference*), every 16th
+       sample, in symbols
+   * - ``pilot``, ``dd err``, ``dd off``
+     - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only), mean
+       decision-directed detector error and mean ``TIM_DD_OFFSET``, in 1/4096
    * - ``a5``, ``a6``, ``a7``
      - FFE taps around the anchor (``C_6``) at the block start
    * - ``freq ppm``
@@ -1206,10 +1211,16 @@ the summary covers blocks 0 to 39.
        precoder output of the partner, and the rate of decisions that differ
        from the expanded symbol sent
 
-With seed 1 both ends have block timing in block 0, timing lock in blocks 1
-and 2, Offer in blocks 6 and 7 and Data in blocks 7 and 8 on both channels,
-and the equalizers enter data mode in blocks 12 and 13. The trained offers
-have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
+Configurations 1 to 4 below were measured on the loop and the startup as they
+were before the change (commit 2b6065e, ``qph_cli --link`` with the options
+given): one gear at ``KP`` = 8 and ``KI`` = 13, ``DD_KP`` = 6, ``DD_KI`` =
+13, ``PILOT_IN_DATA`` set, no decision-directed offset, ``EQ_TRACK.SHIFT`` =
+8 and ``dd_enable`` with Data. There both ends have block timing in block 0,
+timing lock in blocks 1 and 2, Offer in blocks 6 and 7 and Data in blocks 7
+and 8 on both channels, and the equalizers enter data mode in blocks 12 and
+13. The trained offers have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96
+on 50 m. Configuration 5 is the changed loop at its reset values
+(``qph_cli --link``).
 
 .. list-table:: Link run from data mode, 40 blocks, seed 1 (``qph_cli --link``)
    :header-rows: 1
@@ -1220,7 +1231,7 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
      - Largest block mean
      - Largest block rms
      - Failed codewords
-   * - 1: reset values
+   * - 1: loop before the change
      - 15 m
      - B to A
      - 0.194
@@ -1253,7 +1264,7 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
    * -
      - 50 m
      - B to A, A to B
-     - 0.003, 0.002
+     - -0.003, 0.002
      - 0.003, 0.002
      - 0
    * - 3: ``dd_enable`` low, FFE frozen (``--dd-off --freeze``)
@@ -1279,6 +1290,18 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
      - B to A, A to B
      - 0.002, 0.003
      - 0.012, 0.012
+     - 0
+   * - 5: changed loop at its reset values
+     - 15 m
+     - B to A, A to B
+     - -0.003, 0.005
+     - 0.005, 0.007
+     - 0
+   * -
+     - 50 m
+     - B to A, A to B
+     - 0.004, 0.005
+     - 0.005, 0.006
      - 0
 
 With seed 2 both 15 m directions walk, by 0.198 and 0.185 symbol with 8,539
@@ -1313,8 +1336,8 @@ alone (configuration 3) leaves the slicer at 24.2 to 24.4 dB against 24.6 to
 
 The frame loss of the second attempt that went on with the decision-directed
 paths off is the tracking FFE losing its hold on the lattice, which no pilot
-or timing figure shows. With the reset loop and the decision-directed path
-switched off six blocks into data mode (``--profile 15m --dd-off-from 6
+or timing figure shows. With the loop before the change and the
+decision-directed path switched off six blocks into data mode (``--profile 15m --dd-off-from 6
 --response``), the pilots bring A's phase from 0.187 symbol back to 0.027
 symbol in one block and within 0.006 symbol in four, far faster than the FFE
 can follow at ``EQ_TRACK.SHIFT`` = 8. The eye closes against the FFE that was
@@ -1348,19 +1371,53 @@ and every codeword still fails for the rest of the run with the slicer at
 
 A step of 20 ppm of both partner clocks four blocks into data mode, with the
 FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
---step-block 4``), is not tracked by the loop at its reset values. The phase
+--step-block 4``), is not tracked by the loop before the change. The phase
 moves 0.32 symbol between pilots, the pilot-aided detector rejects the
 pilots, the decision-directed detector leaves its range of about 0.025
 symbol, and the frequency word stays 19 ppm off while the phase slips by
 about 4.4 symbols a block.
 
-Three rules follow for the loop and the startup. An excursion of the phase
-against the FFE in Data of 0.19 symbol lost the link until the equalizer is
-retrained, whatever the loop did afterwards, while 0.06 and 0.09 symbol did
-not, so a correction of the settle point must be slow against the FFE's
-tracking. An offset that the pilots move and that is added to every
-decision-directed error reaches the loop 66 times a pilot interval, so at
-the same shifts it is a pilot path 66 times as strong as the direct one.
-And ``dd_enable`` rises with Data, several blocks before the partner's
-precoded data reaches the detector, so anything that the loop learns from
-the decision-directed errors in those blocks is learnt on noise.
+The changed loop at its reset values (configuration 5: ``DD_KP`` = 1,
+``DD_KI`` = 6, ``DD_MEAN`` = 4, ``DD_TRACK`` = 4, ``DD_LIMIT`` = 96,
+``PILOT_IN_DATA`` clear, ``EQ_TRACK.SHIFT`` = 14, ``dd_enable`` with data
+mode) meets the bounds on both channels. Every block mean of the 40 blocks
+lies within 0.005 symbol of the reference and every block rms within 0.007,
+the largest single sample is 0.017 symbol from it, and no codeword fails.
+With seed 2 the figures are 0.004 and 0.006, with one failed codeword in
+8,960 on 15 m. The tracking step is 64 times slower than before, so the FFE
+keeps the detector's zero for the decision-directed path, which holds the
+phase at high gain, while the offset moves that zero to the pilots' within
+about a block. A detector bias switched on with data mode
+(``--bias-at-data``, 43/4096, about 0.01 symbol of detector error on 15 m)
+moves the block mean by at most 0.007 symbol at +43 and 0.015 symbol at -43
+in the block where it starts, and there -43 fails 1 to 8 codewords of 224
+(largest sample 0.032 symbol). The offset then takes the bias over, and the
+block means are within 0.004 symbol from the next block on. ``DD_TRACK`` = 3 makes the bias transient
+longer and fails 2 to 19 codewords, and ``DD_TRACK`` = 2 is unstable. A step
+of both partner clocks by -20 or +20 ppm eight blocks into data mode
+(``--blocks 20 --step-ppm -20 --step-block 8``) is tracked: in the block of
+the step the mean stays within 0.0023 symbol and the rms within 0.0047, the
+largest sample is 0.023 symbol (0.017 without the step) and no codeword
+fails.
+
+Three rules follow for the loop and the startup, and the changed loop keeps
+them. An excursion of the phase against the FFE in Data of 0.19 symbol lost
+the link until the equalizer is retrained, whatever the loop did afterwards,
+while 0.06 and 0.09 symbol did not, so a correction of the settle point must
+be slow against the FFE's tracking. An offset that the pilots move and that
+is added to every decision-directed error reaches the loop 66 times a pilot
+interval, so it is a pilot path 66 times as strong as the direct one at the
+same shifts, and it stays stable only while the decision-directed path holds
+the phase on its own. With the FFE tracking at ``EQ_TRACK.SHIFT`` = 8 the
+changed loop at ``DD_KP`` = 6, ``DD_KI`` = 13, ``DD_TRACK`` = 3 and
+``DD_LIMIT`` = 48 oscillates (``--dd-with-state --set dd_kp=6 --set
+dd_ki=13 --set dd_track=3 --set dd_limit=48 --set track_shift=8``: block
+means up to 0.069 symbol, block rms up to 0.097, 465 and 597 failed
+codewords on 15 m). Slowing its offset path down to ``DD_KP`` = 9, ``DD_KI``
+= 18, ``DD_TRACK`` = 1 and ``DD_LIMIT`` = 256 holds the phase within 0.005
+symbol (rms 0.006) with no failed codeword, but then no 20 ppm step is
+tracked, so the reset values slow the FFE instead. And ``dd_enable`` must not
+rise before the partner's precoded data reaches the detector, because
+anything that the loop learns from the decision-directed errors of zero data
+sub-blocks is learnt on noise. The startup now raises it with the data mode
+(see :doc:`specification`, section *Startup machine*).

@@ -221,7 +221,13 @@ Missed targets
        decision-directed paths: the pilots pulled the phase back faster than
        the tracking FFE followed, its decisions became random and it never
        recovered without a retrain (see :doc:`acquisition`, section *Loop and
-       tracking equalizer in Data*).
+       tracking equalizer in Data*). In the same run the third attempt at its
+       reset values (``EQ_TRACK.SHIFT`` 14, ``DD_KP`` 1, ``DD_KI`` 6) holds
+       every block mean within 0.005 symbol and every block rms within 0.007
+       for 40 blocks on both channels, and tracks a 20 ppm step in Data with
+       no failed codeword. A detector bias of -43/4096 switched on with data
+       mode still fails up to 8 codewords in the block where it starts. The
+       top-level runs have not been repeated on it.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on

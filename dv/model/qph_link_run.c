@@ -53,7 +53,7 @@ typedef struct {
 
 typedef struct {
   int64_t phase_n;
-  double phase_sum, phase_sq;
+  double phase_sum, phase_sq, phase_peak;
   int ted_n;
   double ted_sum;
   int dd_n;
@@ -176,6 +176,7 @@ typedef struct {
 typedef struct {
   double worst_mean;
   double worst_rms;
+  double worst_peak;
   double walk;
   int failed;
   int codewords;
@@ -662,6 +663,7 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
       error = at - (double)(nearest + offset) - dir->target;
       st->phase_sum += error;
       st->phase_sq += error * error;
+      if (fabs(error) > st->phase_peak) st->phase_peak = fabs(error);
       st->phase_n++;
       if (offset) st->offset = offset;
     }
@@ -750,8 +752,9 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
   if (!opt->quiet) {
     printf("%s, partner clock %+.0f ppm, data mode from receive block %lld, dd_enable from block %lld\n", dir->name,
            dir->ppm, (long long)dir->data_block, (long long)dir->dd_block);
-    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s", "blk", "eq", "dd", "phase", "rms",
-           "pilot", "dd err", "dd off", "a5", "a6", "a7", "freq ppm", "cw fail", "hdr", "snr dB", "gain", "lck");
+    printf("%4s %2s %2s %8s %7s %7s %7s %7s %7s %7s %7s %7s %8s %7s %4s %6s %4s %3s", "blk", "eq", "dd", "phase",
+           "rms", "peak", "pilot", "dd err", "dd off", "a5", "a6", "a7", "freq ppm", "cw fail", "hdr", "snr dB", "gain",
+           "lck");
     if (opt->response) printf(" %7s %7s %7s %7s %7s %8s", "g(-1)", "g(0)", "g(1)", "g(2)", "g(3)", "sym err");
     printf("\n");
   }
@@ -761,9 +764,9 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     double rms = st->phase_n ? sqrt(st->phase_sq / st->phase_n) : NAN;
     double freq = st->freq_n ? st->freq_sum / st->freq_n : NAN;
     if (!opt->quiet)
-      printf("%4lld %2s %2d %8.4f %7.4f %7.0f %7.1f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
+      printf("%4lld %2s %2d %8.4f %7.4f %7.4f %7.0f %7.1f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
              (long long)(b - dir->data_block), st->eq_mode == QPH_EQ_MODE_DATA ? "D" : "T", st->dd_enable, mean,
-             rms, st->ted_n ? st->ted_sum / st->ted_n : NAN, st->dd_n ? st->dd_sum / st->dd_n : NAN,
+             rms, st->phase_peak, st->ted_n ? st->ted_sum / st->ted_n : NAN, st->dd_n ? st->dd_sum / st->dd_n : NAN,
              st->dd_n ? st->dd_offset_sum / st->dd_n : NAN,
              st->taps[0] / 8192.0, st->taps[1] / 8192.0, st->taps[2] / 8192.0, freq, st->cw_fail, st->cw,
              st->hdr_bad, snr_of(st), st->gain, st->lock);
@@ -777,6 +780,7 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     if (isnan(first_mean)) first_mean = mean;
     if (fabs(mean) > sum->worst_mean || isnan(mean)) sum->worst_mean = isnan(mean) ? INFINITY : fabs(mean);
     if (rms > sum->worst_rms || isnan(rms)) sum->worst_rms = isnan(rms) ? INFINITY : rms;
+    if (st->phase_peak > sum->worst_peak) sum->worst_peak = st->phase_peak;
     if (fabs(freq) > sum->freq_worst) sum->freq_worst = fabs(freq);
     sum->walk = mean - first_mean;
     if (b >= dir->data_block + 2) {
@@ -900,14 +904,14 @@ int qph_link_main(int argc, char **argv) {
   for (p = 0; p < opt.profile_count; p++) run_link(&opt, opt.profiles[p], sums[p]);
 
   printf("\nsummary over the blocks from data mode (phase in symbols from the timing reference)\n");
-  printf("%-6s %-7s %9s %9s %9s %9s %9s %12s %6s %5s %5s\n", "channel", "dir", "max|mean|", "max rms", "walk",
-         "spread", "max ppm", "cw failed", "first", "hdr", "unlk");
+  printf("%-6s %-7s %9s %9s %9s %9s %9s %9s %12s %6s %5s %5s\n", "channel", "dir", "max|mean|", "max rms",
+         "max peak", "walk", "spread", "max ppm", "cw failed", "first", "hdr", "unlk");
   for (p = 0; p < opt.profile_count; p++)
     for (d = 1; d >= 0; d--) {
       const summary_t *s = &sums[p][d];
-      printf("%-6s %-7s %9.4f %9.4f %9.4f %9.4f %9.3f %5d/%-6d %6d %5d %5d\n", qph_channel_name(opt.profiles[p]),
-             d ? "B to A" : "A to B", s->worst_mean, s->worst_rms, s->walk, s->spread, s->freq_worst, s->failed,
-             s->codewords, s->first_fail, s->hdr_bad, s->lock_falls);
+      printf("%-6s %-7s %9.4f %9.4f %9.4f %9.4f %9.4f %9.3f %5d/%-6d %6d %5d %5d\n",
+             qph_channel_name(opt.profiles[p]), d ? "B to A" : "A to B", s->worst_mean, s->worst_rms, s->worst_peak,
+             s->walk, s->spread, s->freq_worst, s->failed, s->codewords, s->first_fail, s->hdr_bad, s->lock_falls);
     }
   return 0;
 }
