@@ -1211,9 +1211,9 @@ the summary covers blocks 0 to 39.
        precoder output of the partner, and the rate of decisions that differ
        from the expanded symbol sent
 
-Configurations 1 to 4 below were measured on the loop and the startup as they
-were before the change (commit 2b6065e, ``qph_cli --link`` with the options
-given): one gear at ``KP`` = 8 and ``KI`` = 13, ``DD_KP`` = 6, ``DD_KI`` =
+Configurations 1 to 4 below, and the runs named in the five paragraphs after
+the table, were measured on the loop and the startup as they were before the
+change (commit 2b6065e, ``qph_cli --link`` with the options given): one gear at ``KP`` = 8 and ``KI`` = 13, ``DD_KP`` = 6, ``DD_KI`` =
 13, ``PILOT_IN_DATA`` set, no decision-directed offset, ``EQ_TRACK.SHIFT`` =
 8 and ``dd_enable`` with Data. There both ends have block timing in block 0,
 timing lock in blocks 1 and 2, Offer in blocks 6 and 7 and Data in blocks 7
