@@ -733,8 +733,11 @@ Startup machine
 The machine runs on its own while ``LINK_CTRL.AUTO_START`` is set, which it is
 after reset, so two ends start up without software. Setting the bit restarts
 the machine from S1-only (this is not counted as a relink). While the bit is
-clear, the state is Data when ``MODE.FORCE_DATA`` is set and S1-only
-otherwise, the equalizer mode is Fixed, no offer is sent and nothing is loaded.
+clear, the state is Data when ``MODE.FORCE_DATA`` is set and block timing is
+present, and S1-only otherwise, the equalizer mode is Fixed, no offer is sent
+and nothing is loaded. An end that has lost block timing therefore sends
+S1-only blocks in this mode too, which its partner sees as a failed header
+(see Link up).
 For ideal-sampling operation with loaded sets you must clear the bit before you
 set ``MODE.FORCE_DATA``.
 
@@ -841,17 +844,37 @@ The link is up while every one of these conditions holds:
 * the local state is Data and block timing is locked;
 * the partner's last good header reports Data;
 * the header failure run (see below) is below ``RELINK.HDR_FAIL``;
+* the own transmitter is out of reset, and the partner has left Data since
+  the last tx reset that came while block timing was locked;
 * no silent codeword is waiting in the decoder;
 * the link is already up, or at least ``LINK_UP_RUN`` codewords in a row have
-  been released by the decoder without failure while the first three conditions
+  been released by the decoder without failure while the first four conditions
   held.
 
 A codeword breaks the run when the decoder fails it or when it was silent. A
 failed codeword does not take a link that is up down, so its 65-bit blocks
 become error blocks and the frames around it leave marked bad. The link goes
-down in the cycle after any of the first four conditions stops holding, and it
-comes back only with a new run. Before the link is up the transmitter discards
-client frames and counts them.
+down in the cycle after any of the first five conditions stops holding, and it
+comes back only with a new run. While the link is down the transmitter discards
+client frames and counts them, before the first link up as after a link drop.
+A frame that is open at the client transmit port when the link goes down ends
+with an error code on the line and is counted once, as cut.
+
+The link of an end is up only while its transmitter runs the block schedule
+that the partner last locked to and the partner reports that it receives it. A
+tx reset moves the schedule, so the link goes down within three rx cycles of
+the reset (the tx reset reaches the rx domain through a two-stage
+synchronizer), and so does a good partner header that reports a state below
+Data. The partner keeps reporting Data until it notices the move, and frames
+sent in that time would be lost. The link therefore stays down after the reset
+until the partner has been seen out of Data, which is a good header that reports
+an earlier state or a failed header (a partner in S1-only sends none). The
+partner loses block timing after ``RELINK.S1_MISS`` blocks without S1 and
+relinks (or, with ``LINK_CTRL.AUTO_START`` clear, sends S1-only blocks until it
+has found the new schedule). The link then comes back once the partner
+reports Data again and a new run of ``LINK_UP_RUN`` clean codewords has
+arrived. A tx reset while block timing is lost does not hold the link, because
+a partner cannot then be locked to a schedule that this end has seen.
 
 While the link is down every released codeword is decoded as failed and
 delivers nothing to the client. A bit is taken as released while the link is
@@ -892,6 +915,17 @@ is in S1-only. It counts only after the first good header since it was last
 held, and it returns to zero with every good header. A run at
 ``RELINK.HDR_FAIL`` (0 is taken as 1) holds the link down until the next good
 header.
+
+The failed-block run counts receive blocks, from one block start tag at the
+equalizer output to the cycle before the next, in which the decoder released
+at least one codeword and every released codeword failed or was silent. It
+counts only while the link is up and is held at zero while it is down. A block
+with a good codeword returns it to zero, and a block without a released
+codeword leaves it unchanged. A run at ``RELINK.FAIL_BLOCKS`` (0 is taken as 1,
+reset value 2) relinks when the machine runs on its own (see Relink). With the
+link up a direction in which every codeword fails would otherwise stay up for
+good, and the fallback cannot help it, because a fallback needs the
+link-quality monitor and a working header path.
 
 Header failures and partner resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,12 +982,28 @@ live sets. The offer step counts no block while the partner's headers count
 down to the offered set number, because the partner is then committed to the
 switch. A fallback abandoned in the offer step takes its offer back, so the
 header again offers the set number and taps that it offered before the
-fallback, and the equalizer mode returns to Data because the partner's live
-set is that number again. The partner has loaded that set already and loads
-nothing. ``qph_eq`` keeps two banks of FFE and feedback taps for this. The
-live bank serves data and header symbols. The training bank is used and
-adapted only at S2 positions during fallback. Both switch at the block that the
-partner's countdown names, so live traffic never runs on a half-trained pair.
+fallback.
+
+``qph_eq`` keeps two banks of FFE and feedback taps. The live bank serves data
+and header symbols. The training bank is used and adapted only at S2 positions
+during fallback. At the block that the partner's countdown names, the two banks
+swap in equalizer mode Fallback, so live traffic never runs on a half-trained
+pair and the set that was live stays in the training bank.
+
+A partner may have loaded the offer before it saw the offer taken back. It
+then still counts down to the withdrawn set, and afterwards to the live set
+again, because the offer it sees differs from the set it loaded last. The
+countdown to the withdrawn set starts at the latest three receive blocks after
+the last header that offered it. An abandoned offer step is therefore followed
+by a hold, in which the header offers the live set, the equalizer mode stays
+Fallback and no fallback starts. In the hold the equalizer follows every
+countdown of the partner to the set in its training bank, which is the
+withdrawn set before the first switch and the earlier live set after it, so no
+codeword fails at either switch. The hold ends at a block start at least four
+receive blocks after it began, when the partner's live set is the set offered
+and no switch is pending. ``LINK_MONITOR.FALLBACK`` and ``fallback_req`` are
+clear in the hold, and a switch in it does not count in ``FALLBACK_COUNT``.
+The equalizer mode then returns to Data.
 
 Relink
 ~~~~~~
@@ -979,6 +1029,8 @@ takes the code of the first one in this order:
      - a partner reset in Offer or Data
    * - 5
      - the timeout of the current state (see Startup machine)
+   * - 6
+     - the failed-block run reaches ``RELINK.FAIL_BLOCKS`` (see Link up)
 
 Every relink increments ``RELINK_COUNT``. A relink on a partner reset (code 4)
 returns the machine to Train instead of S1-only, because the local block
@@ -1045,9 +1097,11 @@ undefined before that edge.
        reset, the frames taken at the client transmit port up to the end of
        the reset and not received by the partner, intact or marked bad, differ
        from the increase of ``FRAME_DROP`` and ``CLIENT_FRAME_CUT`` by at most
-       two. Frames taken after the reset, while the partner's receiver finds
-       the new block schedule, are sent on a line that the partner cannot yet
-       decode and are lost without a count. Registers keep their values, and every
+       two. The link goes down within three rx cycles of the reset and comes
+       back only after the partner has found the new block schedule (see Link
+       up), so the frames taken in that time are discarded and counted as well,
+       and none is sent on a line that the partner cannot decode. Registers
+       keep their values, and every
        configuration handshake sends its word again when the domain leaves reset.
        The transmitter comes back with the THP set that was last live. Its first
        block is sent as in S1-only, because the startup state reaches the framer
