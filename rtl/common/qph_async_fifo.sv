@@ -44,7 +44,7 @@ module qph_async_fifo #(
     return b;
   endfunction
 
-  logic [1:0] wr_state, wr_seen, rd_state, rd_seen;
+  qph_pkg::cdc_state_t wr_state, wr_seen, rd_state, rd_seen;
   logic wr_up, wr_clr, rd_up, rd_clr;
 
   logic [WIDTH-1:0] mem_q[DEPTH];

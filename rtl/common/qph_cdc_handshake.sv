@@ -21,7 +21,7 @@ module qph_cdc_handshake #(
     output logic             dst_updated_o
 );
 
-  logic [1:0] src_state, src_seen, dst_state, dst_seen;
+  qph_pkg::cdc_state_t src_state, src_seen, dst_state, dst_seen;
   logic src_up, src_clr, dst_up, dst_clr;
 
   // Crossing registers: no asynchronous reset (see qph_cdc_link)

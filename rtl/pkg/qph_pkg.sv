@@ -139,6 +139,13 @@ package qph_pkg;
   localparam int unsigned THP_LAT = 6;
   localparam int unsigned TX_DATA_LEAD = ENC_LAT + THP_LAT;
 
+  // Positions inside a sub-block and a codeword
+  localparam int unsigned SYM_INDEX_W = 13;
+  localparam int unsigned CW_SYM_INDEX_W = 10;
+
+  typedef logic [SYM_INDEX_W-1:0] sym_index_t;
+  typedef logic [CW_SYM_INDEX_W-1:0] cw_sym_t;
+
   // Sub-block kinds and receive position tag
   typedef enum logic [1:0] {
     SB_S1   = 2'd0,
@@ -152,9 +159,9 @@ package qph_pkg;
     sb_kind_e   kind;
     logic [4:0] sb_index;
     logic [3:0] small_index;
-    logic [12:0] sym;
+    sym_index_t sym;
     logic [2:0] cw;
-    logic [9:0] cw_sym;
+    cw_sym_t    cw_sym;
   } rx_tag_t;
 
   // Transmit data-symbol request from the framer
@@ -307,17 +314,36 @@ package qph_pkg;
     thp_set_t offer_taps;
   } eq_report_t;
 
+  // Link controller numbers and settings
+  localparam int unsigned THP_SET_NUM_W = 4;
+  localparam int unsigned LINK_LIMIT_W = 4;
+  localparam int unsigned LINK_RUN_W = 8;
+  localparam int unsigned LINK_BLOCKS_W = 8;
+  localparam int unsigned LINK_QUALITY_W = 8;
+  localparam int unsigned LINK_EVENTS_W = 16;
+  localparam int unsigned LINK_COUNT_W = 32;
+  localparam int unsigned PHASE65_W = 7;
+
+  typedef logic [THP_SET_NUM_W-1:0] thp_set_num_t;
+  typedef logic [LINK_LIMIT_W-1:0] link_limit_t;
+  typedef logic [LINK_RUN_W-1:0] link_run_t;
+  typedef logic [LINK_BLOCKS_W-1:0] link_blocks_t;
+  typedef logic [LINK_QUALITY_W-1:0] link_quality_t;
+  typedef logic [LINK_EVENTS_W-1:0] link_events_t;
+  typedef logic [LINK_COUNT_W-1:0] link_count_t;
+  typedef logic [PHASE65_W-1:0] phase65_t;
+
   // Header fields and THP load from the link controller to its own transmitter
   typedef struct packed {
-    logic       offer_valid;
-    logic [3:0] offer_set;
-    thp_set_t   offer_taps;
-    logic [7:0] link_quality;
-    logic       fallback_req;
-    logic       load_valid;
-    logic [3:0] load_seq;
-    logic [3:0] load_set;
-    thp_set_t   load_taps;
+    logic          offer_valid;
+    thp_set_num_t  offer_set;
+    thp_set_t      offer_taps;
+    link_quality_t link_quality;
+    logic          fallback_req;
+    logic          load_valid;
+    thp_set_num_t  load_seq;
+    thp_set_num_t  load_set;
+    thp_set_t      load_taps;
   } link_tx_t;
 
   // Cause of the last relink of the startup machine
@@ -327,15 +353,20 @@ package qph_pkg;
     RELINK_S1      = 3'd2,
     RELINK_HEADER  = 3'd3,
     RELINK_PARTNER = 3'd4,
-    RELINK_TIMEOUT = 3'd5
+    RELINK_TIMEOUT = 3'd5,
+    RELINK_FAILED  = 3'd6
   } relink_cause_e;
 
   // Step of a fallback inside Data
   typedef enum logic [1:0] {
     FB_IDLE  = 2'd0,
     FB_TRAIN = 2'd1,
-    FB_OFFER = 2'd2
+    FB_OFFER = 2'd2,
+    FB_HOLD  = 2'd3
   } fallback_e;
+
+  // Reset rendezvous state of a clock-domain crossing, in Gray order
+  typedef logic [1:0] cdc_state_t;
 
   // Header message, bit 0 first on the line
   typedef struct packed {

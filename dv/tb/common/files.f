@@ -2,6 +2,7 @@
 -Wno-ZERODLY
 +define+QPH_SIM_CDC_JITTER=2500
 -Irtl/common
+rtl/pkg/qph_pkg.sv
 rtl/common/qph_sync.sv
 rtl/common/qph_reset_sync.sv
 rtl/common/qph_cdc_link.sv
