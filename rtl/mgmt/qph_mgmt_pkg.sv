@@ -79,6 +79,7 @@ package qph_mgmt_pkg;
     amp_t       hdr_amp;
     logic [3:0] s1_miss_limit;
     logic [3:0] hdr_fail_limit;
+    logic [3:0] fail_blocks;
     logic [7:0] link_up_run;
     logic [7:0] quality_threshold;
     logic [7:0] acq_threshold;
@@ -109,6 +110,7 @@ package qph_mgmt_pkg;
       hdr_amp: HDR_AMP_DEFAULT,
       s1_miss_limit: 4'd4,
       hdr_fail_limit: 4'd8,
+      fail_blocks: 4'd2,
       link_up_run: 8'd64,
       quality_threshold: 8'd64,
       acq_threshold: 8'd64,

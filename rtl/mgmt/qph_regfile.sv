@@ -188,6 +188,7 @@ module qph_regfile
         EXT_RELINK: begin
           settings_q.rx.s1_miss_limit  <= ext_q.wdata[3:0];
           settings_q.rx.hdr_fail_limit <= ext_q.wdata[7:4];
+          settings_q.rx.fail_blocks    <= ext_q.wdata[11:8];
         end
         EXT_LINK_UP_RUN:       settings_q.rx.link_up_run <= ext_q.wdata[7:0];
         EXT_QUALITY_THRESHOLD: settings_q.rx.quality_threshold <= ext_q.wdata[7:0];
@@ -222,7 +223,10 @@ module qph_regfile
       EXT_PILOT_AMP: settings_rdata[AMP_W-1:0] = settings_q.rx.pilot_amp;
       EXT_HDR_AMP: settings_rdata[AMP_W-1:0] = settings_q.rx.hdr_amp;
       EXT_DATA_SCALE: settings_rdata[SCALE_W-1:0] = settings_q.data_scale;
-      EXT_RELINK: settings_rdata[7:0] = {settings_q.rx.hdr_fail_limit, settings_q.rx.s1_miss_limit};
+      EXT_RELINK:
+      settings_rdata[11:0] = {
+        settings_q.rx.fail_blocks, settings_q.rx.hdr_fail_limit, settings_q.rx.s1_miss_limit
+      };
       EXT_LINK_UP_RUN: settings_rdata[7:0] = settings_q.rx.link_up_run;
       EXT_QUALITY_THRESHOLD: settings_rdata[7:0] = settings_q.rx.quality_threshold;
       EXT_ACQ_THRESHOLD: settings_rdata[7:0] = settings_q.rx.acq_threshold;
