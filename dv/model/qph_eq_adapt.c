@@ -487,8 +487,11 @@ void qph_eq_adapt_decide(qph_eq_adapt_t *eq, const qph_eq_decide_t *in) {
         event = 1;
       }
     }
-    if (mode == QPH_EQ_MODE_FALLBACK && offer_before && in->psw_next) {
+    /* Swap the banks, so a later switch can return to the set that was live */
+    if (mode == QPH_EQ_MODE_FALLBACK && (offer_before || eq->stopped) && in->psw_next) {
+      bank_t held = eq->live;
       eq->live = eq->train;
+      eq->train = held;
       eq->converged = 0;
       eq->offer_valid = 0;
       eq->stopped = 1;

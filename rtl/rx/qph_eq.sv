@@ -364,7 +364,7 @@ module qph_eq
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .load_i      (copy_to_train),
+      .load_i      (copy_to_train || copy_to_live),
       .load_ffe_i  (live_ffe),
       .load_fb_i   (live_fb),
       .offer_i     (offer_train),

@@ -140,7 +140,10 @@ module qph_eq_train
   assign run_target = cfg_i.conv_run == '0 ? RUN_W'(1) : cfg_i.conv_run;
   assign converge_now = evaluate && !converged_q && run_next >= run_target;
   assign offer = converge_now && !restart_i;
-  assign switch_banks = at_start && mode_i == EQ_MODE_FALLBACK && offer_valid_q && psw_next_i && !restart_i;
+  // After a switch the training bank holds the set that was live, so a
+  // later countdown in fallback switches back to it
+  assign switch_banks = at_start && mode_i == EQ_MODE_FALLBACK && (offer_valid_q || !training_q) &&
+      psw_next_i && !restart_i;
 
   always_comb begin
     for (int i = 0; i < NUM_TAPS; i++) begin
