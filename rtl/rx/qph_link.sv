@@ -23,6 +23,9 @@ module qph_link #(
     input logic [4:0] cw_corrected_i,
     input logic [1:0] cw_num_lsb_i,
 
+    // Own transmitter out of reset, synchronized to clk_i
+    input logic tx_up_i,
+
     // Equalizer and timing loop
     output qph_pkg::eq_mode_e   eq_mode_o,
     output logic                train_restart_o,
@@ -31,49 +34,50 @@ module qph_link #(
     output logic                acq_restart_o,
 
     // Management
-    input logic       force_data_i,
-    input logic       auto_start_i,
-    input logic       fallback_enable_i,
-    input logic [3:0] hdr_fail_limit_i,
-    input logic [7:0] link_up_run_i,
-    input logic [7:0] quality_threshold_i,
-    input logic [7:0] train_timeout_i,
-    input logic [7:0] offer_timeout_i,
-    input logic [7:0] data_timeout_i,
+    input logic                   force_data_i,
+    input logic                   auto_start_i,
+    input logic                   fallback_enable_i,
+    input qph_pkg::link_limit_t   hdr_fail_limit_i,
+    input qph_pkg::link_limit_t   fail_blocks_i,
+    input qph_pkg::link_run_t     link_up_run_i,
+    input qph_pkg::link_quality_t quality_threshold_i,
+    input qph_pkg::link_blocks_t  train_timeout_i,
+    input qph_pkg::link_blocks_t  offer_timeout_i,
+    input qph_pkg::link_blocks_t  data_timeout_i,
 
     // Header fields and THP load for the own transmitter
     output qph_pkg::link_tx_t tx_o,
 
     // Partner header
-    output logic                       hdr_valid_o,
-    output qph_pkg::hdr_msg_t          hdr_msg_o,
-    output logic                       hdr_fail_o,
-    output logic                       psw_pending_o,
-    output logic                       psw_next_o,
-    output logic                 [3:0] psw_set_o,
-    output logic                       phase_valid_o,
-    output logic                 [6:0] phase65_o,
-    output qph_pkg::link_state_e       partner_state_o,
-    output logic                 [3:0] partner_tx_set_o,
+    output logic                  hdr_valid_o,
+    output qph_pkg::hdr_msg_t     hdr_msg_o,
+    output logic                  hdr_fail_o,
+    output logic                  psw_pending_o,
+    output logic                  psw_next_o,
+    output qph_pkg::thp_set_num_t psw_set_o,
+    output logic                  phase_valid_o,
+    output qph_pkg::phase65_t     phase65_o,
+    output qph_pkg::link_state_e  partner_state_o,
+    output qph_pkg::thp_set_num_t partner_tx_set_o,
 
     // Local state
-    output qph_pkg::link_state_e          state_o,
-    output logic                          link_up_o,
-    output logic                          fallback_o,
-    output logic                   [ 7:0] link_quality_o,
-    output logic                   [15:0] relink_count_o,
-    output logic                   [15:0] fallback_count_o,
-    output qph_pkg::relink_cause_e        relink_cause_o,
+    output qph_pkg::link_state_e   state_o,
+    output logic                   link_up_o,
+    output logic                   fallback_o,
+    output qph_pkg::link_quality_t link_quality_o,
+    output qph_pkg::link_events_t  relink_count_o,
+    output qph_pkg::link_events_t  fallback_count_o,
+    output qph_pkg::relink_cause_e relink_cause_o,
 
     // Counters
-    output logic [31:0] hdr_fail_count_o,
-    output logic [31:0] hdr_good_count_o,
-    output logic [31:0] hdr_corrected_count_o
+    output qph_pkg::link_count_t hdr_fail_count_o,
+    output qph_pkg::link_count_t hdr_good_count_o,
+    output qph_pkg::link_count_t hdr_corrected_count_o
 );
 
   import qph_pkg::*;
 
-  localparam logic [6:0] PHASE_LIMIT = 7'd65;
+  localparam phase65_t PHASE_LIMIT = phase65_t'(65);
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam int unsigned LOUD_W = 9;
@@ -96,14 +100,14 @@ module qph_link #(
 
   logic [3:0] psw_count_q;
   logic [3:0] psw_count_base;
-  logic [3:0] psw_set_q;
-  logic [3:0] psw_set_base;
+  thp_set_num_t psw_set_q;
+  thp_set_num_t psw_set_base;
   logic psw_pending;
   link_state_e partner_state_q;
-  logic [3:0] partner_tx_set_q;
+  thp_set_num_t partner_tx_set_q;
   link_state_e state;
   logic link_up_q;
-  logic [31:0] fail_count_q;
+  link_count_t fail_count_q;
   logic seen_good_q;
   logic seen_start_q;
   logic hdr_good_q;
@@ -111,8 +115,8 @@ module qph_link #(
   logic prev_valid_q;
   link_state_e prev_state_q;
   logic partner_reset;
-  logic [31:0] good_count_q;
-  logic [31:0] corrected_count_q;
+  link_count_t good_count_q;
+  link_count_t corrected_count_q;
 
   // Silent codewords
   logic data_sym;
@@ -134,18 +138,29 @@ module qph_link #(
   logic pilots_return;
 
   // Link up
-  logic [3:0] hdr_run_q;
-  logic [3:0] hdr_limit;
+  link_limit_t hdr_run_q;
+  link_limit_t hdr_limit;
   logic hdr_lost;
   logic data_ok;
-  logic [7:0] cw_run_q;
+  link_run_t cw_run_q;
+
+  // Own transmitter schedule
+  logic tx_moved_q;
+  logic partner_left;
+
+  // Blocks in which every codeword failed
+  logic blk_released_q;
+  logic blk_good_q;
+  link_limit_t fail_run_q;
+  link_limit_t fail_limit;
+  logic blocks_failed;
 
   // Link quality
   logic [ERROR_W-1:0] error_sum_q;
   logic [ERROR_W-1:0] error_step;
   logic [ERROR_W-1:0] error_sum;
-  logic [7:0] quality_d;
-  logic [7:0] quality_q;
+  link_quality_t quality_d;
+  link_quality_t quality_q;
   logic quality_low_q;
 
   qph_hdr_receiver u_hdr_receiver (
@@ -209,7 +224,7 @@ module qph_link #(
     end else begin
       sym_valid_q <= data_sym;
       sym_first_q <= eq_tag_i.cw_sym == '0;
-      sym_last_q  <= eq_tag_i.cw_sym == 10'(CW_SYMS - 1);
+      sym_last_q  <= eq_tag_i.cw_sym == cw_sym_t'(CW_SYMS - 1);
       sym_loud_q  <= loud;
       sym_slot_q  <= slot;
     end
@@ -262,7 +277,7 @@ module qph_link #(
   assign pilots_return = pilots_i && !pilots_q;
 
   // Count header failures in a row once a good header has been seen since the start
-  assign hdr_limit = (hdr_fail_limit_i == '0) ? 4'd1 : hdr_fail_limit_i;
+  assign hdr_limit = (hdr_fail_limit_i == '0) ? link_limit_t'(1) : hdr_fail_limit_i;
   assign hdr_lost = hdr_run_q >= hdr_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +293,8 @@ module qph_link #(
   // Bring the link up after a run of good codewords from a partner in Data.
   // A failed codeword breaks only a run that is still counting, so a link that
   // is up marks the frames of a failed codeword bad instead of dropping traffic.
-  assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
+  assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost &&
+      tx_up_i && !tx_moved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,6 +311,53 @@ module qph_link #(
       link_up_q <= 1'b0;
     end else begin
       link_up_q <= data_ok && silent_q == '0 && (link_up_q || cw_run_q >= link_up_run_i);
+    end
+  end
+
+  // Hold the link down after a tx reset until the partner has left Data.
+  // The reset moved the block schedule, and a partner that still reports Data
+  // has not yet lost the old one, so frames sent to it now would be lost. A
+  // failed header is taken as the partner leaving Data, because a partner in
+  // S1-only sends none.
+  assign partner_left = hdr_fail || (hdr_valid && hdr_msg.state != LS_DATA);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_moved_q <= 1'b0;
+    end else if (!tx_up_i && locked_i) begin
+      tx_moved_q <= 1'b1;
+    end else if (partner_left) begin
+      tx_moved_q <= 1'b0;
+    end
+  end
+
+  // Count receive blocks with the link up in which codewords were released
+  // and every one of them failed or was silent
+  assign fail_limit = (fail_blocks_i == '0) ? link_limit_t'(1) : fail_blocks_i;
+  assign blocks_failed = link_up_q && fail_run_q >= fail_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_released_q <= 1'b0;
+      blk_good_q     <= 1'b0;
+      fail_run_q     <= '0;
+    end else if (!link_up_q) begin
+      blk_released_q <= 1'b0;
+      blk_good_q     <= 1'b0;
+      fail_run_q     <= '0;
+    end else if (blk_start) begin
+      blk_released_q <= cw_valid_i;
+      blk_good_q     <= cw_valid_i && !cw_bad;
+      if (blk_good_q) begin
+        fail_run_q <= '0;
+      end else if (blk_released_q && fail_run_q != '1) begin
+        fail_run_q <= fail_run_q + 1'b1;
+      end
+    end else if (cw_valid_i) begin
+      blk_released_q <= 1'b1;
+      if (!cw_bad) begin
+        blk_good_q <= 1'b1;
+      end
     end
   end
 
@@ -346,12 +409,12 @@ module qph_link #(
   // Sum corrections and failures of the codewords released in each block
   assign error_step = cw_bad ? FAIL_WEIGHT : ERROR_W'(cw_corrected_i);
   assign error_sum  = (error_sum_q >= ERROR_MAX) ? ERROR_MAX : error_sum_q;
-  assign quality_d  = 8'hFF - 8'(error_sum >> 4);
+  assign quality_d  = link_quality_t'('1) - link_quality_t'(error_sum >> 4);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_sum_q   <= '0;
-      quality_q     <= 8'hFF;
+      quality_q     <= '1;
       quality_low_q <= 1'b0;
     end else begin
       quality_low_q <= 1'b0;
@@ -385,6 +448,7 @@ module qph_link #(
       .pilots_return_i  (pilots_return),
       .partner_state_i  (partner_state_q),
       .hdr_lost_i       (hdr_lost),
+      .blocks_failed_i  (blocks_failed),
       .partner_reset_i  (partner_reset),
       .hdr_valid_i      (hdr_valid),
       .hdr_state_i      (hdr_msg.state),
@@ -434,7 +498,7 @@ module qph_link #(
         good_count_q <= good_count_q + 1'b1;
       end
       if (phs_done && seen_good_q) begin
-        corrected_count_q <= corrected_count_q + 32'(phs_corrected);
+        corrected_count_q <= corrected_count_q + link_count_t'(phs_corrected);
       end
     end
   end
@@ -459,5 +523,6 @@ module qph_link #(
 
   `QPH_ASSERT_KNOWN(a_tag_known, clk_i, rst_ni, eq_valid_i ? eq_tag_i : '0)
   `QPH_ASSERT_KNOWN(a_countdown_known, clk_i, rst_ni, psw_count_q)
+  `QPH_ASSERT(a_down_after_tx_reset, clk_i, rst_ni, !tx_up_i |=> !link_up_q)
 
 endmodule

@@ -7,34 +7,35 @@ module qph_link_fsm (
     input logic rst_ni,
 
     // Settings
-    input logic       auto_start_i,
-    input logic       force_data_i,
-    input logic       fallback_enable_i,
-    input logic [7:0] train_timeout_i,
-    input logic [7:0] offer_timeout_i,
-    input logic [7:0] data_timeout_i,
+    input logic                  auto_start_i,
+    input logic                  force_data_i,
+    input logic                  fallback_enable_i,
+    input qph_pkg::link_blocks_t train_timeout_i,
+    input qph_pkg::link_blocks_t offer_timeout_i,
+    input qph_pkg::link_blocks_t data_timeout_i,
 
     // Receive side
-    input logic                       blk_start_i,
-    input logic                       locked_i,
-    input logic                       timing_lock_i,
-    input logic                       lock_lost_i,
-    input logic                       hdr_good_i,
-    input logic                       pilots_return_i,
-    input qph_pkg::link_state_e       partner_state_i,
-    input logic                       hdr_lost_i,
-    input logic                       partner_reset_i,
-    input logic                       hdr_valid_i,
-    input qph_pkg::link_state_e       hdr_state_i,
-    input logic                       hdr_offer_valid_i,
-    input logic                 [3:0] hdr_offer_set_i,
-    input qph_pkg::thp_set_t          hdr_offer_taps_i,
-    input logic                 [3:0] partner_tx_set_i,
-    input logic                       psw_pending_i,
-    input logic                 [3:0] psw_set_i,
-    input logic                       link_up_i,
-    input logic                       quality_low_i,
-    input qph_pkg::eq_report_t        eq_report_i,
+    input logic                  blk_start_i,
+    input logic                  locked_i,
+    input logic                  timing_lock_i,
+    input logic                  lock_lost_i,
+    input logic                  hdr_good_i,
+    input logic                  pilots_return_i,
+    input qph_pkg::link_state_e  partner_state_i,
+    input logic                  hdr_lost_i,
+    input logic                  blocks_failed_i,
+    input logic                  partner_reset_i,
+    input logic                  hdr_valid_i,
+    input qph_pkg::link_state_e  hdr_state_i,
+    input logic                  hdr_offer_valid_i,
+    input qph_pkg::thp_set_num_t hdr_offer_set_i,
+    input qph_pkg::thp_set_t     hdr_offer_taps_i,
+    input qph_pkg::thp_set_num_t partner_tx_set_i,
+    input logic                  psw_pending_i,
+    input qph_pkg::thp_set_num_t psw_set_i,
+    input logic                  link_up_i,
+    input logic                  quality_low_i,
+    input qph_pkg::eq_report_t   eq_report_i,
 
     // Equalizer and timing loop
     output qph_pkg::eq_mode_e eq_mode_o,
@@ -43,24 +44,29 @@ module qph_link_fsm (
     output logic              acq_restart_o,
 
     // Header offer and THP load for the transmitter
-    output logic                    offer_valid_o,
-    output logic              [3:0] offer_set_o,
-    output qph_pkg::thp_set_t       offer_taps_o,
-    output logic                    fallback_req_o,
-    output logic                    load_valid_o,
-    output logic              [3:0] load_seq_o,
-    output logic              [3:0] load_set_o,
-    output qph_pkg::thp_set_t       load_taps_o,
+    output logic                  offer_valid_o,
+    output qph_pkg::thp_set_num_t offer_set_o,
+    output qph_pkg::thp_set_t     offer_taps_o,
+    output logic                  fallback_req_o,
+    output logic                  load_valid_o,
+    output qph_pkg::thp_set_num_t load_seq_o,
+    output qph_pkg::thp_set_num_t load_set_o,
+    output qph_pkg::thp_set_t     load_taps_o,
 
     // Status
-    output qph_pkg::link_state_e          state_o,
-    output logic                          fallback_o,
-    output logic                   [15:0] relink_count_o,
-    output logic                   [15:0] fallback_count_o,
-    output qph_pkg::relink_cause_e        relink_cause_o
+    output qph_pkg::link_state_e   state_o,
+    output logic                   fallback_o,
+    output qph_pkg::link_events_t  relink_count_o,
+    output qph_pkg::link_events_t  fallback_count_o,
+    output qph_pkg::relink_cause_e relink_cause_o
 );
 
   import qph_pkg::*;
+
+  // Receive blocks for which a withdrawn offer is kept. The partner's
+  // countdown to an offer can start up to three blocks after the last header
+  // that carried it.
+  localparam link_blocks_t HOLD_BLOCKS = link_blocks_t'(4);
 
   // Machine state
   link_state_e state_q;
@@ -70,8 +76,8 @@ module qph_link_fsm (
   relink_cause_e cause;
   logic relink;
   logic retrain;
-  logic [7:0] blocks_q;
-  logic [7:0] limit;
+  link_blocks_t blocks_q;
+  link_blocks_t limit;
   logic timeout;
   logic partner_abreast;
   logic train_start;
@@ -83,24 +89,25 @@ module qph_link_fsm (
 
   // Offer and load
   logic offer_ready;
-  logic [3:0] offer_set_q;
+  thp_set_num_t offer_set_q;
   thp_set_t offer_taps_q;
-  logic [3:0] live_set_q;
+  thp_set_num_t live_set_q;
   thp_set_t live_taps_q;
   logic offer_withdraw;
   logic partner_offer;
   logic load;
   logic loaded_q;
-  logic [3:0] load_seq_q;
-  logic [3:0] load_set_q;
+  thp_set_num_t load_seq_q;
+  thp_set_num_t load_set_q;
   thp_set_t load_taps_q;
 
   // Fallback
   fallback_e fallback_q;
   fallback_e fallback_d;
-  logic [7:0] fallback_blocks_q;
-  logic [7:0] fallback_limit;
+  link_blocks_t fallback_blocks_q;
+  link_blocks_t fallback_limit;
   logic fallback_timeout;
+  logic hold_done;
   logic fallback_counts;
   logic fallback_start;
   logic fallback_offer;
@@ -108,8 +115,8 @@ module qph_link_fsm (
 
   // Status
   relink_cause_e cause_q;
-  logic [15:0] relink_count_q;
-  logic [15:0] fallback_count_q;
+  link_events_t relink_count_q;
+  link_events_t fallback_count_q;
 
   // Restart from S1-only when the machine is switched on
   assign start = auto_start_i && !auto_q;
@@ -128,6 +135,8 @@ module qph_link_fsm (
       cause = RELINK_PARTNER;
     end else if (timeout) begin
       cause = RELINK_TIMEOUT;
+    end else if (blocks_failed_i) begin
+      cause = RELINK_FAILED;
     end
   end
 
@@ -166,7 +175,7 @@ module qph_link_fsm (
   always_comb begin
     state_d = state_q;
     if (!auto_start_i) begin
-      state_d = force_data_i ? LS_DATA : LS_S1_ONLY;
+      state_d = (force_data_i && locked_i) ? LS_DATA : LS_S1_ONLY;
     end else if (start || (relink && !retrain)) begin
       state_d = LS_S1_ONLY;
     end else if (retrain) begin
@@ -271,7 +280,10 @@ module qph_link_fsm (
     end
   end
 
-  // Fall back on low link quality, retrain, offer and wait for the partner's switch
+  // Fall back on low link quality, retrain, offer and wait for the partner's
+  // switch. An offer taken back is held until no countdown to it can arrive,
+  // and a switch that the partner makes to it late is followed, and so is the
+  // switch back to the live set that comes after it.
   always_comb begin
     case (fallback_q)
       FB_TRAIN: fallback_limit = train_timeout_i;
@@ -287,6 +299,8 @@ module qph_link_fsm (
   assign fallback_start = fallback_q == FB_IDLE && state_q == LS_DATA && state_d == LS_DATA &&
       link_up_i && fallback_enable_i && quality_low_i;
   assign fallback_done = fallback_q == FB_OFFER && partner_tx_set_i == offer_set_q;
+  assign hold_done = fallback_q == FB_HOLD && fallback_blocks_q >= HOLD_BLOCKS &&
+      partner_tx_set_i == offer_set_q && !psw_pending_i;
 
   always_comb begin
     fallback_d = fallback_q;
@@ -302,7 +316,11 @@ module qph_link_fsm (
           else if (offer_ready) fallback_d = FB_OFFER;
         end
         FB_OFFER: begin
-          if (fallback_done || fallback_timeout) fallback_d = FB_IDLE;
+          if (fallback_done) fallback_d = FB_IDLE;
+          else if (fallback_timeout) fallback_d = FB_HOLD;
+        end
+        FB_HOLD: begin
+          if (hold_done) fallback_d = FB_IDLE;
         end
         default: fallback_d = FB_IDLE;
       endcase
@@ -363,14 +381,14 @@ module qph_link_fsm (
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
   assign offer_set_o = offer_set_q;
   assign offer_taps_o = offer_taps_q;
-  assign fallback_req_o = fallback_q != FB_IDLE;
+  assign fallback_req_o = fallback_q == FB_TRAIN || fallback_q == FB_OFFER;
   assign load_valid_o = loaded_q;
   assign load_seq_o = load_seq_q;
   assign load_set_o = load_set_q;
   assign load_taps_o = load_taps_q;
 
   assign state_o = state_q;
-  assign fallback_o = fallback_q != FB_IDLE;
+  assign fallback_o = fallback_q == FB_TRAIN || fallback_q == FB_OFFER;
   assign relink_count_o = relink_count_q;
   assign fallback_count_o = fallback_count_q;
   assign relink_cause_o = cause_q;
@@ -382,6 +400,8 @@ module qph_link_fsm (
   `QPH_ASSERT(
       a_no_skip_from_s1_only, clk_i, rst_ni,
       !(auto_start_i && state_q == LS_S1_ONLY) || state_d == LS_S1_ONLY || state_d == LS_TRAIN)
+  `QPH_ASSERT_NEVER(a_hold_keeps_training_bank, clk_i, rst_ni,
+                    fallback_q == FB_HOLD && state_d == LS_DATA && train_restart_o)
   `QPH_ASSERT_KNOWN(a_state_known, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
 
 endmodule

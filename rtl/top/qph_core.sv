@@ -214,6 +214,7 @@ module qph_core
   logic link_tx_updated;
   link_state_e tx_state;
   logic link_up_client;
+  logic tx_up_rx;
 
   // Synchronize resets
   qph_reset_sync u_rst_mgmt (
@@ -594,6 +595,14 @@ module qph_core
   // Link controller
   assign cw_released = dec_valid && dec_first;
 
+  // Take the link down within three rx cycles of a tx reset
+  qph_sync u_tx_up_to_rx (
+      .clk_i (clk_rx_i),
+      .rst_ni(rst_rx_n),
+      .d_i   (rst_tx_n),
+      .q_o   (tx_up_rx)
+  );
+
   qph_link #(
       .CW_PER_SB(CW_PER_SB)
   ) u_link (
@@ -610,6 +619,7 @@ module qph_core
       .cw_fail_i            (dec_fail),
       .cw_corrected_i       (dec_count),
       .cw_num_lsb_i         (dec_tag.cw_num[1:0]),
+      .tx_up_i              (tx_up_rx),
       .eq_mode_o            (eq_mode),
       .train_restart_o      (eq_train_restart),
       .eq_report_i          (eq_report),
@@ -619,6 +629,7 @@ module qph_core
       .auto_start_i         (rx_cfg.auto_start),
       .fallback_enable_i    (rx_cfg.fallback_enable),
       .hdr_fail_limit_i     (rx_cfg.hdr_fail_limit),
+      .fail_blocks_i        (rx_cfg.fail_blocks),
       .link_up_run_i        (rx_cfg.link_up_run),
       .quality_threshold_i  (rx_cfg.quality_threshold),
       .train_timeout_i      (rx_cfg.train_timeout),
