@@ -116,6 +116,8 @@ module tb_link;
   logic auto_start;
   logic fallback_enable;
   logic [3:0] hdr_fail_limit;
+  logic [3:0] fail_blocks;
+  logic own_tx_up;
   logic [7:0] link_up_run;
   logic [7:0] quality_threshold;
   logic [7:0] train_timeout;
@@ -158,6 +160,7 @@ module tb_link;
       .cw_fail_i            (cw_fail),
       .cw_corrected_i       (cw_corrected),
       .cw_num_lsb_i         (cw_num_lsb),
+      .tx_up_i              (own_tx_up),
       .eq_mode_o            (eq_mode),
       .train_restart_o      (train_restart),
       .eq_report_i          (eq_report),
@@ -167,6 +170,7 @@ module tb_link;
       .auto_start_i         (auto_start),
       .fallback_enable_i    (fallback_enable),
       .hdr_fail_limit_i     (hdr_fail_limit),
+      .fail_blocks_i        (fail_blocks),
       .link_up_run_i        (link_up_run),
       .quality_threshold_i  (quality_threshold),
       .train_timeout_i      (train_timeout),
@@ -289,7 +293,7 @@ module tb_link;
     tag.blk_start = p == 0;
     tag.sb_index = 5'(sb);
     if (r < int'(SMALL_LEN)) begin
-      tag.sym = 13'(r);
+      tag.sym = sym_index_t'(r);
       if (sb == 0) begin
         tag.kind = SB_S1;
       end else if (sb % 2 == 1) begin
@@ -301,9 +305,9 @@ module tb_link;
       end
     end else begin
       tag.kind = SB_DATA;
-      tag.sym = 13'(r - int'(SMALL_LEN));
+      tag.sym = sym_index_t'(r - int'(SMALL_LEN));
       tag.cw = 3'((r - int'(SMALL_LEN)) / int'(CW_SYMS));
-      tag.cw_sym = 10'((r - int'(SMALL_LEN)) % int'(CW_SYMS));
+      tag.cw_sym = cw_sym_t'((r - int'(SMALL_LEN)) % int'(CW_SYMS));
     end
     return tag;
   endfunction
@@ -457,7 +461,7 @@ module tb_link;
         end
       end
       "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback",
-          "abandon", "partner_train", "silent_return": begin
+          "abandon", "partner_train", "silent_return", "tx_reset", "fail_run": begin
         // A partner in S1-only sends no header, and a scripted run of headers fails
         if (p_state[b] == 0) p_outcome[b] = OutFail;
         if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from &&
@@ -537,6 +541,7 @@ module tb_link;
       fail($sformatf("block %0d start: psw_set_o %0d, expected %0d", b, psw_set, k_switch_set));
     end
     if (expected) begin
+      if (machine_case()) model_partner_switch(b, k_switch_set);
       switches_checked++;
       if (b > 0 && p_outcome[b-1] != OutValid) blind_switches++;
       k_tx_set = k_switch_set;
@@ -586,7 +591,7 @@ module tb_link;
            ));
     end
     // No codeword is released here, so the run that brings the link up never starts
-    expect_state = force_data ? LS_DATA : LS_S1_ONLY;
+    expect_state = force_data && locked ? LS_DATA : LS_S1_ONLY;
     if (!machine_case() && (state != expect_state || link_up)) begin
       fail($sformatf(
            "block %0d: state %0d link_up %0d with force %0d", b, state, link_up, force_data));
@@ -651,6 +656,8 @@ module tb_link;
     auto_start = 1'b0;
     fallback_enable = 1'b0;
     hdr_fail_limit = 4'd15;
+    fail_blocks = 4'd15;
+    own_tx_up = 1'b1;
     link_up_run = 8'd64;
     quality_threshold = 8'd0;
     train_timeout = 8'd0;
@@ -730,8 +737,8 @@ module tb_link;
       // Channel: scale the DAC word to the equalizer format, add noise, flip planned bits
       value = int'(dac) * 8 + $urandom_range(2 * NoiseMax) - NoiseMax;
       tag   = make_tag(p);
-      if (tag.kind == SB_PHS && tag.sym >= 13'(GUARD_LEN) &&
-          tag.sym < 13'(GUARD_LEN + PILOT_LEN)) begin
+      if (tag.kind == SB_PHS && tag.sym >= sym_index_t'(GUARD_LEN) &&
+          tag.sym < sym_index_t'(GUARD_LEN + PILOT_LEN)) begin
         phs = int'(tag.small_index);
         code_index = int'(tag.sym) - int'(GUARD_LEN);
         if (p_flip[b][phs][code_index]) value = -value;

@@ -5,6 +5,8 @@ localparam int ReleaseDelay = 700;
 localparam int MidPos = BlkLen / 2;
 localparam int CheckPos = MidPos + 500;
 localparam int LoudLimit = 256;
+localparam int HoldBlocks = 4;
+localparam int TxDownLimit = 3;
 
 typedef enum int {
   MsFixed,
@@ -61,6 +63,16 @@ link_state_e x_partner_state;
 int x_silent[4];
 int x_run;
 bit x_up;
+bit x_tx_moved;
+bit x_blk_released;
+bit x_blk_good;
+int x_fail_run;
+int x_bank_live;
+int x_bank_train;
+bit x_bank_offer;
+bit x_bank_stopped;
+int x_late_switches;
+int tx_down_cycles;
 int x_error_sum;
 int x_quality;
 int x_quality_low;
@@ -83,7 +95,8 @@ int link_ups_seen;
 
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
-                           "fallback", "abandon", "partner_train", "silent_return"};
+                           "fallback", "abandon", "partner_train", "silent_return", "tx_reset",
+                           "fail_run"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -102,8 +115,13 @@ function automatic bit offer_ready();
   return eq_report.converged && eq_report.offer_valid && !x_report_stale;
 endfunction
 
+function automatic int fail_limit();
+  return fail_blocks == 0 ? 1 : int'(fail_blocks);
+endfunction
+
 function automatic bit data_ok();
-  return x_state == LS_DATA && locked && x_partner_state == LS_DATA && x_hdr_run < hdr_limit();
+  return x_state == LS_DATA && locked && x_partner_state == LS_DATA && x_hdr_run < hdr_limit() &&
+      own_tx_up && !x_tx_moved;
 endfunction
 
 function automatic bit expect_link_up();
@@ -128,6 +146,11 @@ task automatic restart_equalizer();
   restart_cycle = m_cycle;
   x_restarts++;
   x_report_stale = 1'b1;
+  // Set the banks up as the equalizer does for the mode of the restart
+  if (x_fallback == FB_TRAIN) x_bank_train = x_bank_live;
+  else if (x_state == LS_TRAIN) x_bank_live = -1;
+  x_bank_offer = 0;
+  x_bank_stopped = 0;
   if (s_report_block >= 0)
     rep_ready_block = cur_block + s_report_after > s_report_block ? cur_block + s_report_after :
         s_report_block;
@@ -149,6 +172,16 @@ task automatic model_reset();
   x_pilots_before = 1'b0;
   x_silent_returns = 0;
   x_blind_returns = 0;
+  x_tx_moved = 0;
+  x_blk_released = 0;
+  x_blk_good = 0;
+  x_fail_run = 0;
+  x_bank_live = -1;
+  x_bank_train = -1;
+  x_bank_offer = 0;
+  x_bank_stopped = 0;
+  x_late_switches = 0;
+  tx_down_cycles = -1;
   x_offer_returns = 0;
   x_report_stale = 1'b0;
   x_count_abreast = 1'b0;
@@ -211,6 +244,9 @@ task automatic relink(relink_cause_e cause);
   x_cause = cause;
   x_relinks++;
   x_relinked = 1'b1;
+  x_fail_run = 0;
+  x_blk_released = 0;
+  x_blk_good = 0;
 
   // A partner reset keeps the own timing and goes back to Train only
   if (cause == RELINK_PARTNER) begin
@@ -224,8 +260,10 @@ endtask
 
 // Relink triggers that are levels, and the forward steps that they allow
 task automatic model_levels();
+  // A tx reset with block timing marks the schedule as moved
+  if (!own_tx_up && locked) x_tx_moved = 1;
   if (!auto_start) begin
-    enter(force_data ? LS_DATA : LS_S1_ONLY);
+    enter(force_data && locked ? LS_DATA : LS_S1_ONLY);
     return;
   end
   // Train is entered on block timing alone, so timing lock low counts there only as a loss
@@ -239,6 +277,7 @@ task automatic model_levels();
   end else if (x_state == LS_TRAIN && offer_ready() && x_hdr_good && timing_lock && x_lock_before) begin
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
     x_offer_taps = eq_report.offer_taps;
+    x_bank_live = x_offer_set;
     enter(LS_OFFER);
   end else if (x_state == LS_TRAIN && timing_lock && !x_lock_before) begin
     restart_equalizer();
@@ -248,6 +287,8 @@ task automatic model_levels();
     x_live_taps = x_offer_taps;
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
     x_offer_taps = eq_report.offer_taps;
+    x_bank_train = x_offer_set;
+    x_bank_offer = 1;
     x_fallback = FB_OFFER;
     x_fallback_blocks = 0;
     x_fallback_restarted = 1;
@@ -256,7 +297,13 @@ task automatic model_levels();
     x_fallback = FB_IDLE;
     x_fallbacks++;
   end
+  if (x_fallback == FB_HOLD && x_fallback_blocks >= HoldBlocks && int'(partner_tx_set) == x_offer_set &&
+      !psw_pending) begin
+    $display("model: withdrawn set %0d released", x_bank_train);
+    x_fallback = FB_IDLE;
+  end
   model_timeouts();
+  if (x_fail_run >= fail_limit() && !x_relinked) relink(RELINK_FAILED);
   if (!data_ok()) begin
     x_run = 0;
     x_up = 0;
@@ -282,6 +329,19 @@ task automatic model_block_start();
   // offer step of a fallback does not count while the partner counts down to
   // the offered set
   x_count_abreast = x_hdr_good && x_partner_state >= x_state;
+
+  // A block with the link up in which codewords were released and all failed
+  // extends the run of failed blocks
+  if (!link_up) begin
+    x_fail_run = 0;
+  end else if (x_blk_good) begin
+    x_fail_run = 0;
+  end else if (x_blk_released && x_fail_run < 15) begin
+    x_fail_run++;
+    $display("model: block without a good codeword, run %0d", x_fail_run);
+  end
+  x_blk_released = 0;
+  x_blk_good = 0;
   x_fallback_counts = !(x_fallback == FB_OFFER && psw_pending && int'(psw_set) == x_offer_set);
   x_quality = 255 - ((x_error_sum >= 4080 ? 4080 : x_error_sum) / 16);
   x_quality_low = x_quality < int'(quality_threshold);
@@ -322,17 +382,26 @@ task automatic model_timeouts();
   if (limit != 0 && x_fallback_blocks >= limit) begin
     $display("model: fallback abandoned in step %0d", x_fallback);
     if (x_fallback == FB_OFFER) begin
-      // Take the offer back, so the header offers the set the partner runs
+      // Take the offer back, so the header offers the set the partner runs,
+      // and hold the withdrawn set while a countdown to it can still arrive
       x_offer_set = x_live_set;
       x_offer_taps = x_live_taps;
       x_withdrawn++;
+      x_fallback = FB_HOLD;
+      x_fallback_blocks = 0;
+      x_fallback_restarted = 1;
+    end else begin
+      x_fallback = FB_IDLE;
     end
-    x_fallback = FB_IDLE;
   end
 endtask
 
 // Rules applied at a header outcome
 task automatic model_header(bit good, hdr_msg_t msg);
+  // A partner seen out of Data has left the old schedule of this end
+  if (own_tx_up || !locked) begin
+    if (!good || msg.state != LS_DATA) x_tx_moved = 0;
+  end
   if (!locked) return;
   if (!good) begin
     x_hdr_good = 0;
@@ -376,6 +445,10 @@ task automatic model_release(int num, int fail, int corrected);
   bit bad;
   bad = fail != 0 || x_silent[num%4] != 0;
   if (locked) x_silent[num%4] = 0;
+  if (link_up) begin
+    x_blk_released = 1;
+    if (!bad) x_blk_good = 1;
+  end
   if (!data_ok() || bad) x_run = 0;
   else if (x_run < 255) x_run++;
   x_up = expect_link_up();
@@ -421,14 +494,34 @@ task automatic check_machine(int b, string where);
   if (int'(dut_relinks) != x_relinks || (x_relinks > 0 && dut_cause != x_cause))
     fail($sformatf("block %0d %0s: %0d relinks cause %0d, expected %0d cause %0d", b, where,
                    dut_relinks, dut_cause, x_relinks, x_cause));
-  if (dut_fallback != (x_fallback != FB_IDLE) || int'(dut_fallbacks) != x_fallbacks)
+  if (dut_fallback != (x_fallback inside {FB_TRAIN, FB_OFFER}) || int'(dut_fallbacks) != x_fallbacks)
     fail($sformatf("block %0d %0s: fallback %0d count %0d, expected %0d %0d", b, where,
-                   dut_fallback, dut_fallbacks, x_fallback != FB_IDLE, x_fallbacks));
+                   dut_fallback, dut_fallbacks, x_fallback inside {FB_TRAIN, FB_OFFER}, x_fallbacks));
   if (int'(dut_quality) != x_quality || link_tx.link_quality != dut_quality)
     fail($sformatf("block %0d %0s: quality %0d, expected %0d", b, where, dut_quality, x_quality));
-  if (link_tx.fallback_req != (x_fallback != FB_IDLE))
+  if (link_tx.fallback_req != (x_fallback inside {FB_TRAIN, FB_OFFER}))
     fail($sformatf("block %0d %0s: fallback_req %0d", b, where, link_tx.fallback_req));
   if (link_up) link_ups_seen++;
+endtask
+
+// Equalizer banks at a partner switch: the banks swap in fallback mode when
+// the training bank holds an offer or the set that was live before a switch.
+// Codewords fail when the live bank then holds another set than the partner's.
+task automatic model_partner_switch(int b, int set);
+  int held;
+  if (!auto_start) return;
+  if (expect_mode() == EQ_MODE_FALLBACK && (x_bank_offer || x_bank_stopped)) begin
+    held = x_bank_live;
+    x_bank_live = x_bank_train;
+    x_bank_train = held;
+    x_bank_offer = 0;
+    x_bank_stopped = 1;
+    if (x_fallback == FB_HOLD) x_late_switches++;
+    $display("equalizer: banks switch to set %0d in block %0d", x_bank_live, b);
+  end
+  if (x_state == LS_DATA && x_bank_live != set)
+    fail($sformatf("block %0d: partner switches to set %0d while the live bank holds set %0d", b,
+                   set, x_bank_live));
 endtask
 
 // Partner script
@@ -448,8 +541,11 @@ int ps_gap_at;
 int ps_gap2_at;
 int ps_ignore_to;
 bit ps_no_offer;
+int tx_reset_block;
+bit tx_reset_up;
 
 task automatic machine_setup();
+  int value;
   auto_start = case_name != "linkup";
   force_data = case_name == "linkup";
   fallback_enable = 1'b1;
@@ -477,6 +573,9 @@ task automatic machine_setup();
   ps_gap_at = -1;
   ps_gap2_at = -1;
   ps_no_offer = 1'b0;
+  tx_reset_block = -1;
+  tx_reset_up = 1'b0;
+  fail_blocks = 4'd2;
   for (int b = 0; b < MaxBlocks; b++) begin
     s_lock[b] = 1;
     s_block_lock[b] = 1;
@@ -566,21 +665,38 @@ task automatic machine_setup();
     end
     "abandon": begin
       // The partner ignores the first fallback offer, so the offer step times
-      // out, and loads the offer of the next fallback. The timeout is longer
-      // than the round trip from the offer to the partner's countdown.
+      // out, and loads the offer of the next fallback. The quality stays low
+      // until the next fallback starts after the withdrawn set is released.
       s_report_block = 2;
       quality_threshold = 8'd220;
       train_timeout = 8'd6;
       offer_timeout = 8'd4;
       ps_bad_from = 12;
-      ps_bad_len = 10;
+      ps_bad_len = 14;
       ps_ignore_from = 12;
       ps_ignore_to = 21;
     end
+    "tx_reset": begin
+      // The own transmitter is reset under traffic. The partner reports Data
+      // for two more blocks, is silent for one as it relinks, and trains again.
+      s_report_block = 2;
+      data_timeout = 8'd12;
+      tx_reset_block = 14;
+      ps_gap_at = 17;
+      ps_reset_at = 18;
+    end
+    "fail_run": begin
+      // Every codeword of three blocks fails with the link up
+      s_report_block = 2;
+      for (int b = 14; b < 17; b++) begin
+        for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) s_fail[b][k] = 1;
+      end
+    end
     default: ;
   endcase
-  $display("machine: auto %0d, report from block %0d, partner Train at %0d and Offer at %0d",
-           auto_start, s_report_block, ps_train_at, ps_offer_at);
+  if ($value$plusargs("offer_timeout=%d", value)) offer_timeout = 8'(value);
+  $display("machine: auto %0d, report from block %0d, partner Train at %0d and Offer at %0d, offer timeout %0d",
+           auto_start, s_report_block, ps_train_at, ps_offer_at, offer_timeout);
 endtask
 
 // Partner state, offer and commit of block b, decided at the start of block b - 1
@@ -643,6 +759,16 @@ task automatic machine_cycle(int lb, int lp);
     last_link_up = 1'b0;
   end
 
+  // Own transmitter: reset for 60 cycles where the script asks
+  own_tx_up = !(lb == tx_reset_block && lp >= MidPos && lp < MidPos + 60);
+  if (lb == tx_reset_block && lp == MidPos) begin
+    tx_reset_up = link_up;
+    $display("own transmitter: reset in block %0d with link up %0d", lb, link_up);
+  end
+  tx_down_cycles = own_tx_up ? -1 : tx_down_cycles + 1;
+  if (tx_down_cycles >= TxDownLimit && link_up)
+    fail($sformatf("block %0d: link still up %0d cycles into a tx reset", lb, tx_down_cycles));
+
   // Timing lock: absent in block 0 and for 400 cycles where the script drops it
   timing_lock = lb > 0 && !(s_lock[lb] == 0 && lp >= MidPos && lp < MidPos + 400);
   lock_lost = lb > 0 && s_lock[lb] == 0 && lp == MidPos;
@@ -679,16 +805,16 @@ task automatic machine_cycle(int lb, int lp);
     void'(r_num.pop_front());
   end
   // Equalizer pilot flag: a header sub-block with 64 of 128 symbols at 2 units or more is loud
-  if (eq_valid && eq_tag.kind == SB_PHS && eq_tag.sym >= 13'(GUARD_LEN) &&
-      eq_tag.sym < 13'(GUARD_LEN + PILOT_LEN)) begin
-    if (eq_tag.sym == 13'(GUARD_LEN)) phs_loud = 0;
+  if (eq_valid && eq_tag.kind == SB_PHS && eq_tag.sym >= sym_index_t'(GUARD_LEN) &&
+      eq_tag.sym < sym_index_t'(GUARD_LEN + PILOT_LEN)) begin
+    if (eq_tag.sym == sym_index_t'(GUARD_LEN)) phs_loud = 0;
     if (eq >= 256 || eq <= -256) phs_loud++;
-    if (eq_tag.sym == 13'(GUARD_LEN + PILOT_LEN - 1)) pilots = phs_loud >= 64;
+    if (eq_tag.sym == sym_index_t'(GUARD_LEN + PILOT_LEN - 1)) pilots = phs_loud >= 64;
   end
   if (eq_valid && eq_tag.kind == SB_DATA) begin
     if (eq_tag.cw_sym == 0) loud_count = 0;
     if (eq >= 256 || eq <= -256) loud_count++;
-    if (eq_tag.cw_sym == 10'(CW_SYMS - 1)) begin
+    if (eq_tag.cw_sym == cw_sym_t'(CW_SYMS - 1)) begin
       num = int'(eq_tag.sb_index);
       model_cw_end(num, loud_count);
       r_cycle.push_back(m_cycle + ReleaseDelay);
@@ -727,9 +853,9 @@ endtask
 
 // The case must have walked the path it is named after
 task automatic machine_final();
-  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
+  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d switches to a withdrawn offer, %0d returns from silence (%0d before a good header, %0d in Offer)",
            machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks, x_withdrawn,
-           x_silent_returns, x_blind_returns, x_offer_returns);
+           x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
   if (machine_checks == 0) fail("no machine check ran");
   case (case_name)
     "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
@@ -744,8 +870,20 @@ task automatic machine_final();
       fail("no partner reset and no return from silence seen in Train, or a relink, or no link up");
     "silent_return": if (x_blind_returns == 0 || x_offer_returns == 0 || x_relinks != 0 || !link_up)
       fail("no return from silence before a good header and in Offer, or a relink, or no link up");
-    "abandon": if (x_withdrawn == 0 || x_fallbacks == 0 || x_relinks != 0 || !link_up)
-      fail("no fallback abandoned in the offer step and then completed under traffic");
+    "abandon": begin
+      // With a short offer timeout the partner's countdown comes after the
+      // withdrawal, and the switches to and from the withdrawn set are the test
+      if ($test$plusargs("late_switch")) begin
+        if (x_withdrawn == 0 || x_late_switches == 0 || x_relinks != 0 || !link_up)
+          fail("no partner switch to a withdrawn offer under traffic");
+      end else if (x_withdrawn == 0 || x_fallbacks == 0 || x_relinks != 0 || !link_up) begin
+        fail("no fallback abandoned in the offer step and then completed under traffic");
+      end
+    end
+    "tx_reset": if (!tx_reset_up || !causes_seen[RELINK_PARTNER] || !link_up)
+      fail("no tx reset with the link up and no return to link up after the partner relinked");
+    "fail_run": if (!causes_seen[RELINK_FAILED] || !link_up)
+      fail("no relink on a run of failed blocks with a return to link up");
     default: ;
   endcase
 endtask
