@@ -610,15 +610,20 @@ a fallback, and in Train when timing lock or ``pilots_o`` rises or the partner
 resets.
 
 In ``EQ_MODE_FALLBACK`` with ``offer_valid`` set, the banks switch at the first
-block start whose decision cycle sees ``psw_next_i`` high. Bank ``L`` is loaded
-with bank ``T``, so the block-start position and everything after it use the
-retrained FFE and, at small sub-blocks, the offered feedback set. The partner's
-new set is first used at the first data symbol of that block. The switch clears
-``converged`` and ``offer_valid`` and stops training until the next restart, so
-``qph_link`` must take ``offer_taps`` before the partner's countdown ends. It
-only needs the ``psw_next_i`` and ``psw_set_i`` path already used for
-management sets, because the partner changes its set in fallback only for
-this offer.
+block start whose decision cycle sees ``psw_next_i`` high. The two banks swap,
+so the block-start position and everything after it use the retrained FFE and,
+at small sub-blocks, the offered feedback set, and bank ``T`` keeps the set that
+was live. The partner's new set is first used at the first data symbol of that
+block. The switch clears ``converged`` and ``offer_valid`` and stops training
+until the next restart, so ``qph_link`` must take ``offer_taps`` before the
+partner's countdown ends. While training is stopped after a switch and the mode
+stays ``EQ_MODE_FALLBACK``, the next block start with ``psw_next_i`` high swaps
+the banks again. ``qph_link`` keeps that mode only in the hold after an offer
+it took back, where the partner's countdowns go first to the withdrawn set in
+bank ``T`` and then back to the set that was live (see the specification,
+Fallback). The switch needs only the ``psw_next_i`` path already used for
+management sets, because in fallback the partner changes its set only to the
+sets that ``qph_link`` offered.
 
 Channel estimate
 ~~~~~~~~~~~~~~~~

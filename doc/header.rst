@@ -378,8 +378,11 @@ Link state and counters
 The startup machine sits in ``qph_link_fsm`` inside ``qph_link``. Its states,
 the link-up rule with the silent-codeword check, the THP exchange, fallback and
 relink follow the specification (Link controller and startup). While
-``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when ``force_data_i`` is high
-and ``LS_S1_ONLY`` otherwise. ``qph_link`` takes the first point of every
+``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when ``force_data_i`` and
+``locked_i`` are high and ``LS_S1_ONLY`` otherwise. ``tx_up_i`` is the tx
+datapath reset of the own end, synchronized to the rx clock in ``qph_core``,
+and holds the link down after a tx reset as the specification (Link up)
+requires. ``qph_link`` takes the first point of every
 codeword that the decoder releases (``cw_valid_i`` with its failure flag,
 corrected-bit count and the two low bits of its number), and it sends the header
 offer, the link-quality figure and THP loads to its own transmitter as one word
@@ -468,6 +471,10 @@ the other receive units and only range-checked.
      - in
      - ``logic [1:0]``
      - two low bits of the released codeword's number in its block
+   * - ``tx_up_i``
+     - in
+     - ``logic``
+     - the own transmitter is out of reset
    * - ``eq_mode_o``
      - out
      - ``qph_pkg::eq_mode_e``
@@ -498,27 +505,31 @@ the other receive units and only range-checked.
      - ``LINK_CTRL.FALLBACK_ENABLE``
    * - ``hdr_fail_limit_i``
      - in
-     - ``logic [3:0]``
+     - ``qph_pkg::link_limit_t``
      - ``RELINK.HDR_FAIL``
+   * - ``fail_blocks_i``
+     - in
+     - ``qph_pkg::link_limit_t``
+     - ``RELINK.FAIL_BLOCKS``
    * - ``link_up_run_i``
      - in
-     - ``logic [7:0]``
+     - ``qph_pkg::link_run_t``
      - ``LINK_UP_RUN``
    * - ``quality_threshold_i``
      - in
-     - ``logic [7:0]``
+     - ``qph_pkg::link_quality_t``
      - ``QUALITY_THRESHOLD``
    * - ``train_timeout_i``
      - in
-     - ``logic [7:0]``
+     - ``qph_pkg::link_blocks_t``
      - ``TRAIN_TIMEOUT``
    * - ``offer_timeout_i``
      - in
-     - ``logic [7:0]``
+     - ``qph_pkg::link_blocks_t``
      - ``OFFER_TIMEOUT``
    * - ``data_timeout_i``
      - in
-     - ``logic [7:0]``
+     - ``qph_pkg::link_blocks_t``
      - ``DATA_TIMEOUT``
    * - ``tx_o``
      - out
@@ -546,7 +557,7 @@ the other receive units and only range-checked.
      - the next block start tag is the partner's switch
    * - ``psw_set_o``
      - out
-     - ``logic [3:0]``
+     - ``qph_pkg::thp_set_num_t``
      - set that goes live at the partner's switch
    * - ``phase_valid_o``
      - out
@@ -554,7 +565,7 @@ the other receive units and only range-checked.
      - pulse, ``phase65_o`` holds the phase of the next block
    * - ``phase65_o``
      - out
-     - ``logic [6:0]``
+     - ``qph_pkg::phase65_t``
      - 65-bit phase of the next block's first payload bit
    * - ``partner_state_o``
      - out
@@ -562,7 +573,7 @@ the other receive units and only range-checked.
      - partner state from the last good header
    * - ``partner_tx_set_o``
      - out
-     - ``logic [3:0]``
+     - ``qph_pkg::thp_set_num_t``
      - THP set the partner transmits with
    * - ``state_o``
      - out
@@ -575,18 +586,18 @@ the other receive units and only range-checked.
    * - ``fallback_o``
      - out
      - ``logic``
-     - a fallback is in progress
+     - a fallback is in progress (retrain or offer step)
    * - ``link_quality_o``
      - out
-     - ``logic [7:0]``
+     - ``qph_pkg::link_quality_t``
      - link-quality figure of the last block
    * - ``relink_count_o``
      - out
-     - ``logic [15:0]``
+     - ``qph_pkg::link_events_t``
      - relinks, wrapping
    * - ``fallback_count_o``
      - out
-     - ``logic [15:0]``
+     - ``qph_pkg::link_events_t``
      - completed fallbacks, wrapping
    * - ``relink_cause_o``
      - out
@@ -594,15 +605,15 @@ the other receive units and only range-checked.
      - cause of the last relink
    * - ``hdr_fail_count_o``
      - out
-     - ``logic [31:0]``
+     - ``qph_pkg::link_count_t``
      - failed header attempts
    * - ``hdr_good_count_o``
      - out
-     - ``logic [31:0]``
+     - ``qph_pkg::link_count_t``
      - accepted headers
    * - ``hdr_corrected_count_o``
      - out
-     - ``logic [31:0]``
+     - ``qph_pkg::link_count_t``
      - corrected header bits
 
 Verification
@@ -694,8 +705,22 @@ the testbench.
        taken as the new offer
    * - ``link/abandon``
      - the partner ignores the first fallback offer, the offer step times out
-       and the header offers the live set again with the equalizer back in
-       Data, and the next fallback completes
+       and the header offers the live set again, the withdrawn set is held for
+       four blocks in equalizer mode Fallback, and the next fallback completes
+   * - ``link/abandon_late``
+     - as ``link/abandon`` with an offer timeout of 2, so the partner's
+       countdown to the second offer arrives after it was taken back. The
+       equalizer follows the switch to the withdrawn set and the switch back,
+       and the live bank holds the partner's set at both
+   * - ``link/tx_reset``
+     - a tx reset of the own end with the link up takes the link down within
+       three cycles. The link stays down while the partner reports Data for
+       two more blocks, and comes back after the partner was silent for a
+       block, trained again and reported Data
+   * - ``link/fail_run``
+     - every codeword of three blocks fails with the link up, and the second
+       block without a good codeword relinks with cause 6 (``RELINK.FAIL_BLOCKS``
+       at 2). The link comes up again once codewords decode
 
 In the machine cases the testbench stands in for the timing loop (lock level
 and loss pulse), the equalizer (a report that the link's restart pulse clears
@@ -704,7 +729,10 @@ restart, and a pilot flag set at the end of every header sub-block with at
 least 64 of its 128 symbols at 2 units or more) and the
 decoder (every codeword released 700 cycles after its last symbol, with
 scripted failures and corrections), and it plays the partner through the
-framer's state and offer inputs and its THP commits. A model written from the
+framer's state and offer inputs and its THP commits. It also keeps the set
+number of each equalizer bank as the equalizer's rules (restart, offer and
+bank switch) move them, and fails a case when the partner switches to a set
+that the live bank does not hold, since every codeword would fail there. A model written from the
 specification's rules follows the same inputs, and the state, link up,
 equalizer mode, offer, load, relink count and cause, fallback and link-quality
 figure are compared with it twice a block.

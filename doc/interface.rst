@@ -426,7 +426,7 @@ reserved.
      - ``FORCE_DATA``
      - rw
      - 0
-     - Forces the startup machine into Data
+     - Forces the startup machine into Data while block timing is present
    * -
      -
      - 1
@@ -511,6 +511,14 @@ reserved.
      - rw
      - 8
      - Run of header failures before a relink
+   * -
+     -
+     - 11:8
+     - ``FAIL_BLOCKS``
+     - rw
+     - 2
+     - Run of receive blocks with the link up in which every codeword failed
+       before a relink (0 acts as 1)
    * - 0x0009
      - ``LINK_UP_RUN``
      - 7:0
@@ -920,8 +928,9 @@ Startup machine
 These registers set and watch the startup machine of ``qph_link``. The rules
 they refer to are in the specification (Link controller and startup). The
 settings reach the rx domain with the other rx settings, and the status comes
-from the rx snapshot. ``RELINK.S1_MISS``, ``RELINK.HDR_FAIL``, ``LINK_UP_RUN``
-and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
+from the rx snapshot. ``RELINK.S1_MISS``, ``RELINK.HDR_FAIL``,
+``RELINK.FAIL_BLOCKS``, ``LINK_UP_RUN`` and ``QUALITY_THRESHOLD`` in the
+settings page also belong to the machine.
 
 .. list-table:: Startup machine registers
    :header-rows: 1
@@ -996,7 +1005,7 @@ and ``QUALITY_THRESHOLD`` in the settings page also belong to the machine.
      - ``CAUSE``
      - ro
      - 0x0
-     - Cause of the last relink (0 none; 1 timing lock; 2 S1 missing; 3 header failures; 4 partner reset; 5 timeout)
+     - Cause of the last relink (0 none; 1 timing lock; 2 S1 missing; 3 header failures; 4 partner reset; 5 timeout; 6 failed blocks)
    * -
      -
      - 11

@@ -123,14 +123,20 @@ Limits of the design as built
    * - Receive restart
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
-   * - Frames lost while the partner relinks
-     - A tx reset of one end moves its block schedule, and the partner's link
-       stays down until its receiver has found the new schedule. The reset
-       end's own link stays up, so it sends the frames it takes in that time,
-       and the partner loses them without a count at either end (90 frames in
-       ``top/reset_tx``, 96 in ``top_axis/reset_tx_first``). The top-level
-       check of the dropped-frame count therefore compares only the frames
-       taken up to the end of the reset (see :doc:`verification`).
+   * - Frames in flight toward an end whose transmitter resets
+     - A tx reset takes the own link down within three rx cycles, and the link
+       stays down until the partner has left Data and found the new schedule,
+       so the frames taken at the reset end are discarded and counted. The
+       partner's link goes down when it finds the reset end's line silent,
+       within one codeword. Frames that the partner had sent before that and
+       that reach the reset end after its link went down are lost without a
+       count. Found by reasoning, and not yet measured at the top level, where
+       the reset cases still compare the dropped-frame count only for the
+       frames taken up to the end of the reset (see :doc:`verification`).
+   * - Failed-block relink in forced Data
+     - The run of receive blocks in which every codeword failed relinks only
+       when ``LINK_CTRL.AUTO_START`` is set. In forced Data such a direction
+       keeps its link up and marks every frame bad.
    * - Variant B line drop inside a packet
      - When the link goes down or the transmitter is reset, the transmit
        adapter ends an open packet at once with an error byte and drops the
@@ -148,17 +154,15 @@ Limits of the design as built
        stands kills 25 rows, proves M05, M16 and M29 equivalent and waives
        M01 and M02.
    * - Offer taken back at the end of the offer step
-     - A fallback abandoned in the offer step takes its offer back, and the
-       offer step counts no block while the partner counts down to the offered
-       set. A partner that loads the offer in the last blocks before
-       ``OFFER_TIMEOUT``, so late that its countdown reaches this end only after
-       the step has timed out, still switches to the set that was taken back
-       and then loads the live set again. Codewords fail between the two
-       switches, because the live bank stays with the old set. The window is
-       the round trip from the offer to the partner's countdown, two to three
-       blocks, so keep ``OFFER_TIMEOUT`` well above it (reset value 8). This
-       follows from the rules of the specification and was found by reasoning
-       and in ``link/abandon`` with a timeout of 2, which no case now runs.
+     - After an abandoned offer step the withdrawn set is held for four
+       receive blocks, which covers a countdown that starts up to three blocks
+       after the last header that offered it (``link/abandon_late``, offer
+       timeout 2). A countdown that starts later would not be followed and
+       codewords would fail until the partner's next switch. The swap of the
+       banks is checked bit for bit against the model only for a single
+       switch (``eq/fallback_15m``, ``eq/fallback_mid_15m``). The switch back
+       is checked only by the bank stand-in of ``link/abandon_late`` and not
+       at the top level.
    * - Channel estimate from silent blocks
      - The partner pilot flag stops training on S2 sub-blocks that the partner
        did not send, but the channel estimate still correlates them and
