@@ -1111,9 +1111,10 @@ At the end of ``reset_tx``, ``reset_client``, ``reset_sw`` (both variants),
 the reset end took at its client port up to the end of the reset and that
 never reached the partner, intact or marked bad, are compared with
 ``STAT_TX_DROPPED`` of the statistics snapshot plus ``CLIENT_FRAME_CUT``. They
-may differ by at most two, the specification's limit. Frames taken after the
-reset are left out, because the partner can still be relinking and lose them
-without a count at either end. In ``reset_client`` a GMII frame that starts
+may differ by at most two, the specification's limit. After a tx reset the
+frames taken later and never delivered are compared as well, because the reset
+end keeps its link down until the partner has found the new schedule and
+counts them. After the other resets they are left out. In ``reset_client`` a GMII frame that starts
 while the client reset is asserted, or within four client cycles of its
 release, is left out too, because no port takes it.
 

@@ -67,11 +67,18 @@ bit x_tx_moved;
 bit x_blk_released;
 bit x_blk_good;
 int x_fail_run;
-int x_bank_live;
-int x_bank_train;
-bit x_bank_offer;
-bit x_bank_stopped;
 int x_late_switches;
+
+// Equalizer bank stand-in, driven by the link's outputs: the offer taps that
+// each bank holds, and the taps that the partner took for each set number
+thp_set_t bank_live;
+thp_set_t bank_train;
+bit bank_live_valid;
+bit bank_train_valid;
+bit bank_offer;
+bit bank_stopped;
+thp_set_t partner_taps[16];
+bit partner_taps_valid[16];
 int tx_down_cycles;
 int x_error_sum;
 int x_quality;
@@ -146,11 +153,6 @@ task automatic restart_equalizer();
   restart_cycle = m_cycle;
   x_restarts++;
   x_report_stale = 1'b1;
-  // Set the banks up as the equalizer does for the mode of the restart
-  if (x_fallback == FB_TRAIN) x_bank_train = x_bank_live;
-  else if (x_state == LS_TRAIN) x_bank_live = -1;
-  x_bank_offer = 0;
-  x_bank_stopped = 0;
   if (s_report_block >= 0)
     rep_ready_block = cur_block + s_report_after > s_report_block ? cur_block + s_report_after :
         s_report_block;
@@ -176,11 +178,12 @@ task automatic model_reset();
   x_blk_released = 0;
   x_blk_good = 0;
   x_fail_run = 0;
-  x_bank_live = -1;
-  x_bank_train = -1;
-  x_bank_offer = 0;
-  x_bank_stopped = 0;
   x_late_switches = 0;
+  bank_live_valid = 0;
+  bank_train_valid = 0;
+  bank_offer = 0;
+  bank_stopped = 0;
+  for (int i = 0; i < 16; i++) partner_taps_valid[i] = 0;
   tx_down_cycles = -1;
   x_offer_returns = 0;
   x_report_stale = 1'b0;
@@ -277,7 +280,6 @@ task automatic model_levels();
   end else if (x_state == LS_TRAIN && offer_ready() && x_hdr_good && timing_lock && x_lock_before) begin
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
     x_offer_taps = eq_report.offer_taps;
-    x_bank_live = x_offer_set;
     enter(LS_OFFER);
   end else if (x_state == LS_TRAIN && timing_lock && !x_lock_before) begin
     restart_equalizer();
@@ -287,8 +289,6 @@ task automatic model_levels();
     x_live_taps = x_offer_taps;
     x_offer_set = (int'(partner_tx_set) + 1) % 16;
     x_offer_taps = eq_report.offer_taps;
-    x_bank_train = x_offer_set;
-    x_bank_offer = 1;
     x_fallback = FB_OFFER;
     x_fallback_blocks = 0;
     x_fallback_restarted = 1;
@@ -299,7 +299,7 @@ task automatic model_levels();
   end
   if (x_fallback == FB_HOLD && x_fallback_blocks >= HoldBlocks && int'(partner_tx_set) == x_offer_set &&
       !psw_pending) begin
-    $display("model: withdrawn set %0d released", x_bank_train);
+    $display("model: withdrawn set released");
     x_fallback = FB_IDLE;
   end
   model_timeouts();
@@ -504,24 +504,59 @@ task automatic check_machine(int b, string where);
   if (link_up) link_ups_seen++;
 endtask
 
-// Equalizer banks at a partner switch: the banks swap in fallback mode when
-// the training bank holds an offer or the set that was live before a switch.
-// Codewords fail when the live bank then holds another set than the partner's.
-task automatic model_partner_switch(int b, int set);
-  int held;
-  if (!auto_start) return;
-  if (expect_mode() == EQ_MODE_FALLBACK && (x_bank_offer || x_bank_stopped)) begin
-    held = x_bank_live;
-    x_bank_live = x_bank_train;
-    x_bank_train = held;
-    x_bank_offer = 0;
-    x_bank_stopped = 1;
-    if (x_fallback == FB_HOLD) x_late_switches++;
-    $display("equalizer: banks switch to set %0d in block %0d", x_bank_live, b);
+// Set the banks up at a restart as the equalizer does, in the mode of the
+// cycle after the pulse
+bit restart_before = 1'b0;
+
+always @(posedge clk) begin
+  if (rx_rst_n && restart_before) begin
+    if (eq_mode == EQ_MODE_FALLBACK) begin
+      bank_train = bank_live;
+      bank_train_valid = bank_live_valid;
+    end else if (eq_mode == EQ_MODE_TRAIN) begin
+      bank_live_valid = 0;
+    end
+    bank_offer = 0;
+    bank_stopped = 0;
   end
-  if (x_state == LS_DATA && x_bank_live != set)
-    fail($sformatf("block %0d: partner switches to set %0d while the live bank holds set %0d", b,
-                   set, x_bank_live));
+  restart_before = rx_rst_n && train_restart;
+end
+
+// Put a new offer into the bank that trains in the link's mode
+task automatic bank_take_offer(thp_set_t taps);
+  if (eq_mode == EQ_MODE_TRAIN) begin
+    bank_live = taps;
+    bank_live_valid = 1;
+  end else if (eq_mode == EQ_MODE_FALLBACK) begin
+    bank_train = taps;
+    bank_train_valid = 1;
+    bank_offer = 1;
+  end
+endtask
+
+// At a partner switch the banks swap in fallback mode when the training bank
+// holds an offer or the set that was live before a switch. Codewords fail when
+// the live bank then holds other taps than the partner took for its new set.
+task automatic model_partner_switch(int b, int set);
+  thp_set_t held;
+  bit held_valid;
+  if (!auto_start) return;
+  if (eq_mode == EQ_MODE_FALLBACK && (bank_offer || bank_stopped)) begin
+    held = bank_live;
+    held_valid = bank_live_valid;
+    bank_live = bank_train;
+    bank_live_valid = bank_train_valid;
+    bank_train = held;
+    bank_train_valid = held_valid;
+    bank_offer = 0;
+    bank_stopped = 1;
+    if (!dut_fallback) x_late_switches++;
+    $display("equalizer: banks switch at the partner's switch to set %0d in block %0d", set, b);
+  end
+  if (state == LS_DATA && partner_taps_valid[set] &&
+      (!bank_live_valid || bank_live != partner_taps[set]))
+    fail($sformatf("block %0d: partner switches to set %0d while the live bank holds other taps", b,
+                   set));
 endtask
 
 // Partner script
@@ -731,6 +766,8 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
       !(b >= ps_ignore_from && b < ps_ignore_to)) begin
     p_commit[b] = 1;
     p_commit_set[b] = int'(link_tx.offer_set);
+    partner_taps[link_tx.offer_set] = link_tx.offer_taps;
+    partner_taps_valid[link_tx.offer_set] = 1;
     p_commit_len[b] = 1 + $urandom_range(2);
     ps_committed = int'(link_tx.offer_set);
     m_armed = 1;
@@ -783,6 +820,7 @@ task automatic machine_cycle(int lb, int lp);
     eq_report.converged = 1'b1;
     eq_report.offer_valid = 1'b1;
     for (int t = 0; t < int'(NUM_TAPS); t++) eq_report.offer_taps[t] = thp_tap_t'($urandom_range(16383));
+    bank_take_offer(eq_report.offer_taps);
     $display("equalizer: offer ready in block %0d", lb);
   end
 
@@ -853,7 +891,7 @@ endtask
 
 // The case must have walked the path it is named after
 task automatic machine_final();
-  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d switches to a withdrawn offer, %0d returns from silence (%0d before a good header, %0d in Offer)",
+  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d bank switches after an offer was taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
            machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks, x_withdrawn,
            x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
   if (machine_checks == 0) fail("no machine check ran");

@@ -161,8 +161,9 @@
 
     // Frames taken at the client port of the reset end up to the end of the
     // reset (or the snapshot after a software reset) and never delivered,
-    // against its dropped and cut frame counts. Frames taken later can still
-    // be lost while the partner relinks, which neither count covers.
+    // against its dropped and cut frame counts. After a tx reset the link of
+    // the reset end stays down until the partner has found the new schedule,
+    // so the frames it takes later and never delivers are counted too.
     static task automatic check_drop_count(int inst, longint dropped);
       int lost = 0;
       int lost_later = 0;
@@ -178,16 +179,17 @@
         qph_frame frame = scoreboard[inst].frames[k];
         if (!frame.accepted || frame.delivered) continue;
         if (frame.accept_time > cutoff) begin
+          if (reset_kind != "tx") continue;
           lost_later++;
-          continue;
         end
         // A GMII frame driven while the client datapath is in reset is taken by nothing
         if (reset_kind == "client" && frame.start_time >= client_fall && frame.start_time <= client_rise + 4.0 * CLIENT_PERIOD_PS)
           continue;
         lost++;
       end
-      $display("[tb] RESULT %s: %0d frames taken up to %0t and never delivered, STAT_TX_DROPPED %0d + CLIENT_FRAME_CUT %0d = %0d, %0d taken later lost",
-               inst_name(inst), lost, cutoff, dropped, counters[inst]["CLIENT_FRAME_CUT"], counted, lost_later);
+      $display("[tb] RESULT %s: %0d frames never delivered and compared with the counts, STAT_TX_DROPPED %0d + CLIENT_FRAME_CUT %0d = %0d, %0d of them taken after %0t",
+               inst_name(inst), lost, dropped, counters[inst]["CLIENT_FRAME_CUT"], counted, lost_later,
+               cutoff);
       if (counted < lost - 2 || counted > lost + 2)
         fail($sformatf("%s: %0d frames lost at the %s reset, %0d counted as dropped or cut", inst_name(inst), lost,
                        reset_kind, counted));
