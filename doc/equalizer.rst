@@ -949,6 +949,10 @@ in ``EQ_MODE_FIXED``, so none of them checks the adaptation.
        is held high (no switch at the block start that takes the offer), a
        block start without ``psw_next_i``, the bank switch at the named block
        start and Data again
+   * - ``fallback_back_15m``
+     - as ``fallback_15m``, then a second named block start in
+       ``EQ_MODE_FALLBACK`` with the line back on the first offer, after which
+       the live feedback set is the one that was live before the fallback
    * - ``restart_15m``
      - restarts inside S2_3 with updates in flight, on a block-start position,
        two pulses back to back, and in ``EQ_MODE_DATA``

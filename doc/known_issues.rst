@@ -158,11 +158,10 @@ Limits of the design as built
        receive blocks, which covers a countdown that starts up to three blocks
        after the last header that offered it (``link/abandon_late``, offer
        timeout 2). A countdown that starts later would not be followed and
-       codewords would fail until the partner's next switch. The swap of the
-       banks is checked bit for bit against the model only for a single
-       switch (``eq/fallback_15m``, ``eq/fallback_mid_15m``). The switch back
-       is checked only by the bank stand-in of ``link/abandon_late`` and not
-       at the top level.
+       codewords would fail until the partner's next switch. The switch back is
+       checked in ``eq/fallback_back_15m`` and by the bank stand-in of
+       ``link/abandon_late``, but no top-level case makes the partner's
+       countdown arrive late.
    * - Channel estimate from silent blocks
      - The partner pilot flag stops training on S2 sub-blocks that the partner
        did not send, but the channel estimate still correlates them and

@@ -1152,10 +1152,15 @@ module tb_eq;
 
   task automatic test_fallback();
     int taps[NUM_TAPS];
+    int first_taps[NUM_TAPS];
+    int first_fb[NUM_TAPS];
     int b;
+    bit moved;
     test_training(0);
     enter_data();
+    offer_taps(first_taps);
     repeat (2) source_to(0);
+    for (int i = 0; i < NUM_TAPS; i++) first_fb[i] = model_state[ST_FB+i];
     restart_at(SMALL_LEN + 300, EQ_MODE_FALLBACK);
     show_state("fallback started");
 
@@ -1188,6 +1193,30 @@ module tb_eq;
     show_state("after the switch");
     if (model_state[ST_OFFER_VALID] || model_state[ST_CONVERGED] || model_state[ST_TRAINING]) begin
       fail("banks did not switch at the named block start");
+    end
+
+    // Return to the earlier set in fallback mode, as after an offer taken back
+    if ($test$plusargs("switch_back")) begin
+      moved = 0;
+      for (int i = 0; i < NUM_TAPS; i++) moved |= model_state[ST_FB+i] != first_fb[i];
+      if (!moved) fail("the new feedback set equals the earlier one");
+      source_to(0);
+      source_open(src_cw, 0, first_taps);
+      source_to(DECIDE_AGE - 2);
+      set_psw(1, 1);
+      source_to(DECIDE_AGE + 3);
+      set_psw(0, 0);
+      source_to(DECIDE_AGE + 8);
+      show_state("after the switch back");
+      for (int i = 0; i < NUM_TAPS; i++) begin
+        if (model_state[ST_FB+i] != first_fb[i]) begin
+          fail($sformatf("live feedback tap %0d is %0d after the switch back, was %0d", i + 1,
+                         model_state[ST_FB+i], first_fb[i]));
+        end
+      end
+      source_to(0);
+      source_to(DECIDE_AGE + 8);
+      show_state("block after the switch back");
     end
     source_to(0);
     mode_at_block(EQ_MODE_DATA);
