@@ -133,6 +133,12 @@ Limits of the design as built
        count. Found by reasoning, and not yet measured at the top level, where
        the reset cases still compare the dropped-frame count only for the
        frames taken up to the end of the reset (see :doc:`verification`).
+   * - Tx reset without block timing
+     - A tx reset while the own receiver has no block timing does not hold the
+       link down, because the rule must let two ends start together from
+       power-up. If the partner was still locked to the old schedule, the link
+       can come up before the partner has lost it, and frames sent then are
+       lost until the partner relinks. Found by reasoning.
    * - Failed-block relink in forced Data
      - The run of receive blocks in which every codeword failed relinks only
        when ``LINK_CTRL.AUTO_START`` is set. In forced Data such a direction

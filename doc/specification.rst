@@ -873,8 +873,9 @@ partner loses block timing after ``RELINK.S1_MISS`` blocks without S1 and
 relinks (or, with ``LINK_CTRL.AUTO_START`` clear, sends S1-only blocks until it
 has found the new schedule). The link then comes back once the partner
 reports Data again and a new run of ``LINK_UP_RUN`` clean codewords has
-arrived. A tx reset while block timing is lost does not hold the link, because
-a partner cannot then be locked to a schedule that this end has seen.
+arrived. A tx reset while block timing is lost does not hold the link, so that
+two ends that start together from power-up do not wait for a report that
+neither of them sends.
 
 While the link is down every released codeword is decoded as failed and
 delivers nothing to the client. A bit is taken as released while the link is
