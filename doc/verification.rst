@@ -1114,7 +1114,9 @@ never reached the partner, intact or marked bad, are compared with
 may differ by at most two, the specification's limit. After a tx reset the
 frames taken later and never delivered are compared as well, because the reset
 end keeps its link down until the partner has found the new schedule and
-counts them. After the other resets they are left out. In ``reset_client`` a GMII frame that starts
+counts them (``top/reset_tx`` in ``make test``: 92 frames of B never
+delivered, 91 of them taken after the reset, against 92 dropped and 1 cut).
+After the other resets they are left out. In ``reset_client`` a GMII frame that starts
 while the client reset is asserted, or within four client cycles of its
 release, is left out too, because no port takes it.
 
