@@ -254,9 +254,11 @@ then ``sigma_x^2`` times the cross-correlation of ``c`` with itself at lag -1
 minus that at lag +1, and an autocorrelation is symmetric, so the mean is zero
 whatever ``b1`` is. Away from that phase the mean follows the pre-cursor minus
 the post-cursor that the sampling offset adds, with the sign of the
-pilot-aided detector. The FFE and the loop must not trade phase, so the
-equalizer keeps its main tap anchored in Data, and the detector zero stays
-where the equalizer was trained, which is where the pilot-aided loop settles.
+pilot-aided detector. The tracking FFE re-equalizes a slow phase change with
+the taps around its anchor, though, so the detector zero moves with the FFE
+and the detector sees only the phase changes that are fast against the FFE's
+tracking. The loop therefore uses it only through the offset described in
+section *Loop*.
 
 A pair ``(n-1, n)`` is used when both FFE outputs arrived with ``ffe_valid``,
 both tags are of kind data in the same data sub-block and the symbol index of
@@ -308,22 +310,55 @@ The sums are exact before saturation, ``sat32`` saturates to
 A unit error (the main cursor) is worth ``2^(24 - KP)`` steps of the frequency
 word at once and ``2^(24 - KI)`` steps for good.
 
-An error from S1 is used only while ``PILOT_S1`` is set. With the bit clear,
-which is its reset value, the loop and the lock detector see S2 errors alone.
-One S1 a block is 14 times as far from the next pilot as the S2 pilots are
-from each other, so gains that suit S2 make a loop on S1 alone unstable at full
-size. While the partner sends S1 only, the loop keeps the coarse frequency of
-its closing.
+Pilot errors
+~~~~~~~~~~~~
 
-The loop and the lock detector take a pilot-aided error as ``t - TED_OFFSET``,
-limited to 8191 in magnitude, so the loop settles where the detector reads
-``TED_OFFSET`` instead of at its zero. The detector zero lies about 0.3 symbol
-after the pulse maximum on both fiber channels, where the MMSE of the 16-tap
-equalizer is 2.6 dB (15 m) and 2.3 dB (50 m) worse than at the maximum and the
-training at the top level settled near an error power of 800, far above the
-convergence threshold. The reset value of -1638 (-0.40) reads about 0.3 symbol
-before the zero on both channels (``ted_15m``, ``ted_50m``), which puts the
-sampling instant within about 0.02 symbol of the pulse maximum.
+The loop and the lock detector take a pilot-aided error as::
+
+   p = clip(t - TED_OFFSET, -PILOT_CLIP, PILOT_CLIP)
+
+so the loop settles where the detector reads ``TED_OFFSET`` instead of at its
+zero. A ``PILOT_CLIP`` of 0 acts as 8191. The detector zero lies about 0.3
+symbol after the pulse maximum on both fiber channels, where the MMSE of the
+16-tap equalizer is 2.3 to 2.6 dB worse than at the maximum. With the reset
+value of -1638 (-0.40) the mean error of the 13 S2 pilots reads
+``TED_OFFSET`` 0.025 symbol after the pulse maximum on 15 m and 0.016 symbol
+before it on 50 m. That phase is the timing reference of the specification
+(section *Timing recovery*), and every timing figure below is measured from
+it. The reset ``PILOT_CLIP`` of 1024 (about 0.16 symbol) is the linear range
+of the detector. In gear 2 the proportional step of one error holds for a
+whole pilot interval, and a skewed S2 that passes the detector's tests (a
+reading near +1.9) moved the phase 0.075 symbol with a limit of 2048 and
+0.042 with 1024.
+
+Each pilot-aided error that leaves the detector is one of the following:
+
+* in use: every S2 error, and every S1 error while ``PILOT_S1`` is set. It is
+  taken with the gains of the current gear, counts towards the gear, reaches
+  the lock detector and updates the decision-directed offset;
+* a hold error: an S1 error while ``PILOT_S1`` is clear and no S2 error has
+  left the detector since the last S1 error or the closing of the loop;
+* dropped: any other S1 error.
+
+Hold errors
+~~~~~~~~~~~
+
+A partner in S1-only sends no S2, and with ``PILOT_S1`` clear the loop would
+then hold only the coarse frequency of its closing, which drifts the phase
+out of the range in which S1 passes the detector within a few blocks. The
+loop therefore takes each hold error with the gains ``S1_KP`` and ``S1_KI``,
+in every state and whatever ``dd_enable_i`` is. A hold error is
+``clip(t - TED_OFFSET, -8191, 8191)``, without the ``PILOT_CLIP`` limit,
+because the first one arrives a block after the closing (the confirming S1
+gives none) and at +-100 ppm the phase has moved by up to 0.57 symbol from the
+coarse frequency error by then. It does not count towards the gear, does not
+reach the lock detector and does not change the decision-directed mean or
+offset. The reset gains are 11 and 12 (8 and 9 at ``CW_PER_SB`` = 1), which
+are stable at one error a block with a gain margin of 2 or more on both
+channels (specification, section *Timing recovery*).
+
+Gears
+~~~~~
 
 The shifts ``KP`` and ``KI`` depend on the source of the error:
 
@@ -333,69 +368,109 @@ The shifts ``KP`` and ``KI`` depend on the source of the error:
    * - Error
      - Taken while
      - ``KP``, ``KI``
-   * - pilot-aided
+   * - pilot-aided, in use
      - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
      - ``KP_g``, ``KI_g`` of the current gear ``g``
-   * - decision-directed
+   * - pilot-aided, hold
      - always
+     - ``S1_KP``, ``S1_KI``
+   * - decision-directed
+     - always, corrected by the offset while ``dd_enable_i`` is high
      - ``DD_KP``, ``DD_KI``
 
-A pilot-aided error that the loop does not take still reaches the lock
+A pilot-aided error in use that the loop does not take still reaches the lock
 detector.
 
 The gear and its count start when the loop closes. The gear is the first
 of 0, 1 and 2 whose length is not 0 (gear 2 has no length), and the count is
-0. Every pilot-aided error that the loop takes raises the count, and when
-the count reaches ``GEAR0_LENGTH`` in gear 0 or ``GEAR1_LENGTH`` in gear 1 the
-gear moves on to the next gear whose length is not 0 and the count returns to
-0. The error that completes a count is taken in the old gear.
-Decision-directed errors leave the gear alone. While the loop is open the gear
-is 0.
+0. Every pilot-aided error in use that the loop takes raises the count, and
+when the count reaches ``GEAR0_LENGTH`` in gear 0 or ``GEAR1_LENGTH`` in gear
+1 the gear moves on to the next gear whose length is not 0 and the count
+returns to 0. The error that completes a count is taken in the old gear. Hold
+and decision-directed errors leave the gear alone. While the loop is open the
+gear is 0.
+
+The reset values run gear 0 for 8 errors and gear 1 for 13, with larger gains
+than gear 2, so that the loop removes the error of the coarse estimates before
+it starts to track. With ``CW_PER_SB`` = 8 the shifts are 7 and 10 in gear 0,
+8 and 11 in gear 1 and 9 and 13 in gear 2, and with ``CW_PER_SB`` = 1 they
+are 4 and 7, 5 and 8, and 6 and 10. Gear 1 spans 13 errors, one block of S2
+pilots, because the sidelobes of each S2 shift its own error by up to 0.07 of
+the main cursor (about 0.045 symbol) from the mean of the 13, and a gear that
+ends inside a block leaves part of that pattern in the integrator.
+
+Decision-directed path
+~~~~~~~~~~~~~~~~~~~~~~
+
+In Data the tracking FFE and a loop steered by the decision-directed detector
+share a continuum of fixed points, so the pilots alone must decide where the
+loop settles (specification, section *Timing recovery*). The loop keeps two
+signed state values with 4 fractional bits below the error unit, the mean
+``D`` and the offset ``O``, each with a flag that marks it primed. While
+``dd_enable_i`` is low both are 0 and unprimed.
+
+While ``dd_enable_i`` is high, every decision-directed error ``t`` that leaves
+the detector is first biased and then updates the mean in the same cycle::
+
+   d = clip(t + DD_BIAS, -8191, 8191)
+   D = 16 * d                                   first error
+   D = D + floor((16 * d - D) / 2^DD_MEAN)      every later error
+
+and the loop takes the corrected error, formed from ``O`` as it stands at the
+start of that cycle::
+
+   d' = clip(d + floor(O / 16), -8191, 8191)
+
+A decision-directed error deferred by one cycle because a pilot error is taken
+first keeps its ``d'``. Every pilot-aided error in use ``p`` that leaves the
+detector while ``D`` is primed updates the offset, from ``D`` and ``O`` as
+they stand at the start of that cycle::
+
+   O = clip(O + floor((16 * p - D - O) / 2^DD_TRACK), -16 * DD_LIMIT, 16 * DD_LIMIT)
+
+starting from ``O`` = 0. A ``DD_LIMIT`` of 0 holds ``O`` at 0. Hold errors
+never update ``O``. While ``dd_enable_i`` is low the decision-directed error
+is taken as ``clip(t + DD_BIAS, -8191, 8191)``.
+
+The loop settles where the mean of ``d'`` is zero, and ``O`` follows the mean
+of ``p - d`` there, so the mean pilot error is zero at the settle point
+whatever the decision-directed detector reads. The offset is never primed
+from a single pilot, because one pilot error scatters by about 0.03 symbol,
+more than the linear range of the decision-directed detector (about +-90, or
+0.025 symbol), and an unsmoothed first offset made the loop run away at full
+size. ``DD_LIMIT`` keeps the demand on the detector near that range while the
+FFE follows, and it must exceed the largest bias that the offset has to
+absorb. ``DD_BIAS`` is a test mode that adds a detector bias, for example at
+Data entry, to check that the loop does not walk. ``TIM_DD_OFFSET`` reads
+``floor(O / 16)`` and ``TIM_STATUS.DD`` the detector's error before the bias.
+
+The decision-directed errors come every ``2^DD_LENGTH`` data symbol pairs
+whatever the block size, one every 261 symbols at ``DD_LENGTH`` = 8. Their
+gains carry a 20 ppm step of the partner's clock, which moves the phase 0.32
+symbol between two S2 pilots. A linear model of that loop, with one error of delay, gives a peak lag of
+0.009 to 0.010 symbol at the reset ``DD_KP`` and ``DD_KI`` of 1 and 6 for a
+detector gain of 1.05 to 1.4 per symbol, against 0.16 to 0.21 symbol at the
+earlier 6 and 13. The proportional gain is then 0.54 to 0.71 of the phase
+error per decision-directed error, and the loop stays stable up to about 2.7
+times the larger detector gain. The
+FFE's tracking step must be slow against these gains, so that the FFE does
+not re-equalize a phase change before the detector has seen it, and
+``EQ_TRACK.SHIFT`` is 14 at reset for that reason (section *Loop and tracking
+equalizer in Data*).
+
+Timing of the updates
+~~~~~~~~~~~~~~~~~~~~~
 
 The loop takes one error a cycle. When a pilot-aided and a
 decision-directed error are both to be taken in the same cycle, the
 pilot-aided one is taken first and the decision-directed one in the next
-cycle, under the conditions of that next cycle. An error is
-taken when it is valid in a cycle in which the loop is closed. Its update of
-``I`` lands 2 cycles later and that of ``F`` 3 cycles later, and both land
-even if the loop has opened meanwhile, unless ``LOOP_HOLD`` or a new closing
-sets ``I`` and ``F`` in the same cycle, which takes priority.
-
-.. list-table:: Suggested gains with one gear
-   :header-rows: 1
-
-   * - Pilots sent
-     - ``CW_PER_SB``
-     - ``KP``
-     - ``KI``
-     - Note
-   * - S1 and S2
-     - 1
-     - 5
-     - 10
-     - timing lock one block after block timing
-   * - S1 and S2
-     - 8
-     - 8
-     - 13
-     - timing lock with block timing
-   * - S1 only
-     - 1
-     - 8
-     - 9
-     - ``PILOT_S1`` set, one error a block, timing lock about 11 blocks after
-       block timing
-   * - S1 only
-     - 8
-     - 11
-     - 12
-     - ``PILOT_S1`` set, one error a block, timing lock about 11 blocks after
-       block timing
-
-The decision-directed errors come every ``2^DD_LENGTH`` data symbol pairs
-whatever the block size. With ``DD_LENGTH`` = 8 and ``DD_SHIFT`` = 10,
-``DD_KP`` = 6 and ``DD_KI`` = 13 suit both block sizes (``acq/dd_loop_15m``,
-``acq/dd_loop_full``).
+cycle, under the conditions of that next cycle. An error is taken when it is
+valid in a cycle in which the loop is closed. Its update of ``I`` lands 2
+cycles later and that of ``F`` 3 cycles later, and both land even if the loop
+has opened meanwhile, unless ``LOOP_HOLD`` or a new closing sets ``I`` and
+``F`` in the same cycle, which takes priority. ``D`` and ``O`` are updated in
+the cycle in which their error leaves the detector, whether or not the loop
+is closed.
 
 Phase load
 ----------
@@ -411,23 +486,36 @@ after the closing, drives::
    freq_word_o = sat24(F - P * 2^(27 - PHASE_LOAD_LENGTH))
 
 which moves the sampling instant later by ``P / 32`` symbol in all.
-``PHASE_OFFSET`` is where the detector zero lies after the pulse maximum, in
-1/32 symbol (9 suits both fiber channels). ``PHASE_LOAD_LENGTH`` values below
-10 act as 10. In every other cycle ``freq_word_o = F``. From the closing
-cycle to the last cycle of the pulse the loop takes no error and the lock
-detector sees none, because those errors were measured before the phase
-moved. An opening of the loop ends the pulse at once.
+``PHASE_OFFSET`` is where the loop settles after the pulse maximum, in
+1/32 symbol. ``PHASE_LOAD_LENGTH`` values below 10 act as 10. In every other
+cycle ``freq_word_o = F``. From the closing cycle to the last cycle of the
+pulse the loop takes no error and the lock detector sees none, because those
+errors were measured before the phase moved. An opening of the loop ends the
+pulse at once.
+
+At any ``CW_PER_SB`` other than 1 the load is on at reset with an offset of 0,
+because the timing reference at the reset ``TED_OFFSET`` lies within 0.025
+symbol of the pulse maximum. With the partner sending S1 only, the first hold
+error comes a block after the closing, and on 15 m the coarse estimate reads
+1.3 to 2.0 ppm high (0.3 to 0.45 symbol a block). Without the load a start
+phase in the early half passes -0.6 symbol before that S1, which then fails
+the detector's test, and block timing falls. At ``CW_PER_SB`` = 1 the coarse
+error reaches 17 ppm (0.57 symbol a block), the load made things worse, and it
+is off at reset with the offset of 9 that suits both channels when it is
+switched on.
 
 Lock detector
 -------------
 
-The lock detector watches the magnitude of every pilot-aided error in use that
-arrives while the loop is closed, whether or not the loop takes it, and never
-the decision-directed errors or an error during the phase pulse. It keeps an average ``A`` with 2 fractional
-bits, set by the first error after the loop closes and then updated::
+The lock detector watches every pilot-aided error in use that arrives while
+the loop is closed, whether or not the loop takes it, and never a hold error,
+a decision-directed error or an error during the phase pulse. It first limits
+the magnitude, ``a = min(|p|, 2 * UNLOCK_THRESH)``, and keeps an average ``A``
+with 2 fractional bits, set by the first error after the loop closes and then
+updated::
 
-   A = 4 * |t|                               first error
-   A = A + floor((4 * |t| - A) / 4)          every later error
+   A = 4 * a                                 first error
+   A = A + floor((4 * a - A) / 4)            every later error
    M = floor(A / 4)
 
 In the cycle after each error ``M`` is compared with the thresholds, and two
@@ -436,13 +524,16 @@ counts of consecutive errors are kept:
 * ``M > UNLOCK_THRESH``: the count above rises, the count below is cleared,
   and when the count above reaches ``UNLOCK_COUNT`` the lock falls.
 * ``M < LOCK_THRESH``: the count below rises, the count above is cleared, and
-  when the count below reaches ``LOCK_COUNT`` the lock rises.
+  when the count below reaches ``LOCK_COUNT`` the lock rises, but only if the
+  gear in effect in the cycle of the comparison is 2.
 * otherwise both counts are cleared and the lock keeps its value.
 
 Both counts stop at 255. A count register of 0 acts as 1. While the loop is
 open the lock is low, both counts are 0 and ``A`` waits for its first error.
 ``timing_lock_o`` is the lock, and ``lock_lost_o`` is high for one cycle,
-the cycle after every fall of the lock, whatever made it fall.
+the cycle after every fall of the lock, whatever made it fall. Because of the
+limit, one error of any size cannot take the lock down while ``M`` is at most
+``UNLOCK_THRESH / 2`` and the errors after it stay within ``UNLOCK_THRESH``.
 
 Floating-point mode
 -------------------
@@ -450,22 +541,26 @@ Floating-point mode
 The C model's floating-point mode keeps this structure with real numbers. It
 drops every ``floor``, every ``sat24`` and ``sat32`` and the limit of 8191 on
 the errors, so the pilot-aided error is ``4096 * e / h(m)``, the
-decision-directed error is ``S / 2^DD_SHIFT``, and ``I``, ``F``, the phase
-pulse, the lock average, the coarse phase and the coarse frequency are real.
-The AGC takes ``lg(x) = 16 * log2(x)`` and moves a real gain word by
-``0.75 * delta``, with the dead band of one step, the limit of 24 steps and
-the range 0 to 255 kept. The decisions also stay as they are: the peak
-choice, the pilot acceptance tests, the odd-integer decision ``v`` and every
-comparison and count of the lock detector and the gear.
+decision-directed error is ``S / 2^DD_SHIFT``, and ``I``, ``F``, ``D``, ``O``,
+the phase pulse, the lock average, the coarse phase and the coarse frequency
+are real. A hold error is ``t - TED_OFFSET`` without a limit, and a corrected
+decision-directed error is ``d + O / 16``. The limits that are decisions of
+the design stay: ``PILOT_CLIP`` on every pilot-aided error in use (it is a
+decision about a bad pilot) and ``DD_LIMIT`` on ``O``. The AGC takes
+``lg(x) = 16 * log2(x)`` and moves a real gain word by ``0.75 * delta``, with
+the dead band of one step, the limit of 24 steps and the range 0 to 255 kept.
+The other decisions also stay as they are: the peak choice, the pilot
+acceptance tests, the odd-integer decision ``v``, the choice between in use,
+hold and dropped, and every comparison and count of the lock detector and the
+gear.
 
 Loop registers
 --------------
 
 The loop settings are registers in the extended map (see the interface
-specification, section *Timing loop registers*). Their reset values are the
-gains of the table above for S1 and S2 at the core's ``CW_PER_SB`` (the
-full-size gains at any size other than 1), with S1 errors unused and the phase
-load off.
+specification, section *Timing loop registers*). Reset values that depend on
+the block size are given for the core's ``CW_PER_SB`` of 8 (any size other
+than 1) and, in parentheses, for 1.
 
 .. list-table:: Names used above
    :header-rows: 1
@@ -475,16 +570,31 @@ load off.
      - Reset
    * - ``KP_g``, ``KI_g``
      - ``TIM_GEAR0`` to ``TIM_GEAR2``, ``KP`` and ``KI``
-     - 8, 13 (5, 10 when ``CW_PER_SB`` is 1)
+     - 7, 10; 8, 11; 9, 13 (4, 7; 5, 8; 6, 10)
    * - ``GEAR0_LENGTH``, ``GEAR1_LENGTH``
      - ``TIM_GEAR_LENGTH``
-     - 0, 0
+     - 8, 13
    * - ``DD_KP``, ``DD_KI``
      - ``TIM_DD_GAIN``
-     - 6, 13
+     - 1, 6
    * - ``DD_LENGTH``, ``DD_SHIFT``, ``PILOT_S1``, ``PILOT_IN_DATA``
      - ``TIM_DD``
-     - 8, 10, 0, 1
+     - 8, 10, 0, 0
+   * - ``S1_KP``, ``S1_KI``
+     - ``TIM_S1_GAIN``
+     - 11, 12 (8, 9)
+   * - ``DD_MEAN``, ``DD_TRACK``
+     - ``TIM_DD_FILTER``
+     - 4, 4
+   * - ``DD_LIMIT``
+     - ``TIM_DD_LIMIT``
+     - 96
+   * - ``DD_BIAS``
+     - ``TIM_DD_BIAS``
+     - 0
+   * - ``PILOT_CLIP``
+     - ``TIM_PILOT_CLIP``
+     - 1024
    * - ``TED_OFFSET``
      - ``TIM_TED_OFFSET``
      - -1638
@@ -496,16 +606,18 @@ load off.
      - 1228
    * - ``LOCK_COUNT``, ``UNLOCK_COUNT``
      - ``TIM_LOCK_COUNT``
-     - 8, 1
+     - 4, 1
    * - ``PHASE_LOAD_ENABLE``, ``PHASE_LOAD_LENGTH``, ``PHASE_OFFSET``
      - ``TIM_PHASE_LOAD``
-     - 0, 12, 9
+     - 1, 12, 0 (0, 12, 9)
    * - ``LOOP_HOLD``, ``FREQ``
      - ``MODE``, ``FREQ_LO`` and ``FREQ_HI``
      - 0, 0
    * - ``MAIN_LAG``, ``AGC_HOLD``, ``GAIN``, ``AGC_TARGET``
      - ``MAIN_LAG``, ``MODE``, ``GAIN``, ``AGC_TARGET``
      - 2, 0, 128, 64
+
+``TIM_DD_OFFSET`` is read-only and gives ``floor(O / 16)``.
 
 Ports
 -----
@@ -842,6 +954,11 @@ for a hold at -3 and -2, as the AGC rule says. The floating-point mode is
 checked on its own in a closed loop by ``qph_cli --acq``
 (``model/acq_float``).
 
+The results below were measured on the RTL of the loop before the pilot error
+limit, the gears, the hold errors and the decision-directed offset of section
+*Loop*, with the reset values of that loop. The model runs of the changed loop
+follow in section *Model runs of the loop*.
+
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
 
@@ -936,6 +1053,46 @@ on the unit by ``dd_loop_full`` (0.0010 symbol), ``dd_loop_full_pilots``
 (0.0007) and ``loop_full`` (0.017). These runs use the bench's FFE and a
 fixed partner, so they do not replace the two-instance runs.
 
+Model runs of the loop
+----------------------
+
+The loop of section *Loop* was tuned on the C model before the RTL follows
+it, with ``make model`` and ``build/model/qph_cli --acq --loop-reset`` (every
+loop register at its reset value, see :doc:`model`, section *Acquisition in a
+closed loop*). A run covers both fiber channels at +100 and -100 ppm, and
+``--phases N`` spreads the start phases evenly. Timing figures are measured
+from the timing reference, and ``--fixed-only`` leaves out the floating-point
+mode.
+
+.. list-table:: Acquisition runs of the model at the reset values
+   :header-rows: 1
+
+   * - Run
+     - Options
+     - Result
+   * - S1 and S2, ``CW_PER_SB`` = 1
+     - ``--phases 16 --fixed-only``
+     - block timing in block 2 and timing lock in block 3 in all 64 runs,
+       rms 0.0066 symbol or less over the second half, largest sample error
+       0.048 symbol
+   * - partner in S1-only, ``CW_PER_SB`` = 1
+     - ``--s1-only --phases 16 --blocks 23 --fixed-only``
+     - block timing kept for 23 blocks in all 64 runs
+   * - partner in S1-only, full size
+     - ``--s1-only --cw-per-sb 8 --phases 8 --blocks 23 --fixed-only``
+     - block timing kept for 23 blocks in all 32 runs
+   * - skewed S2 two blocks after timing lock, ``CW_PER_SB`` = 1
+     - ``--bad-pilot skew --phases 16 --fixed-only``
+     - timing lock in block 3 in all 64 runs, block mean moved by 0.025
+       symbol or less after the skewed pilot, largest sample error 0.048
+       symbol
+
+The reset values of ``PILOT_CLIP``, the hold errors and the phase load were
+chosen on such runs. With the hold errors limited to 2048, 6 of 32 S1-only
+runs at ``CW_PER_SB`` = 1 lost block timing, and without the phase load 5 of
+32 S1-only runs at full size did. With ``PILOT_CLIP`` at 2048 a skewed S2 moved
+the phase by 0.075 symbol, against the 0.05 bound after lock.
+
 Loop and tracking equalizer in Data
 -----------------------------------
 
@@ -958,17 +1115,21 @@ below.
      - ``EQ_ADAPT.FREEZE`` from the block where the equalizer enters data mode
    * - ``--dd-off``, ``--dd-off-from N``
      - ``dd_enable`` held low, or from ``N`` blocks after data mode
-   * - ``--dd-with-mode``
-     - ``dd_enable`` rises with the equalizer's data mode instead of with
-       Data
+   * - ``--dd-with-state``
+     - ``dd_enable`` rises with Data instead of with Data and the
+       equalizer's data mode
+   * - ``--bias-at-data N``
+     - ``DD_BIAS`` set to ``N`` at the block where the equalizer enters data
+       mode
    * - ``--agc-hold``
      - ``AGC_HOLD`` from data mode at the gain word reached
    * - ``--step-ppm X``, ``--step-block N``
      - both partner clocks step by ``X`` ppm ``N`` blocks after data mode
    * - ``--set NAME=VALUE``
-     - a timing loop register (``dd_kp``, ``gear_ki2``, ``pilot_in_data`` and
-       the others of ``qph_timing_config_t``) or ``track_shift``
-       (``EQ_TRACK.SHIFT``)
+     - a timing loop register (``dd_kp``, ``dd_ki``, ``dd_mean``,
+       ``dd_track``, ``dd_limit``, ``dd_bias``, ``pilot_clip``, ``s1_kp``,
+       ``gear_ki2``, ``pilot_in_data`` and the others of
+       ``qph_timing_config_t``) or ``track_shift`` (``EQ_TRACK.SHIFT``)
    * - ``--main-lag N``
      - ``MAIN_LAG`` of both ends
    * - ``--response``, ``--quiet``, ``--label TEXT``
@@ -992,11 +1153,13 @@ startup of the specification (section *Link controller and startup*):
    the trained feedback taps in the header format, numbered one above the
    partner's ``tx_set``.
 #. Data when a good partner header in Offer or Data offers a set. The load
-   announces the set with ``COUNTDOWN_LEN`` = 4, and ``dd_enable`` rises.
+   announces the set with ``COUNTDOWN_LEN`` = 4.
 #. The equalizer mode becomes Data at the block start that the partner's
    countdown names for the offered set, or while the partner's ``tx_set`` is
    that set. Data sub-blocks carry precoded codewords from the announced
-   block on and zeros before it.
+   block on and zeros before it. ``dd_enable`` rises with the data mode, as
+   the startup machine asserts it (specification, section *Startup
+   machine*).
 
 The headers are real. The transmitter sends them with the fields of its
 end, and the receiver decodes them from the BPSK decisions of the feedback
@@ -1022,7 +1185,11 @@ as follows:
 
 For every receive block from three blocks before the equalizer's data mode
 the run prints the items below. Block 0 is the first block in data mode, and
-the summary covers blocks 0 to 39.
+the summary covers blocks 0 to 39. It gives per direction the largest block
+mean and block rms, the walk (last block mean less the first), the spread
+(largest less smallest block mean from block 2 on), the largest frequency
+error, the failed codewords and the first block with one, failed headers and
+falls of timing lock.
 
 .. list-table:: Per-block figures of ``qph_cli --link``
    :header-rows: 1
@@ -1033,9 +1200,10 @@ the summary covers blocks 0 to 39.
      - mean and rms of the sampling instant minus ``D_ref`` (see
        :doc:`model`, section *Timing reference*), every 16th sample, in
        symbols
-   * - ``pilot``, ``dd err``
-     - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only) and mean
-       decision-directed error, in 1/4096
+   * - ``pilot``, ``dd err``, ``dd off``
+     - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only), mean
+       decision-directed error before ``DD_BIAS`` and mean of
+       ``TIM_DD_OFFSET``, in 1/4096
    * - ``a5``, ``a6``, ``a7``
      - FFE taps around the anchor (``C_6``) at the block start
    * - ``freq ppm``
@@ -1048,9 +1216,13 @@ the summary covers blocks 0 to 39.
        precoder output of the partner, and the rate of decisions that differ
        from the expanded symbol sent
 
-With seed 1 both ends have block timing in block 0, timing lock in blocks 1
-and 2, Offer in blocks 6 and 7 and Data in blocks 7 and 8 on both channels,
-and the equalizers enter data mode in blocks 12 and 13. The trained offers
+The results of this section up to the two rules at its end were measured on
+the loop before the decision-directed offset (pilot-aided errors in the loop
+in Data, no offset, ``dd_enable`` with Data, ``EQ_TRACK.SHIFT`` = 8), and they
+explain the changes. With seed 1 both ends have block timing in block 0,
+timing lock in blocks 1 and 2, Offer in blocks 6 and 7 and Data in blocks 7
+and 8 on both channels, and the equalizers enter data mode in blocks 12 and
+13. The trained offers
 have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
 
 .. list-table:: Link run from data mode, 40 blocks, seed 1 (``qph_cli --link``)
@@ -1202,3 +1374,117 @@ correction of the settle point must be slow against the FFE's tracking. And
 ``dd_enable`` rises with Data, several blocks before the partner's precoded
 data reaches the detector, so anything that the loop learns from the
 decision-directed errors in those blocks is learnt on noise.
+
+Loop in Data at the reset values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop of section *Loop* keeps to both rules. In Data the pilots reach the
+loop only through the offset ``O``, which moves the settle point by
+``2^-DD_TRACK`` of each pilot's error, so the phase never moves far against
+the FFE, and ``dd_enable`` rises with the equalizer's data mode.
+With every register at its reset value (``DD_KP`` 1, ``DD_KI`` 6,
+``DD_MEAN`` 4, ``DD_TRACK`` 4, ``DD_LIMIT`` 96, ``PILOT_IN_DATA`` 0 and
+``EQ_TRACK.SHIFT`` 14) the runs below cover both channels and seeds 1 and 2.
+The step moves both partner clocks 10 blocks after data mode, so A to B goes
+from 0 to +-20 ppm and B to A from +100 to +120 or +80 ppm. The bias run sets
+``DD_BIAS`` to 64 at data mode. The figures are the largest over the four
+directions of a seed (both channels) and, for the spread, from block 2 on.
+
+.. list-table:: Link run at the reset values, 40 blocks from data mode (``qph_cli --link``)
+   :header-rows: 1
+
+   * - Run
+     - Options
+     - Largest block mean
+     - Largest block rms
+     - Spread of block means
+     - Failed codewords of 35,840
+   * - 20 ppm up, seed 1
+     - ``--step-ppm 20 --step-block 10``
+     - 0.0047
+     - 0.0068
+     - 0.0033 to 0.0054
+     - 0
+   * - 20 ppm down, seed 1
+     - ``--step-ppm -20 --step-block 10``
+     - 0.0047
+     - 0.0068
+     - 0.0035 to 0.0055
+     - 0
+   * - 20 ppm up, seed 2
+     - ``--seed 2 --step-ppm 20 --step-block 10``
+     - 0.0043
+     - 0.0062
+     - 0.0036 to 0.0058
+     - 1 (15 m A to B, block 23)
+   * - 20 ppm down, seed 2
+     - ``--seed 2 --step-ppm -20 --step-block 10``
+     - 0.0043
+     - 0.0062
+     - 0.0037 to 0.0058
+     - 1 (15 m A to B, block 23)
+   * - bias 64, seed 1
+     - ``--bias-at-data 64``
+     - 0.0119 (block 0)
+     - 0.0125 (block 0)
+     - 0.0032 to 0.0052
+     - 7 (15 m, block 0)
+   * - bias 64, seed 2
+     - ``--seed 2 --bias-at-data 64``
+     - 0.0114 (block 0)
+     - 0.0120 (block 0)
+     - 0.0034 to 0.0057
+     - 2 (15 m A to B, blocks 0 and 23)
+
+Timing lock never fell, no header failed and the frequency word stayed
+within 0.06 ppm of the partner in every block of these runs. The step does
+not show in the block figures (block 10 of 15 m with seed 1: mean 0.0001,
+rms 0.0043 symbol), and the slicer stays at 24.7 to 24.9 dB from block 1
+on. Every block
+mean lies within 0.02 symbol and every block rms within 0.02 symbol. Two
+bounds of the run are missed. The block means wander by up to 0.0058 symbol
+against the 0.005 asked, without a trend: the wander is the pilot noise that
+passes through ``O`` (0.0008 to 0.0013 symbol rms from block to block), not a walk, and the
+same runs with ``--dd-off`` wander by 0.0036 to 0.0048. And a few codewords
+fail. In the bias runs ``O`` starts at 0 and reaches -64 within two blocks
+(-40 on average over block 0, -66 to -74 over block 2), so in block 0 the
+phase sits up to 0.012 symbol early, and 1 to 6 codewords fail there on
+15 m. The single failure in block 23 of 15 m A to B with seed 2 comes in all
+three seed-2 runs, with and without a step, so it belongs to that noise
+sequence.
+
+The values were found with seed 1, mostly on 15 m with a bias of 64 and a
+step of -20 ppm in one run of 24 to 30 blocks (``--profile 15m --blocks 24
+--bias-at-data 64 --step-ppm -20 --step-block 10`` and the settings named
+below):
+
+* At ``EQ_TRACK.SHIFT`` 8 (``--set track_shift=8``) the FFE re-equalizes a
+  phase change within a few thousand symbols, so the decision-directed
+  detector reads almost nothing during a ramp. ``DD_KP``, ``DD_KI`` of 9 and
+  19, 8 and 16, 7 and 15, 6 and 16, 6 and 13, and 4 and 13, with
+  ``DD_TRACK`` 3 and ``DD_LIMIT`` 96, all lost the step in its block (the
+  phase slipped by symbols and every codeword failed), and 2 and 7 ran away
+  within two blocks of data mode even without the bias (block 1 mean -10
+  symbols).
+* The earlier reset values (``--set dd_kp=6 --set dd_ki=13 --set dd_track=3
+  --set dd_limit=48 --set track_shift=8``, 40 blocks, no step) oscillate with
+  a period of about two blocks: block means up to 0.072 symbol, 1,130 of
+  8,960 codewords failed on 15 m B to A.
+* With ``DD_TRACK`` 3 and 2 and 7, the largest block rms falls from 0.015 to
+  0.016 symbol at ``EQ_TRACK.SHIFT`` 12 to 0.009 at 14 and 0.008 at 15, and
+  2 to 5 codewords fail in the block of the step. With
+  ``EQ_TRACK.SHIFT`` 14 and without the bias (40 blocks, both channels), 2
+  and 6 lost 2 codewords in each 15 m direction in the step block of the
+  -20 ppm run with seed 1, and 1 and 6 none with seed 1 and 2 with seed 2. Both also lost up to 4
+  codewords of 8,960 in scattered blocks on 15 m.
+* ``DD_TRACK`` 4 passes less of the pilot noise to the phase. With 1 and 6 it
+  brings the block rms from 0.008 to 0.010 symbol down to 0.004 to 0.007, and
+  the scattered failures go. ``DD_TRACK`` 5 lowers the rms of the step runs
+  to 0.004 to 0.005 but absorbs the bias too slowly (``--bias-at-data 64 --set
+  dd_track=5``: block 0 mean up to 0.019 symbol, spread up to 0.0073).
+* ``O`` must absorb the bias, so ``DD_LIMIT`` must exceed 64. With 96 its
+  block means lie from -60 to -72 from block 3 on.
+* With the decision-directed path off (``--dd-off``) the phase holds with a
+  block rms of 0.006 symbol and no codeword fails, but the pilots alone
+  cannot follow a 20 ppm step, which moves the phase by 0.32 symbol between
+  two pilots.

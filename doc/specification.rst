@@ -581,6 +581,248 @@ bit for bit. The arithmetic of the AGC, the coarse estimates, both timing error
 detectors, the loop and the lock detector is given in the document
 *Acquisition and timing recovery*.
 
+Timing recovery
+---------------
+
+The receiver samples the line with the clock of its own PLL, and the loop of
+``qph_timing`` steers that clock through the frequency word until the samples
+sit at a fixed phase of the partner's symbols. The pilot-aided detector
+decides that phase in every state. In Data a decision-directed detector on the
+FFE outputs fills in the phase changes between pilots, but it never decides
+where the loop settles. The arithmetic of the detectors, the loop and the lock
+detector is given in the document *Acquisition and timing recovery*. This
+section gives the reference that the loop settles on and the bounds that it
+must meet.
+
+Timing reference
+~~~~~~~~~~~~~~~~
+
+A sample tagged with symbol ``n`` sees the transmitted symbol ``n`` at the
+channel delay ``D`` symbols. For a channel with the continuous pulse ``p``
+(the channel model's pulse, whose symbol-spaced taps are ``p(0)``, ``p(1)``
+and so on), the mean pilot-aided error of samples at delay ``D`` is::
+
+   h_k(l) = sum over d = -127 to 127 of R_k(d) * p(D + l + d),   l = -1, 0, 1
+   E(D)   = (1 / 13) * sum over k = 0 to 12 of
+            4096 * (h_k(-1) - h_k(1)) / h_k(0)
+
+where ``R_k`` is the aperiodic autocorrelation of the 128 levels of S2k. The
+data and header symbols around a pilot and the noise add nothing to the mean,
+and the guard symbols are zero. ``E`` does not depend on ``MAIN_LAG``, because
+the tag and the detector move together. The timing reference ``D_ref`` is the
+delay within half a symbol of the pulse maximum at which ``E(D_ref)`` equals
+``TED_OFFSET``. The timing error of a sample is ``D - D_ref``, and the static
+offset of a channel is ``D_ref`` minus the delay of the pulse maximum. Every
+timing figure of this project is measured against ``D_ref``, which the C
+model computes for each channel.
+
+.. list-table:: Timing reference at the reset value of ``TED_OFFSET`` (-1638), ``make test`` (``model/timing_ref``)
+   :header-rows: 1
+
+   * - Channel
+     - Pulse maximum, symbol
+     - ``D_ref``, symbol
+     - Static offset, symbol
+   * - 15 m
+     - 2
+     - 2.025
+     - +0.025
+   * - 50 m
+     - 3
+     - 2.984
+     - -0.016
+
+Pull-in
+~~~~~~~
+
+The loop closes when block timing is confirmed and starts from the coarse
+frequency of the two S1 peaks. At any ``CW_PER_SB`` other than 1 it also loads
+the coarse phase of the confirming peak at the closing, which centres the
+sampling instant before the first S2 pilot arrives. It then takes its S2
+errors in three gears: gear 0 for the first ``GEAR0_LENGTH`` errors, gear 1
+for the next ``GEAR1_LENGTH`` and gear 2 from then on. The first two gears
+have the larger gains and remove the error of the coarse estimates, and gear 2
+tracks. Every pilot error is limited to ``PILOT_CLIP`` before any use, so one
+bad pilot that passes the detector's tests moves the phase by little.
+
+With every loop register at its reset value, at either block size, on either
+fiber channel, at any start phase and at any transmit clock offset from -100
+to +100 ppm, with the partner sending S1 and S2:
+
+* timing lock rises within 2 blocks of the rise of block timing
+  (``locked_o`` of ``qph_acq``);
+* block timing is not lost;
+* from the rise of timing lock on, the timing error of every sample stays
+  within 0.05 symbol while the partner's clock does not change.
+
+S1 hold
+~~~~~~~
+
+A partner that waits in S1-only sends no S2, so the only pilot is S1, one a
+block. While no S2 error has left the detector since the last S1 error (or
+since the closing), the loop takes each S1 error as a hold error with the
+gains ``S1_KP`` and ``S1_KI``. A hold error keeps block timing while the end
+waits in S1-only or in Train for such a partner. It is limited only to 8191,
+not to ``PILOT_CLIP``, because the first one arrives a block after the
+closing, when the phase may already have moved by half a symbol, and noise
+cannot pass the S1 test anyway. It does not count towards the gear, does not
+reach the lock detector and does not change the decision-directed offset. As
+soon as S2 errors arrive, S1 errors are dropped again unless ``PILOT_S1`` is
+set.
+
+The hold gains must be stable at one error a block. With a detector gain
+``g`` (in main cursors per symbol) and a block of ``L`` symbols, one hold error
+moves the phase by ``Kp`` times the error over the next block and the
+frequency by ``Ki`` times it for good, with::
+
+   Kp = 2^(12 - S1_KP) * 4096 * g * L / 2^32
+   Ki = 2^(12 - S1_KI) * 4096 * g * L / 2^32
+
+and the loop is stable while ``2 * Kp + Ki < 4``.
+
+.. list-table:: Hold loop at the reset gains
+   :header-rows: 1
+
+   * - ``CW_PER_SB``
+     - ``S1_KP``, ``S1_KI``
+     - ``Kp``, ``Ki`` (15 m, g = 1.6)
+     - Pole radius, 15 m and 50 m
+     - Gain margin
+   * - 8
+     - 11, 12
+     - 0.69, 0.34
+     - 0.56, 0.60
+     - 2.3
+   * - 1
+     - 8, 9
+     - 0.79, 0.39
+     - 0.46, 0.51
+     - 2.0
+
+The gain margin is the factor by which the detector gain may grow before the
+loop becomes unstable, so a phase error decays to about a third in two blocks
+on either channel.
+
+Lock and loss of lock
+~~~~~~~~~~~~~~~~~~~~~
+
+The lock detector filters the magnitude of the pilot-aided errors in use into
+an average ``M``, with every magnitude limited to ``2 * UNLOCK_THRESH`` before
+it enters the filter. Hold errors never reach it. Timing lock rises after
+``LOCK_COUNT`` consecutive errors with ``M`` below ``LOCK_THRESH``, and only
+while the loop is in gear 2, so it never rises while the loop is still pulling
+in. It falls after ``UNLOCK_COUNT`` consecutive errors with ``M`` above
+``UNLOCK_THRESH``, and whenever the loop opens.
+
+Because of the limit, one error cannot take the lock down. While ``M`` is at
+most ``UNLOCK_THRESH / 2``, one pilot-aided error of any value, followed by
+errors of magnitude at most ``UNLOCK_THRESH``, never makes timing lock fall.
+
+Detectors in Data
+~~~~~~~~~~~~~~~~~
+
+In Data the equalizer's FFE tracks on decisions against the THP-expanded
+lattice, whose target response is fixed by the partner's set. At any phase
+near the trained one the FFE reconverges to that response, and the
+decision-directed detector on its output then reads zero again. A loop that
+settled where that detector reads zero would drift with the FFE, so the
+pilot-aided detector alone decides where the loop settles and the
+decision-directed detector only sets the bandwidth.
+
+The loop keeps two running values while ``dd_enable`` is high: the mean ``D``
+of the decision-directed errors and the offset ``O``, a running mean of the
+pilot error minus ``D``, refreshed at every S2 pilot with a weight of
+``2^-DD_TRACK``. Every decision-directed error is taken by both paths of the
+loop as its value plus ``O``. The loop settles where that sum is zero on
+average, so ``O`` equals minus the mean decision-directed error there, and
+since ``O`` also follows the mean of (pilot error minus decision-directed
+error), the mean pilot error is zero at the settle point. A bias of the
+decision-directed detector is absorbed by ``O`` and moves the settle point by
+nothing. S2 errors are not taken directly in Data unless ``PILOT_IN_DATA`` is
+set. They still reach the lock detector.
+
+``O`` starts from 0 when ``dd_enable`` rises and is limited to
+``DD_LIMIT`` in magnitude (1/4096 of the main cursor). The limit keeps the
+demand on the decision-directed detector inside its linear range (about
++-90, 0.025 symbol) while the FFE follows, and it must leave room for the
+largest bias that the offset has to absorb. ``dd_enable`` is asserted only while
+the startup machine is in Data and the equalizer is in data mode, so the mean
+and the offset are learnt on the partner's precoded data and never on the zero
+data sub-blocks before the announced block.
+
+The noise of ``O`` sets how much the settle point wanders. One S2 pilot error
+scatters by about 0.03 symbol at 25.01 dB, and the running mean with weight
+``2^-k`` passes ``sqrt(2^-k / (2 - 2^-k))`` of that, so:
+
+.. list-table:: Noise of the offset at 25.01 dB
+   :header-rows: 1
+
+   * - ``DD_TRACK``
+     - Time constant, S2 pilots
+     - Noise of ``O``, symbol
+   * - 2
+     - 4
+     - 0.011
+   * - 3
+     - 8
+     - 0.008
+   * - 4
+     - 16
+     - 0.005
+
+The decision-directed path follows ``O`` within a few hundred symbols, so the
+noise of ``O`` reaches the sampling phase in full. The reset value 4 takes a
+quarter of the 2% target and follows a change of the settle point, or absorbs
+a detector bias, within about 16 pilots (1.1 blocks).
+
+Tracking and clock steps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After lock the RMS timing error is at most 0.02 symbol, measured over at least
+4 full blocks, at both ends of the link, on both fiber channels. In Data the
+mean timing error of every block stays within 0.02 symbol, and the block means
+from the third block of data mode on stay within 0.005 symbol of each other,
+also with a decision-directed bias of 64 (``DD_BIAS``) switched on at data
+mode. The loop tracks a step of the partner's transmit clock of up to 20 ppm
+anywhere in the range of -100 to +100 ppm without losing timing lock, block
+timing or a frame. A larger step can take timing lock or block timing down,
+and the link then relinks on its own and is back in Data within 16 blocks of
+the step. No step in that range corrupts or duplicates a frame, because a
+break in block timing drops the codewords it cuts (see Breaks in block
+timing).
+
+The S2 pilots are 16,128 symbols apart (20.2 kHz). The gains follow from the
+figures below.
+
+.. list-table:: Figures behind the loop gains
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - phase drift between pilots at 1 ppm of residual frequency error
+     - 0.016 symbol, so 2% needs the frequency within 1.24 ppm
+   * - phase drift between pilots after a 20 ppm step
+     - 0.32 symbol
+   * - loop bandwidth on the pilots at gear 2 (9, 13)
+     - about 0.6 kHz, one thirtieth of the pilot rate
+   * - decision-directed error rate
+     - one per 261 symbols (1.24 MHz)
+   * - lag during a 20 ppm step, ``DD_KP``, ``DD_KI`` at reset
+     - 0.009 to 0.010 symbol at ``DD_KP``, ``DD_KI`` = 1, 6, for a
+       decision-directed gain of 1.05 to 1.4 per symbol (0.16 to 0.21 symbol
+       at 6, 13)
+   * - noise of ``O`` at ``DD_TRACK`` = 4
+     - 0.005 symbol
+
+A loop on the pilots alone cannot hold a 20 ppm step within 2%, because the
+phase moves 16 times the target between two pilots. The decision-directed
+errors carry the step instead, and their gains are chosen so that the lag
+stays within the linear range of their detector. The FFE tracks slowly against
+that loop (``EQ_TRACK.SHIFT`` = 14), so that it does not re-equalize a phase
+change before the detector has seen it. The figures measured on the whole link are given in the
+document *Acquisition and timing recovery* (section *Loop and tracking
+equalizer in Data*).
+
 Unit interfaces
 ---------------
 
@@ -764,9 +1006,11 @@ report has shown ``converged`` low, in Train and in the retrain step of a
 fallback alike.
 
 In Offer and Data the header carries ``offer_valid`` with the set offered last.
-In Data ``dd_enable`` is asserted for the timing loop. The equalizer mode is
-Train in Train and Offer, and in Data it is Data once the partner's live set is
-the offered set number (Train before that, Fallback during a fallback).
+The equalizer mode is Train in Train and Offer, and in Data it is Data once
+the partner's live set is the offered set number (Train before that, Fallback
+during a fallback). ``dd_enable`` is asserted for the timing loop while the
+state is Data and the equalizer mode is Data, so the decision-directed path
+starts on the partner's precoded data (see Timing recovery).
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in
