@@ -1249,10 +1249,10 @@ as follows:
 For every receive block from three blocks before the equalizer's data mode
 the run prints the items below. Block 0 is the first block in data mode, and
 the summary covers blocks 0 to 39. It gives per direction the largest block
-mean, block rms and single sample, the walk (last block mean less the first), the spread
-(largest less smallest block mean from block 2 on), the largest frequency
-error, the failed codewords and the first block with one, failed headers and
-falls of timing lock.
+mean, block rms and single sample, the walk (last block mean less the
+first), the spread (largest less smallest block mean from block 2 on), the
+largest frequency error, the failed codewords and the first block with one,
+failed headers and falls of timing lock.
 
 .. list-table:: Per-block figures of ``qph_cli --link``
    :header-rows: 1
@@ -1406,8 +1406,8 @@ alone (configuration 3) leaves the slicer at 24.2 to 24.4 dB against 24.6 to
 The frame loss of the second attempt that went on with the decision-directed
 paths off is the tracking FFE losing its hold on the lattice, which no pilot
 or timing figure shows. With the loop before the change and the
-decision-directed path switched off six blocks into data mode (``--profile 15m --dd-off-from 6
---response``), the pilots bring A's phase from 0.187 symbol back to 0.027
+decision-directed path switched off six blocks into data mode (``--profile
+15m --dd-off-from 6 --response``), the pilots bring A's phase from 0.187 symbol back to 0.027
 symbol in one block and within 0.006 symbol in four, far faster than the FFE
 can follow at ``EQ_TRACK.SHIFT`` = 8. The eye closes against the FFE that was
 tracked at the walked phase. The decision error rate goes from 12% to 63% in
@@ -1432,11 +1432,10 @@ two blocks, but the loop of the offset still oscillates, because a pilot
 error that moves the offset reaches the loop through all 864
 decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
 symbol in blocks 2 to 4 of data mode, and timing lock falls in block 4 on
-both channels. With the
-decision-directed path off four blocks into data mode (and ``dd_enable``
-with Data) the phase comes back within 0.003 symbol within four blocks,
-and every codeword still fails for the rest of the run with the slicer at
-21.07 dB, as above.
+both channels. With the decision-directed path off four blocks into data
+mode (and ``dd_enable`` with Data) the phase comes back within 0.003 symbol
+within four blocks, and every codeword still fails for the rest of the run
+with the slicer at 21.07 dB, as above.
 
 A step of 20 ppm of both partner clocks four blocks into data mode, with the
 FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
@@ -1450,10 +1449,10 @@ Two rules follow for the loop and the startup. An excursion of the phase
 against the FFE in Data of 0.19 symbol lost the link until the equalizer is
 retrained, whatever the loop did afterwards, while 0.06 and 0.09 symbol did
 not, so a correction of the settle point must be slow against the FFE's
-tracking. And
-``dd_enable`` rises with Data, several blocks before the partner's precoded
-data reaches the detector, so anything that the loop learns from the
-decision-directed errors in those blocks is learnt on noise.
+tracking. And ``dd_enable`` rose with Data, several blocks before the
+partner's precoded data reached the detector, so anything that the loop
+learnt from the decision-directed errors in those blocks was learnt on
+noise.
 
 Loop in Data at the reset values
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
