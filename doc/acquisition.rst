@@ -1237,6 +1237,8 @@ as follows:
   payload is idle blocks).
 * The training restart on a rise of the equalizer's ``pilots`` flag is left
   out, because the partner's S2 pilots always arrive before timing lock.
+* ``dd_enable`` and ``DD_BIAS`` change at the decision of the block start
+  that enters data mode, not at the equalizer output.
 * The equalizer model returns an output 17 cycles after its sample, so the
   decision-directed detector gets it 4 cycles later, at the 21 cycles of
   ``eq_o``.
@@ -1247,20 +1249,20 @@ as follows:
 For every receive block from three blocks before the equalizer's data mode
 the run prints the items below. Block 0 is the first block in data mode, and
 the summary covers blocks 0 to 39. It gives per direction the largest block
-mean and block rms, the walk (last block mean less the first), the spread
-(largest less smallest block mean from block 2 on), the largest frequency
-error, the failed codewords and the first block with one, failed headers and
-falls of timing lock.
+mean, block rms and single sample, the walk (last block mean less the
+first), the spread (largest less smallest block mean from block 2 on), the
+largest frequency error, the failed codewords and the first block with one,
+failed headers and falls of timing lock.
 
 .. list-table:: Per-block figures of ``qph_cli --link``
    :header-rows: 1
 
    * - Column
      - Meaning
-   * - ``phase``, ``rms``
-     - mean and rms of the sampling instant minus ``D_ref`` (see
-       :doc:`model`, section *Timing reference*), every 16th sample, in
-       symbols
+   * - ``phase``, ``rms``, ``peak``
+     - mean, rms and largest magnitude of the sampling instant minus
+       ``D_ref`` (see :doc:`model`, section *Timing reference*), every 16th
+       sample, in symbols
    * - ``pilot``, ``dd err``, ``dd off``
      - mean pilot-aided error less ``TED_OFFSET`` (S2 pilots only), mean
        decision-directed error before ``DD_BIAS`` and mean of
@@ -1277,14 +1279,17 @@ falls of timing lock.
        precoder output of the partner, and the rate of decisions that differ
        from the expanded symbol sent
 
-The results of this section up to the two rules at its end were measured on
-the loop before the decision-directed offset (pilot-aided errors in the loop
-in Data, no offset, ``dd_enable`` with Data, ``EQ_TRACK.SHIFT`` = 8), and they
-explain the changes. With seed 1 both ends have block timing in block 0,
-timing lock in blocks 1 and 2, Offer in blocks 6 and 7 and Data in blocks 7
-and 8 on both channels, and the equalizers enter data mode in blocks 12 and
-13. The trained offers
-have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
+Configurations 1 to 4 and the results of this section up to the two rules
+at its end were measured on the loop before the decision-directed offset
+(commit 2b6065e: one gear at ``KP`` = 8 and ``KI`` = 13, ``DD_KP`` = 6 and
+``DD_KI`` = 13, pilot-aided errors in the loop in Data, no offset,
+``dd_enable`` with Data, ``EQ_TRACK.SHIFT`` = 8), and they explain the
+changes. With seed 1 both ends have block timing in block 0, timing lock in
+blocks 1 and 2, Offer in blocks 6 and 7 and Data in blocks 7 and 8 on both
+channels, and the equalizers enter data mode in blocks 12 and 13. The trained
+offers have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
+Configuration 5 is the loop at its reset values (``qph_cli --link``), which
+*Loop in Data at the reset values* below describes.
 
 .. list-table:: Link run from data mode, 40 blocks, seed 1 (``qph_cli --link``)
    :header-rows: 1
@@ -1295,7 +1300,7 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
      - Largest block mean
      - Largest block rms
      - Failed codewords
-   * - 1: reset values
+   * - 1: loop before the change
      - 15 m
      - B to A
      - 0.194
@@ -1328,7 +1333,7 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
    * -
      - 50 m
      - B to A, A to B
-     - 0.003, 0.002
+     - -0.003, 0.002
      - 0.003, 0.002
      - 0
    * - 3: ``dd_enable`` low, FFE frozen (``--dd-off --freeze``)
@@ -1354,6 +1359,18 @@ have ``b1`` of 0.74 to 0.77 on 15 m and 0.93 to 0.96 on 50 m.
      - B to A, A to B
      - 0.002, 0.003
      - 0.012, 0.012
+     - 0
+   * - 5: changed loop at its reset values
+     - 15 m
+     - B to A, A to B
+     - -0.003, 0.005
+     - 0.005, 0.007
+     - 0
+   * -
+     - 50 m
+     - B to A, A to B
+     - 0.004, 0.005
+     - 0.005, 0.006
      - 0
 
 With seed 2 both 15 m directions walk, by 0.198 and 0.185 symbol with 8,539
@@ -1388,9 +1405,9 @@ alone (configuration 3) leaves the slicer at 24.2 to 24.4 dB against 24.6 to
 
 The frame loss of the second attempt that went on with the decision-directed
 paths off is the tracking FFE losing its hold on the lattice, which no pilot
-or timing figure shows. With the reset loop and the decision-directed path
-switched off six blocks into data mode (``--profile 15m --dd-off-from 6
---response``), the pilots bring A's phase from 0.187 symbol back to 0.027
+or timing figure shows. With the loop before the change and the
+decision-directed path switched off six blocks into data mode (``--profile
+15m --dd-off-from 6 --response``), the pilots bring A's phase from 0.187 symbol back to 0.027
 symbol in one block and within 0.006 symbol in four, far faster than the FFE
 can follow at ``EQ_TRACK.SHIFT`` = 8. The eye closes against the FFE that was
 tracked at the walked phase. The decision error rate goes from 12% to 63% in
@@ -1414,27 +1431,28 @@ falls and block timing slips. With ``dd_enable`` rising only with data mode
 two blocks, but the loop of the offset still oscillates, because a pilot
 error that moves the offset reaches the loop through all 864
 decision-directed errors of a block: the rms grows to 0.027, 0.11 and 0.49
-symbol in blocks 2 to 4 of data mode and timing lock falls in block 4 on
-both channels, two to four blocks after data mode. With the
-decision-directed path off four blocks into data mode (and ``dd_enable``
-with Data) the phase comes back within 0.003 symbol within four blocks,
-and every codeword still fails for the rest of the run with the slicer at
-21.07 dB, as above.
+symbol in blocks 2 to 4 of data mode, and timing lock falls in block 4 on
+both channels. With the decision-directed path off four blocks into data
+mode (and ``dd_enable`` with Data) the phase comes back within 0.003 symbol
+within four blocks, and every codeword still fails for the rest of the run
+with the slicer at 21.07 dB, as above.
 
 A step of 20 ppm of both partner clocks four blocks into data mode, with the
 FFE frozen so that nothing walks (``--profile 15m --freeze --step-ppm -20
---step-block 4``), is not tracked by the loop at its reset values. The phase
+--step-block 4``), is not tracked by the loop before the change. The phase
 moves 0.32 symbol between pilots, the pilot-aided detector rejects the
-pilots, the decision-directed detector leaves its range of about 0.025 symbol, and the frequency word stays 19 ppm off while the phase slips by
+pilots, the decision-directed detector leaves its range of about 0.025
+symbol, and the frequency word stays 19 ppm off while the phase slips by
 about 4.4 symbols a block.
 
-Two rules follow for the loop and the startup. Any excursion that moves the
-phase by more than about 0.15 symbol against the FFE in Data loses the link
-until the equalizer is retrained, whatever the loop does afterwards, so a
-correction of the settle point must be slow against the FFE's tracking. And
-``dd_enable`` rises with Data, several blocks before the partner's precoded
-data reaches the detector, so anything that the loop learns from the
-decision-directed errors in those blocks is learnt on noise.
+Two rules follow for the loop and the startup. An excursion of the phase
+against the FFE in Data of 0.19 symbol lost the link until the equalizer is
+retrained, whatever the loop did afterwards, while 0.06 and 0.09 symbol did
+not, so a correction of the settle point must be slow against the FFE's
+tracking. And ``dd_enable`` rose with Data, several blocks before the
+partner's precoded data reached the detector, so anything that the loop
+learnt from the decision-directed errors in those blocks was learnt on
+noise.
 
 Loop in Data at the reset values
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1549,3 +1567,21 @@ below):
   block rms of 0.006 symbol and no codeword fails, but the pilots alone
   cannot follow a 20 ppm step, which moves the phase by 0.32 symbol between
   two pilots.
+
+The same reset values with a detector bias of 43/4096 (about 0.01 symbol of
+detector error on 15 m) switched on with data mode (``--bias-at-data 43`` and
+``--bias-at-data -43``, 40 blocks, seed 1) move the block mean by at most
+0.007 symbol at +43 and 0.015 at -43 in the block where the bias starts, and
+there -43 fails 1 to 8 codewords of 224 (largest sample 0.032 symbol). From
+the next block on every block mean is within 0.004 symbol. ``DD_TRACK`` 3
+(``--set dd_track=3``) fails 2 to 19 codewords with the bias of -43, and 2
+runs away. In the block of a 20 ppm step eight blocks into data mode
+(``--blocks 20 --step-ppm -20 --step-block 8``) the largest sample lies
+0.023 symbol from the reference on 15 m A to B, against 0.017 in the run
+without the step. At ``EQ_TRACK.SHIFT`` 8, ``DD_KP`` 9, ``DD_KI`` 18,
+``DD_TRACK`` 1 and ``DD_LIMIT`` 256 (``--dd-with-state --set dd_kp=9 --set
+dd_ki=18 --set dd_track=1 --set dd_limit=256 --set track_shift=8``) hold
+every block mean within 0.005 symbol and every block rms within 0.006 for 40
+blocks on both channels with no failed codeword, and absorb a bias of 50
+from data mode, but lose a 20 ppm step like the other gains at that
+tracking step.

@@ -222,15 +222,21 @@ Missed targets
        the pilots set to every decision-directed error (see
        :doc:`acquisition`). On the unit it meets every ``acq`` sweep but one
        full-size sweep (0.0513 symbol) and holds block timing for 20 full-size
-       blocks of S1 only, but with the reset gains it does not track a 20 ppm
-       step in Data. The top-level figures of *Acquisition and tracking
+       blocks of S1 only, but with ``DD_KP`` 6 and ``DD_KI`` 13 it does not
+       track a 20 ppm step in Data on the unit. The top-level figures of *Acquisition and tracking
        targets at the top level* are still those of the loop before it.
        The link run of the C model (``qph_cli --link``) reproduces the walk
        of the loop before it and shows why the loss outlived the
        decision-directed paths: the pilots pulled the phase back faster than
        the tracking FFE followed, its decisions became random and it never
        recovered without a retrain (see :doc:`acquisition`, section *Loop and
-       tracking equalizer in Data*).
+       tracking equalizer in Data*). In the same run the third attempt at its
+       reset values (``EQ_TRACK.SHIFT`` 14, ``DD_KP`` 1, ``DD_KI`` 6) holds
+       every block mean within 0.005 symbol and every block rms within 0.007
+       for 40 blocks on both channels, and tracks a 20 ppm step in Data with
+       no failed codeword in the block of the step. A detector bias of -43/4096 switched on with data
+       mode still fails up to 8 codewords in the block where it starts. The
+       top-level runs have not been repeated on it.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on
