@@ -42,13 +42,18 @@ Features not built or not joined up
        pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
        on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
        on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
-       moves by more than 0.005 symbol in the blocks after Data starts. Over
-       40 blocks from link up the 50 m link holds every block mean within
-       0.016 symbol (``top_full/track40_50m``), while on 15 m the first block
-       is already 0.052 symbol off (``top_full/track40_15m``). The 32-phase pull-in sweep and the lock-detector
-       cases of ``acq`` fail on this loop (see *Failing tests*), and no clock
-       step of 20 ppm is tracked without a lost frame (``top/ppm_sweep``,
-       ``top_full/ppm_step_20_*``).
+       moves by more than 0.005 symbol in the blocks after Data starts, and no
+       clock step of 20 ppm is tracked without a lost frame
+       (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). Over 40 blocks from
+       link up the 50 m link holds every block mean within 0.016 symbol
+       (``top_full/track40_50m``), while on 15 m the first block is already
+       0.052 symbol off (``top_full/track40_15m``). These top-level figures
+       are those of the loop before the pull-in gears, S1 hold errors and
+       decision-directed offset, and the top-level cases have not been run on
+       the changed loop. On the unit the changed loop meets the 32-phase
+       pull-in sweeps and the lock-detector cases of ``acq`` except one
+       full-size sweep, and misses the 20 ppm step in Data (see *Failing
+       tests*).
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -75,8 +80,15 @@ Features not built or not joined up
        comparisons rests on pipeline latencies from the unit documents,
        because the specification bounds when a codeword is counted only from
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Coverage target
+     - ``make coverage`` does not exist yet.
+   * - Bounded proof of the dual-clock FIFO across resets
+     - The data properties of ``qph_async_fifo`` are proved without a bound
+       only for a FIFO that is not reset after the start. Across resets they
+       are proved by bmc, to 60 steps of the global clock from reset and to
+       20 steps from the state after the reset rendezvous, which reach no
+       read after a flush. The reset properties of the FIFO are proved
+       without a bound.
 
 Limits of the design as built
 -----------------------------
@@ -96,12 +108,14 @@ Limits of the design as built
      - The decision-directed detector reads the timing error only within about
        0.025 symbol of the phase the FFE was trained at (``acq/dd_15m``,
        ``acq/dd_50m``), because a larger offset closes the eye of the
-       THP-expanded lattice. With ``PILOT_IN_DATA`` cleared the loop must
-       therefore be settled before Data. ``acq/dd_loop_full`` enters Data in
-       block 6. In block 4 at full size the pilot-aided loop was still
-       0.6 ppm and 0.036 symbol off, and the loop then walked away in Data.
-       Keep ``PILOT_IN_DATA`` set (its reset value) unless the startup
-       sequence guarantees that.
+       THP-expanded lattice. The loop must therefore be settled before Data,
+       and the decision-directed offset is limited to ``TIM_DD_LIMIT`` (48 at
+       reset) so that it never asks the detector for more. Set from one pilot,
+       as first defined, the offset threw the loop out of that range at full
+       size. With ``PILOT_IN_DATA`` cleared (its reset value) a phase or
+       clock change that takes the detector out of its range is not pulled
+       back (see ``acq/dd_ppm_step_15m`` and ``acq/dd_ppm_step_full`` under
+       *Failing tests*).
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
        (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
@@ -126,14 +140,26 @@ Limits of the design as built
    * - Receive restart
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
-   * - Frames lost while the partner relinks
-     - A tx reset of one end moves its block schedule, and the partner's link
-       stays down until its receiver has found the new schedule. The reset
-       end's own link stays up, so it sends the frames it takes in that time,
-       and the partner loses them without a count at either end (90 frames in
-       ``top/reset_tx``, 96 in ``top_axis/reset_tx_first``). The top-level
-       check of the dropped-frame count therefore compares only the frames
-       taken up to the end of the reset (see :doc:`verification`).
+   * - Frames in flight toward an end whose transmitter resets
+     - A tx reset takes the own link down within three rx cycles, and the link
+       stays down until the partner has left Data and found the new schedule,
+       so the frames taken at the reset end are discarded and counted. The
+       partner's link goes down when it finds the reset end's line silent,
+       within one codeword. Frames that the partner had sent before that and
+       that reach the reset end after its link went down are lost without a
+       count. Found by reasoning, and not yet measured at the top level, where
+       the reset cases still compare the dropped-frame count only for the
+       frames taken up to the end of the reset (see :doc:`verification`).
+   * - Tx reset without block timing
+     - A tx reset while the own receiver has no block timing does not hold the
+       link down, because the rule must let two ends start together from
+       power-up. If the partner was still locked to the old schedule, the link
+       can come up before the partner has lost it, and frames sent then are
+       lost until the partner relinks. Found by reasoning.
+   * - Failed-block relink in forced Data
+     - The run of receive blocks in which every codeword failed relinks only
+       when ``LINK_CTRL.AUTO_START`` is set. In forced Data such a direction
+       keeps its link up and marks every frame bad.
    * - Variant B line drop inside a packet
      - When the link goes down or the transmitter is reset, the transmit
        adapter ends an open packet at once with an error byte and drops the
@@ -151,30 +177,20 @@ Limits of the design as built
        stands kills 25 rows, proves M05, M16 and M29 equivalent and waives
        M01 and M02.
    * - Offer taken back at the end of the offer step
-     - A fallback abandoned in the offer step takes its offer back, and the
-       offer step counts no block while the partner counts down to the offered
-       set. A partner that loads the offer in the last blocks before
-       ``OFFER_TIMEOUT``, so late that its countdown reaches this end only after
-       the step has timed out, still switches to the set that was taken back
-       and then loads the live set again. Codewords fail between the two
-       switches, because the live bank stays with the old set. The window is
-       the round trip from the offer to the partner's countdown, two to three
-       blocks, so keep ``OFFER_TIMEOUT`` well above it (reset value 8). This
-       follows from the rules of the specification and was found by reasoning
-       and in ``link/abandon`` with a timeout of 2, which no case now runs.
-   * - Channel estimate from silent blocks
-     - The partner pilot flag stops training on S2 sub-blocks that the partner
-       did not send, but the channel estimate still correlates them and
-       publishes a result at the next block start. In ``eq/silent_15m`` the
-       estimated main-cursor lag read 12 after two blocks of S1 alone, and 2
-       again one block after S2 returned. With ``EQ_ADAPT.EST_SELECT`` set
-       (reset value 0) such an estimate would move the lag in use.
-   * - Header amplitude for the pilot flag
-     - A header sub-block counts as sent when its magnitude sum at the
-       equalizer input is at least a quarter of the S1 sum. A partner whose
-       ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is taken as silent
-       in every block and never trains this end. Both reset to 144. Found by
-       reasoning.
+     - After an abandoned offer step the withdrawn set is held for four
+       receive blocks, which covers a countdown that starts up to three blocks
+       after the last header that offered it (``link/abandon_late``, offer
+       timeout 2). A countdown that starts later would not be followed and
+       codewords would fail until the partner's next switch. The switch back is
+       checked in ``eq/fallback_back_15m`` and by the bank stand-in of
+       ``link/abandon_late``, but no top-level case makes the partner's
+       countdown arrive late.
+   * - Weak partner headers and the pilot flag
+     - A partner whose ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is
+       found by its S2 sub-blocks from its second S2 sub-block on
+       (``eq/weak_headers_15m``). When such a partner stops sending, the first
+       silent S2 sub-block still trains, because a quiet header cannot be told
+       from a weak one. No case runs that transition.
    * - Arming for the partner's running set
      - An FFE commit armed for the THP set that the partner already runs goes
        live at the next block start. Only the top-level case
@@ -191,7 +207,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - Timing loop: static offset, pull-in, lock and a 20 ppm clock step
-     - Missed after two attempts. The second was a loop with two pull-in gears
+     - Missed after the first two attempts. The second was a loop with two pull-in gears
        at reset, lock allowed only in the last gear with a limited error
        magnitude, and a decision-directed offset measured at the entry to Data
        and moved by the pilot errors. Built model first and bit-exact, it met
@@ -203,8 +219,27 @@ Missed targets
        frames of both directions were lost from about block 17 on while the
        link stayed up, with the decision-directed detectors of both ends
        switched off from block 19 (``top/auto_partner_reset`` failed too), so
-       it was taken out again. The best figures are those of the loop as it stands
-       (see *Acquisition and tracking targets at the top level*).
+       it was taken out again. The third attempt, built now, keeps the gears
+       and lock rules, limits the pilot errors, holds block timing on S1
+       errors while the partner sends S1 only, and in Data adds an offset that
+       the pilots set to every decision-directed error (see
+       :doc:`acquisition`). On the unit it meets every ``acq`` sweep but one
+       full-size sweep (0.0513 symbol) and holds block timing for 20 full-size
+       blocks of S1 only, but with ``DD_KP`` 6 and ``DD_KI`` 13 it does not
+       track a 20 ppm step in Data on the unit. The top-level figures of *Acquisition and tracking
+       targets at the top level* are still those of the loop before it.
+       The link run of the C model (``qph_cli --link``) reproduces the walk
+       of the loop before it and shows why the loss outlived the
+       decision-directed paths: the pilots pulled the phase back faster than
+       the tracking FFE followed, its decisions became random and it never
+       recovered without a retrain (see :doc:`acquisition`, section *Loop and
+       tracking equalizer in Data*). In the same run the third attempt at its
+       reset values (``EQ_TRACK.SHIFT`` 14, ``DD_KP`` 1, ``DD_KI`` 6) holds
+       every block mean within 0.005 symbol and every block rms within 0.007
+       for 40 blocks on both channels, and tracks a 20 ppm step in Data with
+       no failed codeword in the block of the step. A detector bias of -43/4096 switched on with data
+       mode still fails up to 8 codewords in the block where it starts. The
+       top-level runs have not been repeated on it.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on
@@ -279,54 +314,33 @@ the last run of ``make test`` and ``make test-long``.
 
    * - Case
      - Reason
-   * - ``acq/lock_bad_pilot_15m``
-     - Timing lock falls at each of the two bad pilots (unlock in blocks 6 and
-       9), because the lock filter takes the error magnitude unlimited.
-   * - ``acq/lock_bad_pilot_50m``
-     - Timing lock falls at each of the two bad pilots (unlock in blocks 6 and
-       9), because the lock filter takes the error magnitude unlimited.
-   * - ``acq/lock_pullin_15m``
-     - Timing lock rises while samples are still up to 0.054 symbol from the
-       timing reference against 0.05.
-   * - ``acq/lock_pullin_50m``
-     - Timing lock rises while samples are still up to 0.061 symbol from the
-       timing reference against 0.05.
-   * - ``acq/sweep_15m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_15m_m100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_15m_p100``
-     - After timing lock samples lie up to 0.081 symbol from the timing
-       reference against 0.05 (8,025 samples at start phase 0.153).
-   * - ``acq/sweep_50m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_50m_m100``
-     - After timing lock samples lie up to 0.081 symbol from the timing
-       reference against 0.05 (start phases 0.017 to 0.067 among others).
-   * - ``acq/sweep_50m_p100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_15m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_15m_m100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
+   * - ``acq/dd_bad_pilot_15m``
+     - The block mean of the phase moves 0.0057 symbol in the block of the
+       bad pilot against 0.005. The pilot, limited to 1024, moves the
+       decision-directed offset to ``DD_LIMIT``. Timing lock is kept.
+   * - ``acq/dd_bad_pilot_50m``
+     - The block mean of the phase moves 0.0062 symbol in the block of the
+       bad pilot against 0.005, for the same reason. Timing lock is kept.
+   * - ``acq/dd_bias_15m``
+     - With a decision-directed bias of +41 from Data entry the block mean of
+       the phase moves 0.00504 symbol in block 12 against 0.005
+       (``acq/dd_bias_50m``, -41, passes at 0.0046).
+   * - ``acq/dd_ppm_step_15m``
+     - The 20 ppm step in Data is not tracked. The decision-directed detector
+       leaves its range, the offset stops at ``DD_LIMIT``, the phase walks
+       1.78 symbol and timing lock falls (``DD_KP`` and ``DD_KI`` 6 and 13,
+       ``PILOT_IN_DATA`` clear).
+   * - ``acq/dd_ppm_step_full``
+     - As ``acq/dd_ppm_step_15m`` at full size. The phase walks 8.3 symbol
+       and timing lock falls.
+   * - ``acq/loop_s1only``
+     - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1
+       error a block is limited to ``PILOT_CLIP`` (1024), which slows the
+       pull-in. With the limit off the lock comes in block 12.
    * - ``acq/sweep_full_15m_p100``
-     - After timing lock samples lie up to 0.066 symbol from the timing
-       reference against 0.05.
-   * - ``acq/sweep_full_50m_0``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
-   * - ``acq/sweep_full_50m_m100``
-     - After timing lock samples lie up to 0.075 symbol from the timing
-       reference against 0.05.
-   * - ``acq/sweep_full_50m_p100``
-     - After timing lock samples lie more than 0.05 symbol from the timing
-       reference at several start phases.
+     - After timing lock 2,139 samples at start phase 0.653 lie up to 0.0513
+       symbol from the timing reference against 0.05. The other 31 phases stay
+       within 0.050.
    * - ``top/ppm_step_20_hi``
      - The step from +100 to +80 ppm is not tracked without a lost frame.
    * - ``top/ppm_step_20_mid``

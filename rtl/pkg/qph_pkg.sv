@@ -139,6 +139,13 @@ package qph_pkg;
   localparam int unsigned THP_LAT = 6;
   localparam int unsigned TX_DATA_LEAD = ENC_LAT + THP_LAT;
 
+  // Positions inside a sub-block and a codeword
+  localparam int unsigned SYM_INDEX_W = 13;
+  localparam int unsigned CW_SYM_INDEX_W = 10;
+
+  typedef logic [SYM_INDEX_W-1:0] sym_index_t;
+  typedef logic [CW_SYM_INDEX_W-1:0] cw_sym_t;
+
   // Sub-block kinds and receive position tag
   typedef enum logic [1:0] {
     SB_S1   = 2'd0,
@@ -152,9 +159,9 @@ package qph_pkg;
     sb_kind_e   kind;
     logic [4:0] sb_index;
     logic [3:0] small_index;
-    logic [12:0] sym;
+    sym_index_t sym;
     logic [2:0] cw;
-    logic [9:0] cw_sym;
+    cw_sym_t    cw_sym;
   } rx_tag_t;
 
   // Transmit data-symbol request from the framer
@@ -230,6 +237,8 @@ package qph_pkg;
   localparam int unsigned TIM_OFFSET_W = 6;
   localparam int unsigned TIM_TED_W = 14;
   localparam int unsigned TIM_GEAR_W = 2;
+  localparam int unsigned TIM_CLIP_W = 13;
+  localparam int unsigned TIM_FILTER_W = 4;
 
   typedef struct packed {
     logic [TIM_SHIFT_W-1:0] kp;
@@ -252,44 +261,71 @@ package qph_pkg;
     logic phase_load_enable;
     logic [TIM_LOAD_LENGTH_W-1:0] phase_load_length;
     logic signed [TIM_OFFSET_W-1:0] phase_offset;
+    logic [TIM_CLIP_W-1:0] pilot_clip;
+    loop_gain_t s1_gain;
+    logic [TIM_FILTER_W-1:0] dd_mean;
+    logic [TIM_FILTER_W-1:0] dd_track;
+    logic signed [TIM_TED_W-1:0] dd_bias;
+    logic [TIM_CLIP_W-1:0] dd_limit;
   } timing_cfg_t;
 
-  localparam loop_gain_t LOOP_GAIN_RESET = '{kp: 5'd8, ki: 5'd13};
-  localparam loop_gain_t LOOP_GAIN_SHORT_RESET = '{kp: 5'd5, ki: 5'd10};
-  localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd6, ki: 5'd13};
+  // Gears 0 and 1 pull in, gear 2 tracks
+  localparam loop_gain_t [TIM_GEARS-1:0] LOOP_GAIN_RESET = {
+    loop_gain_t'{kp: 5'd9, ki: 5'd13},
+    loop_gain_t'{kp: 5'd8, ki: 5'd11},
+    loop_gain_t'{kp: 5'd7, ki: 5'd10}
+  };
+  localparam loop_gain_t [TIM_GEARS-1:0] LOOP_GAIN_SHORT_RESET = {
+    loop_gain_t'{kp: 5'd6, ki: 5'd10},
+    loop_gain_t'{kp: 5'd5, ki: 5'd8},
+    loop_gain_t'{kp: 5'd4, ki: 5'd7}
+  };
+  localparam loop_gain_t DD_GAIN_RESET = '{kp: 5'd1, ki: 5'd6};
+  localparam loop_gain_t S1_GAIN_RESET = '{kp: 5'd11, ki: 5'd12};
+  localparam loop_gain_t S1_GAIN_SHORT_RESET = '{kp: 5'd8, ki: 5'd9};
 
   localparam timing_cfg_t TIMING_CFG_RESET = '{
-      gear: {TIM_GEARS{LOOP_GAIN_RESET}},
-      gear_length: '0,
+      gear: LOOP_GAIN_RESET,
+      gear_length: {8'd13, 8'd8},
       dd_gain: DD_GAIN_RESET,
       dd_length: 4'd8,
       dd_shift: 5'd10,
-      pilot_in_data: 1'b1,
+      pilot_in_data: 1'b0,
       pilot_s1: 1'b0,
       ted_offset: -14'sd1638,
       lock_thresh: 13'd409,
       unlock_thresh: 13'd1228,
-      lock_count: 8'd8,
+      lock_count: 8'd4,
       unlock_count: 8'd1,
       phase_load_enable: 1'b0,
       phase_load_length: 4'd12,
-      phase_offset: 6'sd9
+      phase_offset: 6'sd9,
+      pilot_clip: 13'd1024,
+      s1_gain: S1_GAIN_RESET,
+      dd_mean: 4'd4,
+      dd_track: 4'd4,
+      dd_bias: '0,
+      dd_limit: 13'd96
   };
 
   // Shortened blocks carry their pilots seven times closer, so they start with
   // the larger gains that the acquisition guide gives for that size
   function automatic timing_cfg_t timing_cfg_reset(int unsigned cw_per_sb);
     timing_cfg_t cfg = TIMING_CFG_RESET;
-    if (cw_per_sb == 1) cfg.gear = {TIM_GEARS{LOOP_GAIN_SHORT_RESET}};
+    if (cw_per_sb == 1) begin
+      cfg.gear    = LOOP_GAIN_SHORT_RESET;
+      cfg.s1_gain = S1_GAIN_SHORT_RESET;
+    end
     return cfg;
   endfunction
 
   // Timing loop status for the registers
   typedef struct packed {
-    logic                  lock;
-    logic [TIM_GEAR_W-1:0] gear;
-    logic                  dd;
-    freq_word_t            freq_word;
+    logic                        lock;
+    logic [TIM_GEAR_W-1:0]       gear;
+    logic                        dd;
+    freq_word_t                  freq_word;
+    logic signed [TIM_TED_W-1:0] dd_offset;
   } timing_status_t;
 
   // Equalizer adaptation mode, set by the startup machine
@@ -307,17 +343,36 @@ package qph_pkg;
     thp_set_t offer_taps;
   } eq_report_t;
 
+  // Link controller numbers and settings
+  localparam int unsigned THP_SET_NUM_W = 4;
+  localparam int unsigned LINK_LIMIT_W = 4;
+  localparam int unsigned LINK_RUN_W = 8;
+  localparam int unsigned LINK_BLOCKS_W = 8;
+  localparam int unsigned LINK_QUALITY_W = 8;
+  localparam int unsigned LINK_EVENTS_W = 16;
+  localparam int unsigned LINK_COUNT_W = 32;
+  localparam int unsigned PHASE65_W = 7;
+
+  typedef logic [THP_SET_NUM_W-1:0] thp_set_num_t;
+  typedef logic [LINK_LIMIT_W-1:0] link_limit_t;
+  typedef logic [LINK_RUN_W-1:0] link_run_t;
+  typedef logic [LINK_BLOCKS_W-1:0] link_blocks_t;
+  typedef logic [LINK_QUALITY_W-1:0] link_quality_t;
+  typedef logic [LINK_EVENTS_W-1:0] link_events_t;
+  typedef logic [LINK_COUNT_W-1:0] link_count_t;
+  typedef logic [PHASE65_W-1:0] phase65_t;
+
   // Header fields and THP load from the link controller to its own transmitter
   typedef struct packed {
-    logic       offer_valid;
-    logic [3:0] offer_set;
-    thp_set_t   offer_taps;
-    logic [7:0] link_quality;
-    logic       fallback_req;
-    logic       load_valid;
-    logic [3:0] load_seq;
-    logic [3:0] load_set;
-    thp_set_t   load_taps;
+    logic          offer_valid;
+    thp_set_num_t  offer_set;
+    thp_set_t      offer_taps;
+    link_quality_t link_quality;
+    logic          fallback_req;
+    logic          load_valid;
+    thp_set_num_t  load_seq;
+    thp_set_num_t  load_set;
+    thp_set_t      load_taps;
   } link_tx_t;
 
   // Cause of the last relink of the startup machine
@@ -327,15 +382,20 @@ package qph_pkg;
     RELINK_S1      = 3'd2,
     RELINK_HEADER  = 3'd3,
     RELINK_PARTNER = 3'd4,
-    RELINK_TIMEOUT = 3'd5
+    RELINK_TIMEOUT = 3'd5,
+    RELINK_FAILED  = 3'd6
   } relink_cause_e;
 
   // Step of a fallback inside Data
   typedef enum logic [1:0] {
     FB_IDLE  = 2'd0,
     FB_TRAIN = 2'd1,
-    FB_OFFER = 2'd2
+    FB_OFFER = 2'd2,
+    FB_HOLD  = 2'd3
   } fallback_e;
+
+  // Reset rendezvous state of a clock-domain crossing, in Gray order
+  typedef logic [1:0] cdc_state_t;
 
   // Header message, bit 0 first on the line
   typedef struct packed {

@@ -1,9 +1,5 @@
 // Timing tracking cases, included in tb_top
 
-  // Registers of the decision-directed offset
-  localparam logic [15:0] TIM_DD_OFFSET_ADDR = 16'h050E;
-  localparam logic [15:0] TIM_DD_BIAS_ADDR = 16'h0512;
-
   // Case settings
   real mean_limit = 0.02;
   real stop_mean = 0.1;

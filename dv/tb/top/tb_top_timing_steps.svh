@@ -103,7 +103,7 @@
       logic [15:0] value;
       int offset;
       while (link_status[bias_inst][2:0] != 3'(LS_DATA)) #(block_time / 64);
-      ext_write(bias_inst, TIM_DD_BIAS_ADDR, 16'(dd_bias) & 16'h3FFF);
+      ext_write(bias_inst, EXT_TIM_DD_BIAS, 16'(dd_bias) & 16'h3FFF);
       for (int i = 0; i < 2; i++) begin
         int cause;
         read_relinks(i, bias_relinks[i], cause);
@@ -111,15 +111,15 @@
       bias_time = $realtime;
       $display("[timing] %0t: %s in Data %0.2f blocks after its reset, TIM_DD_BIAS written with %0d", $realtime,
                inst_name(bias_inst), blocks_since(bias_inst, data_seen[bias_inst]), dd_bias);
-      ext_read(bias_inst, TIM_DD_BIAS_ADDR, value);
+      ext_read(bias_inst, EXT_TIM_DD_BIAS, value);
       if (value[13:0] != 14'(dd_bias))
         fail($sformatf("%s TIM_DD_BIAS reads 0x%04h after a write of %0d", inst_name(bias_inst), value, dd_bias));
-      read_word(bias_inst, TIM_DD_OFFSET_ADDR, offset);
+      read_word(bias_inst, EXT_TIM_DD_OFFSET, offset);
       $display("[timing] %s TIM_DD_OFFSET %0d at the write", inst_name(bias_inst), int'($signed(14'(offset))));
       for (int i = 0; i < 2; i++) reference_in_use(i);
       clear_blocks();
       measure_blocks(bias_blocks, "after the bias");
-      read_word(bias_inst, TIM_DD_OFFSET_ADDR, offset);
+      read_word(bias_inst, EXT_TIM_DD_OFFSET, offset);
       $display("[timing] %s TIM_DD_OFFSET %0d after %0d blocks", inst_name(bias_inst), int'($signed(14'(offset))),
                bias_blocks);
     endtask
