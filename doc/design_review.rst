@@ -175,11 +175,13 @@ loop, the tracking FFE and the pilots. Rows 14 to 16 are the faults found.
        mean phase against the reference. ``top_full/dd_bias_15m`` and
        ``top/dd_bias_15m`` switch on a detector bias (``TIM_DD_BIAS``) at Data
        entry. ``top_full/bad_pilot_15m`` and ``top/bad_pilot_15m`` hit one S2
-       pilot in Data under traffic. The new loop is not yet in the design. On
-       the loop as it stands ``track40_50m`` passes (block means up to 0.016
-       symbol), ``track40_15m`` fails in its first block (0.052 symbol), the
-       bias cases fail because ``TIM_DD_BIAS`` is missing, and the bad pilot
-       takes the timing lock down and relinks (see :doc:`known_issues`).
+       pilot in Data under traffic. On the changed loop ``track40_15m``
+       passes with every block mean within 0.003 symbol, where the loop
+       before the change was 0.052 symbol off in the first block, and both
+       bias cases pass (block means within 0.0095 symbol, no walk). The bad
+       pilot no longer takes the timing lock down or relinks, but a few
+       frames from B to A are still lost or marked just after it, so the bad
+       pilot cases fail (see :doc:`known_issues`).
    * - 15
      - high
      - A 20 ppm step of the partner's clock in Data, with the pilots alone in
@@ -207,5 +209,5 @@ loop, the tracking FFE and the pilots. Rows 14 to 16 are the faults found.
        after A. ``top_full/apart_6_full`` releases B 6 full blocks after A,
        longer than the S1-only lock time, and requires both ends in Data with
        the link up within 16 blocks of B's release and no relink. It passes
-       on the loop as it stands, with the link up 13.33 blocks after B's
-       release.
+       on the loops before and after the change, with both links up within
+       14.35 blocks of B's release.

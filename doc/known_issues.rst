@@ -44,13 +44,13 @@ Features not built or not joined up
        on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
        moves by more than 0.005 symbol in the blocks after Data starts, and no
        clock step of 20 ppm is tracked without a lost frame
-       (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). Over 40 blocks from
-       link up the 50 m link holds every block mean within 0.016 symbol
-       (``top_full/track40_50m``), while on 15 m the first block is already
-       0.052 symbol off (``top_full/track40_15m``). These top-level figures
-       are those of the loop before the pull-in gears, S1 hold errors and
-       decision-directed offset, and the top-level cases have not been run on
-       the changed loop. On the unit the changed loop meets the 32-phase
+       (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). These top-level
+       figures are those of the loop before the pull-in gears, S1 hold errors
+       and decision-directed offset. Of the top-level cases only the timing
+       cases of :doc:`verification` (*Results*) have been run on the changed
+       loop. On 15 m it holds every block mean within 0.0025 symbol over 40
+       blocks from link up (``top_full/track40_15m``), where the loop before
+       the change was 0.052 symbol off in the first block. On the unit the changed loop meets the 32-phase
        pull-in sweeps and the lock-detector cases of ``acq`` except one
        full-size sweep, and misses the 20 ppm step in Data (see *Failing
        tests*).
@@ -350,13 +350,10 @@ the last run of ``make test`` and ``make test-long``.
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
    * - ``top/bad_pilot_15m``
-     - One S2 pilot from B to A with echoes one symbol early and late takes
-       A's timing lock down. A relinks on timing lock (cause 1), B on the
-       partner reset, and frames are lost both ways, because the lock filter
-       takes the error magnitude unlimited.
-   * - ``top/dd_bias_15m``
-     - ``TIM_DD_BIAS`` is not in the design and reads 0 after the write. A's
-       block means stay within 0.014 symbol of the reference.
+     - One S2 pilot from B to A with echoes one symbol early and late. A keeps
+       its timing lock and neither end relinks, but one frame from B to A is
+       lost and one marked just after the bad pilot, and A's block mean moves
+       to -0.0074 symbol.
    * - ``top_full/acq_15m_1``
      - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
        after link up is 0.121 and 0.071 symbol against 0.02, and A's block
@@ -424,14 +421,8 @@ the last run of ``make test`` and ``make test-long``.
        A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
        timing loop causes.
    * - ``top_full/bad_pilot_15m``
-     - The bad pilot takes A's timing lock down and A relinks on timing lock
-       (cause 1). A's phase was already 0.18 symbol from the reference before
-       the burst, with most frames lost both ways.
-   * - ``top_full/dd_bias_15m``
-     - ``TIM_DD_BIAS`` is not in the design and reads 0 after the write, and
-       A's mean timing error is 0.0218 and 0.0235 symbol in blocks 2 and 6
-       after its Data entry against 0.02.
-   * - ``top_full/track40_15m``
-     - In the first block from link up the mean timing error is -0.052 symbol
-       at A and +0.041 at B against 0.02, and frames from A to B are lost or
-       marked from the start of traffic.
+     - A keeps its timing lock through the bad pilot and neither end relinks,
+       but A fails 3 codewords just after it, which loses 2 frames from B to A
+       and marks 3. A's sampling instant moves 0.033 symbol between the block
+       reports around the burst, and the mean of the block after it is -0.014
+       symbol.

@@ -758,9 +758,10 @@ symbol), so that a design whose phase walks does not run all 40 blocks.
 
 For the detector bias the testbench writes ``TIM_DD_BIAS`` (0x0512) of
 ``+bias_inst`` with ``+dd_bias`` at the first read that shows that end in
-Data, and reads it back. The detector's gain near its zero is 2/3 or more of
-the pilot-aided detector's (1.6 per symbol on 15 m), so 64 is about 0.01
-symbol of decision-directed error. The blocks are counted from the write.
+Data, and reads it back. At the decision-directed detector's gain of 1.05
+to 1.4 per symbol (see :doc:`acquisition`), a bias of 64 is 0.011 to 0.015
+symbol, inside the reset ``TIM_DD_LIMIT`` of 96. The blocks are counted from
+the write.
 
 A bad pilot is made in the channel model (``qph_chan_burst``). Every sample
 whose instant falls in a window of the DAC stream is taken ``+burst_shift``
@@ -1501,12 +1502,62 @@ counts and two figures), the figure computed with ``E / 15`` (four figures),
 and in the mixed pair a source at B that never sets ``tuser`` (two frames
 unmarked at A and ``STAT_TX_BAD_FRAMES`` of B against the scoreboard).
 
-The timing cases were run with ``dv/run_tests.py`` on the loop as it stands,
-before the decision-directed offset, ``TIM_PILOT_CLIP`` and ``TIM_DD_BIAS``
-are in the design, one or two jobs on a shared 8-core machine. The table
-gives the results and the CPU time of each case.
+The timing cases were run with ``dv/run_tests.py``, one or two jobs on a
+shared 8-core machine, first on the loop before the change (before the
+decision-directed offset, ``TIM_PILOT_CLIP`` and ``TIM_DD_BIAS``), then on the
+changed loop as merged from main at e6a63c0. The tables give the results and
+the CPU time of each case.
 
-.. list-table:: Timing cases on the loop as it stands
+.. list-table:: Timing cases on the changed loop
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Case
+     - Result
+     - CPU (s)
+     - Figures
+   * - ``top_full/track40_15m``
+     - pass
+     - 579
+     - link up at 17.34 and 18.31 blocks, then 40 blocks with every block
+       mean within 0.0025 symbol at A and 0.0030 at B, rms 0.0041 symbol at
+       both, 4,076 and 4,101 frames intact, no relink after link up (B
+       relinked once on the way, cause 2)
+   * - ``top_full/track40_50m``
+     - pass
+     - 450
+     - 40 blocks with every block mean within 0.0019 symbol at both ends,
+       rms 0.0035 symbol at both, 4,058 and 4,068 frames intact, no relink
+       after link up (B relinked once on the way, cause 2)
+   * - ``top_full/dd_bias_15m``
+     - pass
+     - 138
+     - block means of A within 0.0095 symbol over the 6 blocks from the
+       write, rms 0.0065, last block mean 0.0009 symbol from the first.
+       ``TIM_DD_OFFSET`` of A goes from 0 to -80
+   * - ``top/dd_bias_15m``
+     - pass
+     - 30
+     - block means within 0.0074 symbol, rms 0.0057, moved 0.0005 symbol.
+       ``TIM_DD_OFFSET`` goes from 0 to -48
+   * - ``top_full/bad_pilot_15m``
+     - fail
+     - 190
+     - timing lock kept (150 reads at most 9,984 transmit cycles apart), no
+       relink, block means within 0.014 symbol, but A fails 3 codewords after
+       the bad pilot, 2 frames from B to A lost and 3 marked
+   * - ``top/bad_pilot_15m``
+     - fail
+     - 38
+     - timing lock kept, no relink, but 1 frame from B to A lost and 1 marked
+       after the bad pilot
+   * - ``top_full/apart_6_full``
+     - pass
+     - 167
+     - both in Data at 8.99 and 10.0 blocks of B's release, link up within
+       14.35 blocks of it, no relink
+
+.. list-table:: Timing cases on the loop before the change
    :header-rows: 1
    :widths: 25 10 10 55
 
@@ -1554,8 +1605,8 @@ gives the results and the CPU time of each case.
      - B released 6 blocks after A. Both in Data at 8.99 and 9.02 blocks of B's
        release, link up at 13.30 and 13.33 blocks, no relink
 
-A full-size block of two instances takes about 13 s of CPU time, so a
-``track40`` case that passes takes about 60 blocks and 720 s. The
+A full-size block of two instances takes 10 to 13 s of CPU time, so a
+``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
 ``top_full`` timeouts allow about three times the wall-clock time that the
 runs above took.
 

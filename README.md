@@ -94,7 +94,7 @@ these runs in CI.
 | RTL against the C model | bit-exact | bit-exact at every unit boundary, on every DAC word and in every cycle of the acquisition and loop comparisons | `make test`, `txchain/*`, `rxchain/*`, `acq/model_*` |
 | Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | all eight seeds have both ends in Data within 16 blocks (9.02 to 14.00 blocks), but in four of them one end relinks once on the way because its block timing falls before its timing loop locks, and every case fails on the timing checks | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
 | RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | missed: 50 m 0.29% to 1.98% (`acq_50m_2`, `acq_50m_3`, `acq_50m_4`, met) and 2.27% in one end of `acq_50m_1`; 15 m 7.1% to 17.2% | `make test-long`, `top_full/acq_*` |
-| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | 50 m: 1.17% and 0.29%, every block mean within 0.016 symbol, 4,059 and 4,069 frames intact. 15 m: missed, the first block's mean is 0.052 symbol off and frames are lost | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
+| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met on the changed loop: 15 m 0.41% at both ends, 50 m 0.35%, every block mean within 0.003 symbol, about 4,070 frames intact each way (before the change 15 m was 0.052 symbol off in the first block) | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
 | Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in 11 of 12 sweeps and the lock cases (lock one block after block timing, worst sample 0.047 symbol at the shortened size); missed by one phase of `acq/sweep_full_15m_p100` (0.0513 symbol) | `make test`, `acq/sweep_15m_p100`, `acq/sweep_50m_m100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
 | Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | missed: the steps of 20 ppm lose 2 frames at the shortened size and relink one end at full size | `make test-long`, `top/ppm_sweep`, `top_full/ppm_step_20_*` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
