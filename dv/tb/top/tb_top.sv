@@ -1468,34 +1468,9 @@ module tb_top;
       line[1].partner = line[0];
       u_gmii_rx_b.scoreboard = scoreboard[0];
       u_gmii_rx_a.scoreboard = scoreboard[1];
-      u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
-      u_mdio_b.set_clock(mdc_ns * 500, mdc_ns * 500);
 
-      // Assert every reset with an edge before the clocks start, so that the
-      // random initial state is cleared, then release the domains one by one
-      // Hold assertions off for eight client periods, because the client reset
-      // is asserted on the fourth client edge and its flops run on their random
-      // values until then
-      $assertoff;
-      #100.0;
-      rst_mgmt_n = '{1'b0, 1'b0};
-      rst_tx_n = '{1'b0, 1'b0};
-      rst_rx_n = '{1'b0, 1'b0};
-      rst_client_n = '{1'b0, 1'b0};
-      #100.0;
-      clocks_on = 1'b1;
-      #(8 * CLIENT_PERIOD_PS);
-      $asserton;
-      #(36 * CLIENT_PERIOD_PS);
-      rst_mgmt_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_tx_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_rx_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_client_n = '{1'b1, !hold_b_reset};
-      reset_release = $realtime;
-      #(20 * CLIENT_PERIOD_PS);
+      // Power-on reset, then the receive monitors
+      power_on();
       u_gmii_rx_a.enable = 1'b1;
       u_gmii_rx_b.enable = 1'b1;
       fork

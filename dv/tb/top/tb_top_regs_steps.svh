@@ -295,6 +295,39 @@
       regs_sweep(inst, point, reserved);
     endtask
 
+    // Power-on sequence of every case. B stays in reset when the case releases it later.
+    static task automatic power_on();
+      u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
+      u_mdio_b.set_clock(mdc_ns * 500, mdc_ns * 500);
+
+      // Assert every reset with an edge before the clocks start, so that the
+      // random initial state is cleared. Hold assertions off for eight client
+      // periods, because the client reset is asserted on the fourth client
+      // edge and its flops run on their random values until then.
+      $assertoff;
+      #100.0;
+      rst_mgmt_n = '{1'b0, 1'b0};
+      rst_tx_n = '{1'b0, 1'b0};
+      rst_rx_n = '{1'b0, 1'b0};
+      rst_client_n = '{1'b0, 1'b0};
+      #100.0;
+      clocks_on = 1'b1;
+      #(8 * CLIENT_PERIOD_PS);
+      $asserton;
+      #(36 * CLIENT_PERIOD_PS);
+
+      // Release the domains one by one
+      rst_mgmt_n = '{1'b1, !hold_b_reset};
+      #(3 * CLIENT_PERIOD_PS);
+      rst_tx_n = '{1'b1, !hold_b_reset};
+      #(3 * CLIENT_PERIOD_PS);
+      rst_rx_n = '{1'b1, !hold_b_reset};
+      #(3 * CLIENT_PERIOD_PS);
+      rst_client_n = '{1'b1, !hold_b_reset};
+      reset_release = $realtime;
+      #(20 * CLIENT_PERIOD_PS);
+    endtask
+
     // Power-on reset, the writes, the domain resets named for the end, then the management reset.
     // Only the first sweep after the writes reads the unlisted addresses, which were written too.
     static task automatic regs_end(int inst);
@@ -355,29 +388,9 @@
         $display("[regs] masked: %s, because %s", regs[0].key_name(key), regs[0].ignore_reason[key]);
       $display("[regs] checked against the time since its tx datapath started: TX_BLOCK_COUNT");
       $display("[regs] following MAIN_LAG: EQ_ADAPT_STATUS.LAG; following the top: PHY_ID1, PHY_ID2");
-      u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
-      u_mdio_b.set_clock(mdc_ns * 500, mdc_ns * 500);
 
       // Power-on reset as in every case, with no channel behind the ADC words
-      $assertoff;
-      #100.0;
-      rst_mgmt_n = '{1'b0, 1'b0};
-      rst_tx_n = '{1'b0, 1'b0};
-      rst_rx_n = '{1'b0, 1'b0};
-      rst_client_n = '{1'b0, 1'b0};
-      #100.0;
-      clocks_on = 1'b1;
-      #(8 * CLIENT_PERIOD_PS);
-      $asserton;
-      #(36 * CLIENT_PERIOD_PS);
-      rst_mgmt_n = '{1'b1, 1'b1};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_tx_n = '{1'b1, 1'b1};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_rx_n = '{1'b1, 1'b1};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_client_n = '{1'b1, 1'b1};
-      #(20 * CLIENT_PERIOD_PS);
+      power_on();
 
       fork
         regs_end(0);
