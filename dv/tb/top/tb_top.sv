@@ -1079,7 +1079,6 @@ module tb_top;
       end
       if (id1 != (inst == 0 ? PHY_ID_A[31:16] : PHY_ID_B[31:16]))
         fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
-      if (reset_kind == "sw") snapshot_drops(inst);
 
       // Registers come back only from software after a management reset
       if (reset_kind == "mgmt" || reset_kind == "all") begin

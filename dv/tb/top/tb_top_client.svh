@@ -96,8 +96,6 @@
   realtime client_rise = -1.0;
   qph_frame cut_frame;
   realtime reset_end = -1.0;
-  realtime drop_cutoff = -1.0;
-  longint drops_at_cutoff = -1;
 
   for (genvar i = 0; i < 2; i++) begin : g_reset_edges
     always @(negedge rst_tx_n[i]) tx_fall[i] = $realtime;

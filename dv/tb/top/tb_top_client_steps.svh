@@ -146,49 +146,29 @@
     endfunction
 `endif
 
-    // Snapshot the dropped frames of the reset end right after a software
-    // reset. Its own link is down then, so every frame it takes until the
-    // snapshot is dropped and counted.
-    static task automatic snapshot_drops(int inst);
-      logic [15:0] words[$];
-      ext_write(inst, EXT_STATS_CONTROL, 16'h0001);
-      drop_cutoff = tx_rise_at_mdc[inst];
-      ext_read_burst(inst, EXT_STAT_TX_DROPPED_LO, 2, words);
-      drops_at_cutoff = longint'({words[1], words[0]});
-      $display("[tb] %0t: STAT_TX_DROPPED of %s is %0d in the snapshot at %0t", $realtime, inst_name(inst),
-               drops_at_cutoff, drop_cutoff);
-    endtask
-
-    // Frames taken at the client port of the reset end up to the end of the
-    // reset (or the snapshot after a software reset) and never delivered,
-    // against its dropped and cut frame counts. Frames taken later can still
-    // be lost while the partner relinks, which neither count covers.
+    // Every frame that the client port of the reset end took over the whole
+    // case must reach the partner intact or marked bad, or be counted as
+    // dropped or cut at this end. The count may differ by two, for a frame
+    // lost with the tx datapath and one counted after the transmitter had
+    // begun to read it (specification, Resets).
     static task automatic check_drop_count(int inst, longint dropped);
       int lost = 0;
       int lost_later = 0;
-      realtime cutoff = reset_end;
-      longint counted;
-      if (drops_at_cutoff >= 0) begin
-        cutoff = drop_cutoff;
-        dropped = drops_at_cutoff;
-      end
-      counted = dropped + counters[inst]["CLIENT_FRAME_CUT"];
-      if (cutoff < 0.0) fail("no end of the reset recorded");
+      longint counted = dropped + counters[inst]["CLIENT_FRAME_CUT"];
+      if (reset_end < 0.0) fail("no end of the reset recorded");
       foreach (scoreboard[inst].frames[k]) begin
         qph_frame frame = scoreboard[inst].frames[k];
         if (!frame.accepted || frame.delivered) continue;
-        if (frame.accept_time > cutoff) begin
-          lost_later++;
-          continue;
-        end
+
         // A GMII frame driven while the client datapath is in reset is taken by nothing
         if (reset_kind == "client" && frame.start_time >= client_fall && frame.start_time <= client_rise + 4.0 * CLIENT_PERIOD_PS)
           continue;
         lost++;
+        if (frame.accept_time > reset_end) lost_later++;
       end
-      $display("[tb] RESULT %s: %0d frames taken up to %0t and never delivered, STAT_TX_DROPPED %0d + CLIENT_FRAME_CUT %0d = %0d, %0d taken later lost",
-               inst_name(inst), lost, cutoff, dropped, counters[inst]["CLIENT_FRAME_CUT"], counted, lost_later);
+      $display("[tb] RESULT %s: %0d frames taken and never delivered, %0d of them after the reset ended at %0t, STAT_TX_DROPPED %0d + CLIENT_FRAME_CUT %0d = %0d",
+               inst_name(inst), lost, lost_later, reset_end, dropped, counters[inst]["CLIENT_FRAME_CUT"], counted);
       if (counted < lost - 2 || counted > lost + 2)
-        fail($sformatf("%s: %0d frames lost at the %s reset, %0d counted as dropped or cut", inst_name(inst), lost,
-                       reset_kind, counted));
+        fail($sformatf("%s: %0d frames taken at the client port lost over the %s reset, %0d counted as dropped or cut",
+                       inst_name(inst), lost, reset_kind, counted));
     endtask

@@ -82,8 +82,7 @@
       stat_range(inst, stat_tx[inst], 2, low, high);
       stat_expect(inst, "STAT_TX_BAD_FRAMES", stat[2], low, high);
       stat_expect(inst, "STAT_TX_DROPPED", stat[3], counters[inst]["FRAME_DROP"], counters[inst]["FRAME_DROP"]);
-      if ((reset_kind == "tx" || reset_kind == "client" || reset_kind == "sw") && inst == reset_inst)
-        check_drop_count(inst, stat[3]);
+      if (reset_kind != "none" && reset_kind != "all" && inst == reset_inst) check_drop_count(inst, stat[3]);
 
       // Receive side, where a frame that the adapter did not deliver still counts
       rx_all = {stat_rx[inst], stat_pulse[inst][STAT_DROP], stat_pulse[inst][STAT_EMPTY]};
