@@ -601,6 +601,7 @@ module tb_top;
 
   `include "tb_top_startup.svh"
   `include "tb_top_regs.svh"
+  `include "tb_top_drop.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
   // functions of their own instead of inlining them into one process
@@ -1372,6 +1373,7 @@ module tb_top;
     `include "tb_top_client_steps.svh"
     `include "tb_top_decoder_steps.svh"
     `include "tb_top_regs_steps.svh"
+    `include "tb_top_drop_steps.svh"
 
     // Case
     static task automatic run();
@@ -1434,7 +1436,7 @@ module tb_top;
         $display("TEST FAILED");
         $finish;
       end
-      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures;
+      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures && drop_snr < 0.0;
 
       block_cycles = int'(block_len(cw_per_sb));
       if (client_match)
@@ -1489,7 +1491,8 @@ module tb_top;
       end
       u_mdio_a.read(phy_addr[0] + 5'd1, C22_PHY_ID1, value);
       if (u_mdio_a.last_ack) fail("A answered at an address that is not its own");
-      if (scenario != "") run_startup_scenario();
+      if (scenario == "snr_drop") scenario_snr_drop();
+      else if (scenario != "") run_startup_scenario();
 
       // Start up on their own, or load both instances, let THP go live and force Data on both
       if (auto_start) begin
@@ -1583,6 +1586,10 @@ module tb_top;
         link_event_under_traffic();
         event_over = 1'b1;
         #(traffic_blocks * block_time);
+      end else if (drop_snr > 0.0) begin
+        snr_drop_under_traffic();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
       end else begin
         event_over = 1'b1;
         #(traffic_blocks * block_time);
@@ -1630,9 +1637,9 @@ module tb_top;
         sent = scoreboard[d].started_count();
         if ((directions >> d) & 1) scoreboard[d].finish(min_frames);
         else scoreboard[d].finish(0);
-        if ((reset_kind != "none" || thp_arm == "c") && ((directions >> d) & 1) &&
-            scoreboard[d].intact_after_windows < min_after)
-          fail($sformatf("%s: only %0d intact frames after the reset window", scoreboard[d].name,
+        if ((reset_kind != "none" || thp_arm == "c" || (drop_snr > 0.0 && d == 1 - event_inst)) &&
+            ((directions >> d) & 1) && scoreboard[d].intact_after_windows < min_after)
+          fail($sformatf("%s: only %0d intact frames after the loss window", scoreboard[d].name,
                          scoreboard[d].intact_after_windows));
         measure_latency(d);
         if (latency_count[d] > 0)
