@@ -332,6 +332,35 @@ the last run of ``make test`` and ``make test-long``.
    * - ``top/ppm_sweep``
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
+   * - ``top/reset_tx``, ``top/reset_tx_short``, ``top_axis/reset_tx``,
+       ``top_axis/reset_tx_first``, ``top_axis/reset_tx_last``
+     - A tx reset of B leaves B's link up while A finds the new block
+       schedule, so the frames that B takes after the reset are lost without
+       a count at either end. Taken and lost against counted as dropped or
+       cut: 91 and 2, 939 and 4 (64-byte frames), 99 and 1, 92 and 1, 92 and
+       2.
+   * - ``top/reset_sw``, ``top_axis/reset_sw``
+     - After the software reset B's link is up 0.23 ms before A's, so frames
+       that B takes then are lost without a count. Taken and lost against
+       counted as dropped or cut: 94 and 67, 28 and 0.
+   * - ``top/reset_mgmt``, ``top_axis/reset_mgmt``
+     - After B's sets are loaded again B's link is up 0.16 ms before A's, so
+       frames that B takes then are lost without a count. Taken and lost
+       against counted as dropped or cut: 150 and 130, 24 and 1.
+   * - ``top/snr_drop``
+     - The frame open at B when every codeword starts failing is held open
+       with error bytes until the SNR returns (``rx_dv`` in 6,052 client
+       cycles while every codeword failed), because the failed codewords
+       become error blocks inside the frame.
+   * - ``top_axis/snr_drop``
+     - The packet open at B when every codeword starts failing does not end
+       while they fail, and ``m_axis_tvalid`` is high in 756 client cycles of
+       the drop.
+   * - ``top/snr_drop_relink``, ``top_axis/snr_drop_relink``
+     - B stays in Data for 12 blocks in which every codeword fails without a
+       relink, and the open frame is held open as in ``snr_drop``. In variant
+       B the port of B delivers no packet again after the SNR returns (the
+       core counts one frame of 295,838 bytes).
    * - ``top_full/acq_15m_1``
      - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
        after link up is 0.121 and 0.071 symbol against 0.02, and A's block

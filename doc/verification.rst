@@ -854,6 +854,11 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        by clearing ``MODE.FORCE_DATA`` or by muting the line into it, at
        ``+event_at`` blocks after traffic starts and for ``+down_blocks``
        blocks
+   * - ``+drop_snr=DB``, ``+drop_blocks=N``, ``+drop_relink``
+     - lower the SNR of the line into ``+event_inst`` to DB once a frame opens
+       at its receive port, ``+event_at`` blocks after traffic starts, for N
+       blocks with Data forced, or with ``+auto +scenario=snr_drop
+       +drop_relink`` until that end relinks, at most N blocks
    * - ``+thp_arm=a|b|c``, ``+thp_at=N``
      - THP change of A and the point at which B arms, time of the change in
        blocks after traffic starts
@@ -954,6 +959,29 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        ``LINK_STATUS`` must read the link down, and the port must show no
        ``rx_dv`` or ``rx_er`` from the end of the frame until the write or
        the line is undone
+   * - ``snr_drop``
+     - 1
+     - 15 m, no noise
+     - the line from A to B drops to 21 dB, where the C model fails every
+       codeword on 15 m (``qph_cli --profile 15m --cw-per-sb 1``), for 0.75
+       block with Data forced, 8 client cycles after a frame of 1,500 to
+       1,522 bytes starts at B's receive port. The frame must end with
+       ``rx_er`` on its last byte within the limit of ``link_down_mute``, and
+       the port must show no ``rx_dv`` or ``rx_er`` from the end of the frame
+       until the SNR returns. Every codeword of the drop must count in
+       ``CW_FAIL`` (within 4), the link must stay up, because no block fails
+       in every codeword, exactly one frame must arrive marked bad, the
+       statistics must equal the scoreboards' counts and at least 10 frames
+       must arrive intact after the loss window
+   * - ``snr_drop_relink``
+     - 1
+     - 15 m, 25.01 dB
+     - the same drop with both ends started from reset by the startup
+       machine, held until B relinks, at most 12 blocks. The relink must read
+       cause 6 in ``LINK_MONITOR.CAUSE``, the frame and the port are checked
+       as in ``snr_drop``, and once the SNR is back both ends must return to
+       Data with the link up within 24 blocks, relink no more, and deliver at
+       least 10 frames intact each way
    * - ``reset_tx_short``
      - 1
      - 15 m, no noise
@@ -1042,9 +1070,10 @@ that repeat a kind on another channel, seed, instance, arming point or variant
 are marked ``suite=long`` too: ``ch15_clean``, ``ch15_snr``, ``ch50_clean``,
 ``hdr_crc_50m``, ``reset_rx_a``, ``thp_change_a``, ``thp_change_c``,
 ``thp_reset_tx``, ``apart_8``, ``auto_partner_reset``, ``silence_b_to_a``,
-``fallback_channel``, ``thp_exchange``, ``thp_exchange_mdio`` and
-``ppm_step_auto`` of ``top``, ``reset_rx_a``, ``thp_change_b``, ``apart_4``,
-``fallback_snr``, ``prbs_errors`` and ``framer_patterns`` of ``top_axis``, and
+``fallback_channel``, ``thp_exchange``, ``thp_exchange_mdio``,
+``ppm_step_auto`` and ``snr_drop_relink`` of ``top``, ``reset_rx_a``,
+``thp_change_b``, ``apart_4``, ``fallback_snr``, ``prbs_errors``,
+``framer_patterns`` and ``snr_drop_relink`` of ``top_axis``, and
 ``dec_stats_50m`` of ``top_mixed``. The README lists every top-level case with
 the target that runs it.
 
@@ -1087,6 +1116,10 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
      - as in variant A with ``m_axis_tready`` held high: the open packet must
        end with ``tlast`` and ``tuser`` within the limit and ``m_axis_tvalid``
        must stay low until the link is back
+   * - ``snr_drop``, ``snr_drop_relink``
+     - as in variant A with ``m_axis_tready`` held high: the open packet must
+       end with ``tlast`` and ``tuser`` within the limit and
+       ``m_axis_tvalid`` must stay low until the SNR returns
    * - ``reset_tx_first``, ``reset_tx_last``
      - a tx reset of B in the client cycle after the first or the last beat
        of a packet is taken. ``s_axis_tready`` must be low at every client
@@ -1106,16 +1139,25 @@ line, 3 % of them sent with ``tx_er`` at A or ``tuser`` at B, transmit clocks
 traffic on 50 m at 25.01 dB and compares the decoder counts and the figure of
 B, the AXI4-Stream end, with the model.
 
-At the end of ``reset_tx``, ``reset_client``, ``reset_sw`` (both variants),
-``reset_tx_short``, ``thp_reset_tx``, ``reset_tx_first`` and ``reset_tx_last``, the frames that
-the reset end took at its client port up to the end of the reset and that
-never reached the partner, intact or marked bad, are compared with
-``STAT_TX_DROPPED`` of the statistics snapshot plus ``CLIENT_FRAME_CUT``. They
-may differ by at most two, the specification's limit. Frames taken after the
-reset are left out, because the partner can still be relinking and lose them
-without a count at either end. In ``reset_client`` a GMII frame that starts
-while the client reset is asserted, or within four client cycles of its
-release, is left out too, because no port takes it.
+At the end of every case with one domain reset (``reset_tx``, ``reset_rx``,
+``reset_client``, ``reset_mgmt`` and ``reset_sw`` of both variants,
+``reset_rx_a`` of both, ``reset_tx_short``, ``thp_reset_tx``,
+``reset_tx_first`` and ``reset_tx_last``), every frame that the reset end
+took at its client port over the whole case and that never reached the
+partner, intact or marked bad, is counted and compared with
+``STAT_TX_DROPPED`` of the last statistics snapshot plus
+``CLIENT_FRAME_CUT``. They may differ by at most two, the specification's
+allowance for a frame lost with the tx datapath and one counted after the
+transmitter began to read it. Frames taken after the reset count too, because
+an end whose link is down discards and counts the frames it takes, and its
+link must not be up before the partner receives its schedule again. In
+``reset_client`` a GMII frame that starts while the client reset is asserted,
+or within four client cycles of its release, is left out, because no port
+takes it. After ``reset_mgmt`` both counts start from the management reset,
+while the link is still up. The scoreboard still accepts loss in the
+direction into the reset end inside the loss window, because frames that the
+partner sent before it learnt of the reset are lost at the reset end without a
+count.
 
 Results
 ~~~~~~~
@@ -1291,6 +1333,50 @@ Each new check was also run once with the quantity it measures made wrong
 (the time to the end of the frame, its mark, the port after the end, the link
 status, ``s_axis_tready``, the number of dry ends, the rest of the cut packet,
 the mark of the next packet and the dropped-frame count), and each failed.
+
+The dropped-frame check was later widened from the frames taken up to the
+end of the reset to every frame taken over the case, and the SNR drop cases
+were added. The changed and new cases were run under ``dv/run_tests.py``, one
+job per case and two at a time on a shared 8-core machine, on the design of
+commit aaee111. The cases in the table fail there on a fault of the design
+and are listed in :doc:`known_issues`. ``reset_rx``, ``reset_rx_a`` and
+``reset_client`` pass in both variants, with 65 frames taken and lost
+against 66 counted (``top/reset_rx``), 71 against 72 (``top/reset_rx_a``)
+and 1 against 1 (``top/reset_client``). ``thp_reset_tx`` was not run again.
+Each case took 33 to 61 s of CPU time, and the ``snr_drop_relink`` cases 82
+and 84 s.
+
+.. list-table:: Results of the widened dropped-frame check and the SNR drop
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Figures
+   * - ``top/reset_tx``
+     - 91 frames taken at B and never delivered, 90 of them after the reset,
+       against 2 counted as dropped or cut
+   * - ``top/reset_tx_short``
+     - 939 against 4
+   * - ``top_axis/reset_tx``, ``reset_tx_first``, ``reset_tx_last``
+     - 99 against 1, 92 against 1, 92 against 2
+   * - ``reset_sw``
+     - 94 against 67 (``top``), 28 against 0 (``top_axis``). B's link is up
+       0.23 ms before A's
+   * - ``reset_mgmt``
+     - 150 against 130 (``top``), 24 against 1 (``top_axis``). B's link is up
+       0.16 ms before A's
+   * - ``top/snr_drop``
+     - 22 codewords failed in 0.75 block (21 sent), no failed header, the
+       link stayed up, and the frame open at B stayed open with ``rx_dv`` in
+       6,052 client cycles of the drop. It ended at the next start after the
+       SNR returned and counted once as bad
+   * - ``top_axis/snr_drop``
+     - 21 codewords failed (21 sent), the packet stayed open with
+       ``m_axis_tvalid`` in 756 client cycles of the drop
+   * - ``snr_drop_relink``
+     - no relink in 12 blocks of failed codewords in either variant, with
+       timing lock and headers kept. In variant B no packet reached B's port
+       after the SNR returned
 
 The test-mode cases were run under ``dv/run_tests.py`` as listed, with
 ``ideal_random`` and ``short_frames`` run again on the same model:

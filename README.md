@@ -124,9 +124,10 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Back-to-back 64 and 1,522-byte frames | `top/b2b_short`, `top_axis/b2b_short` | `top_full/throughput_*`, `top_axis_full/throughput_*` |
 | 15 m and 50 m channels, counters read as zero | `top/ch50_snr` | `top/ch15_clean`, `top/ch15_snr`, `top/ch50_clean`, `top/hdr_crc_50m` |
 | Frames straddling pilots, headers and block boundaries | `top/straddle`, `top_axis/straddle` | |
-| Each domain reset alone in mid-traffic, with a first-cycle access and the dropped-frame count | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
+| Each domain reset alone in mid-traffic, with a first-cycle access, and every frame taken at the reset end delivered or counted as dropped | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | Every register after power-on, writes, each domain reset, the software reset and a management reset, against `sw/qph_regs.csv` | `top/reg_resets`, `top_axis/reg_resets` | |
 | Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
+| SNR drop until every codeword fails, with a frame open at the client, short of a relink and until the relink | `top/snr_drop`, `top_axis/snr_drop` | `top/snr_drop_relink`, `top_axis/snr_drop_relink` |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
 | THP change under traffic | `top/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx`, `top_axis/thp_change_b` |
 | Clock step under traffic | `top/ppm_step`, `top_axis/ppm_step`, `top/ppm_step_20_mid` | `top/ppm_step_auto`, `top/ppm_step_20_hi`, `top/ppm_sweep`, `top_full/ppm_step_*`, `top_full/ppm_sweep_full` |
