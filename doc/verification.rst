@@ -1346,6 +1346,13 @@ and 1 against 1 (``top/reset_client``). ``thp_reset_tx`` was not run again.
 Each case took 33 to 61 s of CPU time, and the ``snr_drop_relink`` cases 82
 and 84 s.
 
+The power-on sequence of the link cases and of the register case is one task
+of the steps class. With it, the logs of ``top/b2b_short``,
+``top/reg_resets``, ``top_axis/b2b_short``, ``top_axis/reg_resets`` and
+``top_mixed/ideal_random`` equal those of the models built before the change
+line for line, apart from the command line and the source line of
+``$finish``.
+
 .. list-table:: Results of the widened dropped-frame check and the SNR drop
    :header-rows: 1
    :widths: 30 70

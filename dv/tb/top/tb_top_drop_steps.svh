@@ -52,7 +52,7 @@
                        drop_busy[inst]));
     endtask
 
-    // Codewords failed at the receiving end over the drop, which must be every one of them
+    // Compare the codewords failed over the drop with those sent, which must all fail
     static task automatic check_drop_failures(int inst, longint failed_before, realtime duration);
       longint after;
       real expected = duration / block_time * 28.0 * cw_per_sb;
@@ -64,7 +64,8 @@
                        after - failed_before, expected));
     endtask
 
-    // Forced Data: a drop shorter than a block, which never fails every codeword of a block, so the link stays up
+    // Drop the SNR with Data forced for less than a block. No block then fails
+    // in every codeword, so the link must stay up.
     static task automatic snr_drop_under_traffic();
       int inst = event_inst;
       longint failed_before;
@@ -89,7 +90,8 @@
                                      drop_blocks));
     endtask
 
-    // Startup machine: hold the drop until the receiving end relinks, which must be on the run of failed blocks
+    // Hold the drop with the startup machine running until the receiving end
+    // relinks, which must be on the run of blocks in which every codeword fails
     static task automatic scenario_snr_drop();
       int inst = event_inst;
       int relinks;
@@ -121,7 +123,7 @@
                        cause));
       end_drop(inst);
 
-      // Both ends come back, and frames arrive intact once the windows close
+      // Wait for both ends, then check the frames after the windows
       wait_both_up(up, relink_limit);
       print_acquisition();
       if (!up) begin
