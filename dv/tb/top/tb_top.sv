@@ -1641,6 +1641,9 @@ module tb_top;
             ((directions >> d) & 1) && scoreboard[d].intact_after_windows < min_after)
           fail($sformatf("%s: only %0d intact frames after the loss window", scoreboard[d].name,
                          scoreboard[d].intact_after_windows));
+        if (drop_snr > 0.0 && d == 1 - event_inst && scoreboard[d].marked != 1)
+          fail($sformatf("%s: %0d frames marked bad across the SNR drop, only the cut one expected", scoreboard[d].name,
+                         scoreboard[d].marked));
         measure_latency(d);
         if (latency_count[d] > 0)
           $display("[tb] latency %s, ADC sample to first GMII byte: %0d frames, min %0.1f, mean %0.1f, max %0.1f rx cycles",
