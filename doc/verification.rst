@@ -1346,13 +1346,6 @@ and 1 against 1 (``top/reset_client``). ``thp_reset_tx`` was not run again.
 Each case took 33 to 61 s of CPU time, and the ``snr_drop_relink`` cases 82
 and 84 s.
 
-The power-on sequence of the link cases and of the register case is one task
-of the steps class. With it, the logs of ``top/b2b_short``,
-``top/reg_resets``, ``top_axis/b2b_short``, ``top_axis/reg_resets`` and
-``top_mixed/ideal_random`` equal those of the models built before the change
-line for line, apart from the command line and the source line of
-``$finish``.
-
 .. list-table:: Results of the widened dropped-frame check and the SNR drop
    :header-rows: 1
    :widths: 30 70
@@ -1375,8 +1368,7 @@ line for line, apart from the command line and the source line of
    * - ``top/snr_drop``
      - 22 codewords failed in 0.75 block (21 sent), no failed header, the
        link stayed up, and the frame open at B stayed open with ``rx_dv`` in
-       6,052 client cycles of the drop. It ended at the next start after the
-       SNR returned and counted once as bad
+       6,052 client cycles of the drop, and counted once as bad
    * - ``top_axis/snr_drop``
      - 21 codewords failed (21 sent), the packet stayed open with
        ``m_axis_tvalid`` in 756 client cycles of the drop
@@ -1384,6 +1376,13 @@ line for line, apart from the command line and the source line of
      - no relink in 12 blocks of failed codewords in either variant, with
        timing lock and headers kept. In variant B no packet reached B's port
        after the SNR returned
+
+The power-on sequence of the link cases and of the register case is one task
+of the steps class. With it, the logs of ``top/b2b_short``,
+``top/reg_resets``, ``top_axis/b2b_short``, ``top_axis/reg_resets`` and
+``top_mixed/ideal_random`` equal those of the models built before the change
+line for line, apart from the command line and the source line of
+``$finish``.
 
 The test-mode cases were run under ``dv/run_tests.py`` as listed, with
 ``ideal_random`` and ``short_frames`` run again on the same model:
