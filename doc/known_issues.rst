@@ -358,9 +358,10 @@ the last run of ``make test`` and ``make test-long``.
        the drop.
    * - ``top/snr_drop_relink``, ``top_axis/snr_drop_relink``
      - B stays in Data for 12 blocks in which every codeword fails without a
-       relink, and the open frame is held open as in ``snr_drop``. In variant
-       B the port of B delivers no packet again after the SNR returns (the
-       core counts one frame of 295,838 bytes).
+       relink, and the open frame is held open as in ``snr_drop``. In the
+       variant B case B's equalizer error power then stays near 490 after the
+       SNR returns, against 240 before the drop, and every codeword still
+       fails, so no packet reaches B again. The variant A case decodes again.
    * - ``top_full/acq_15m_1``
      - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
        after link up is 0.121 and 0.071 symbol against 0.02, and A's block

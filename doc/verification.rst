@@ -1374,8 +1374,9 @@ and 84 s.
        ``m_axis_tvalid`` in 756 client cycles of the drop
    * - ``snr_drop_relink``
      - no relink in 12 blocks of failed codewords in either variant, with
-       timing lock and headers kept. In variant B no packet reached B's port
-       after the SNR returned
+       timing lock and headers kept. In the variant B case B's equalizer
+       error power rose from 240 to about 850 during the drop and stayed near
+       490 after the SNR returned, with every codeword still failing
 
 The power-on sequence of the link cases and of the register case is one task
 of the steps class. With it, the logs of ``top/b2b_short``,
