@@ -332,12 +332,14 @@ the last run of ``make test`` and ``make test-long``.
    * - ``top/ppm_sweep``
      - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
        without a lost frame.
-   * - ``top/reset_tx``, ``top/reset_tx_short``, ``top_axis/reset_tx``,
-       ``top_axis/reset_tx_first``, ``top_axis/reset_tx_last``
-     - A tx reset of B leaves B's link up while A finds the new block
-       schedule, so the frames that B takes after the reset are lost without
-       a count at either end. Taken and lost against counted as dropped or
-       cut: 91 and 2, 939 and 4 (64-byte frames), 99 and 1, 92 and 1, 92 and
+   * - ``top/reset_tx``, ``top/reset_tx_short``, ``top/thp_reset_tx``,
+       ``top_axis/reset_tx``, ``top_axis/reset_tx_first``,
+       ``top_axis/reset_tx_last``
+     - A tx reset of one end leaves its link up while the partner finds the
+       new block schedule, so the frames that the end takes after the reset
+       are lost without a count at either end. Taken and lost against
+       counted as dropped or cut: 91 and 2, 939 and 4 (64-byte frames), 94
+       and 2 (A, reset inside its THP countdown), 99 and 1, 92 and 1, 92 and
        2.
    * - ``top/reset_sw``, ``top_axis/reset_sw``
      - After the software reset B's link is up 0.23 ms before A's, so frames

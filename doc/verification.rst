@@ -1342,9 +1342,8 @@ commit aaee111. The cases in the table fail there on a fault of the design
 and are listed in :doc:`known_issues`. ``reset_rx``, ``reset_rx_a`` and
 ``reset_client`` pass in both variants, with 65 frames taken and lost
 against 66 counted (``top/reset_rx``), 71 against 72 (``top/reset_rx_a``)
-and 1 against 1 (``top/reset_client``). ``thp_reset_tx`` was not run again.
-Each case took 33 to 61 s of CPU time, and the ``snr_drop_relink`` cases 82
-and 84 s.
+and 1 against 1 (``top/reset_client``). Each case took 33 to 61 s of CPU
+time, ``thp_reset_tx`` 79 s and the ``snr_drop_relink`` cases 82 and 84 s.
 
 .. list-table:: Results of the widened dropped-frame check and the SNR drop
    :header-rows: 1
@@ -1357,6 +1356,8 @@ and 84 s.
        against 2 counted as dropped or cut
    * - ``top/reset_tx_short``
      - 939 against 4
+   * - ``top/thp_reset_tx``
+     - 94 taken at A against 2
    * - ``top_axis/reset_tx``, ``reset_tx_first``, ``reset_tx_last``
      - 99 against 1, 92 against 1, 92 against 2
    * - ``reset_sw``
