@@ -1345,8 +1345,8 @@ against 66 counted (``top/reset_rx``), 71 against 72 (``top/reset_rx_a``)
 and 1 against 1 (``top/reset_client``). Each case took 33 to 61 s of CPU
 time, ``thp_reset_tx`` 79 s and the ``snr_drop_relink`` cases 82 and 84 s.
 The 46 cases of ``make test`` in ``top`` and ``top_axis`` were then run
-together with two jobs (1,464 s, 1,881 s of CPU time): 34 pass and the 12
-that the table names fail as listed.
+together with two jobs (1,464 s, 1,881 s of CPU time): 34 pass, and the 11
+of them that the table names and ``top/ppm_step_20_mid`` fail as listed.
 
 .. list-table:: Results of the widened dropped-frame check and the SNR drop
    :header-rows: 1
