@@ -601,6 +601,7 @@ module tb_top;
 
   `include "tb_top_startup.svh"
   `include "tb_top_regs.svh"
+  `include "tb_top_drop.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
   // functions of their own instead of inlining them into one process
@@ -1079,7 +1080,6 @@ module tb_top;
       end
       if (id1 != (inst == 0 ? PHY_ID_A[31:16] : PHY_ID_B[31:16]))
         fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
-      if (reset_kind == "sw") snapshot_drops(inst);
 
       // Registers come back only from software after a management reset
       if (reset_kind == "mgmt" || reset_kind == "all") begin
@@ -1373,6 +1373,7 @@ module tb_top;
     `include "tb_top_client_steps.svh"
     `include "tb_top_decoder_steps.svh"
     `include "tb_top_regs_steps.svh"
+    `include "tb_top_drop_steps.svh"
 
     // Case
     static task automatic run();
@@ -1435,7 +1436,7 @@ module tb_top;
         $display("TEST FAILED");
         $finish;
       end
-      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures;
+      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures && drop_snr < 0.0;
 
       block_cycles = int'(block_len(cw_per_sb));
       if (client_match)
@@ -1468,34 +1469,9 @@ module tb_top;
       line[1].partner = line[0];
       u_gmii_rx_b.scoreboard = scoreboard[0];
       u_gmii_rx_a.scoreboard = scoreboard[1];
-      u_mdio_a.set_clock(mdc_ns * 500, mdc_ns * 500);
-      u_mdio_b.set_clock(mdc_ns * 500, mdc_ns * 500);
 
-      // Assert every reset with an edge before the clocks start, so that the
-      // random initial state is cleared, then release the domains one by one
-      // Hold assertions off for eight client periods, because the client reset
-      // is asserted on the fourth client edge and its flops run on their random
-      // values until then
-      $assertoff;
-      #100.0;
-      rst_mgmt_n = '{1'b0, 1'b0};
-      rst_tx_n = '{1'b0, 1'b0};
-      rst_rx_n = '{1'b0, 1'b0};
-      rst_client_n = '{1'b0, 1'b0};
-      #100.0;
-      clocks_on = 1'b1;
-      #(8 * CLIENT_PERIOD_PS);
-      $asserton;
-      #(36 * CLIENT_PERIOD_PS);
-      rst_mgmt_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_tx_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_rx_n = '{1'b1, !hold_b_reset};
-      #(3 * CLIENT_PERIOD_PS);
-      rst_client_n = '{1'b1, !hold_b_reset};
-      reset_release = $realtime;
-      #(20 * CLIENT_PERIOD_PS);
+      // Power-on reset, then the receive monitors
+      power_on();
       u_gmii_rx_a.enable = 1'b1;
       u_gmii_rx_b.enable = 1'b1;
       fork
@@ -1515,7 +1491,8 @@ module tb_top;
       end
       u_mdio_a.read(phy_addr[0] + 5'd1, C22_PHY_ID1, value);
       if (u_mdio_a.last_ack) fail("A answered at an address that is not its own");
-      if (scenario != "") run_startup_scenario();
+      if (scenario == "snr_drop") scenario_snr_drop();
+      else if (scenario != "") run_startup_scenario();
 
       // Start up on their own, or load both instances, let THP go live and force Data on both
       if (auto_start) begin
@@ -1609,6 +1586,10 @@ module tb_top;
         link_event_under_traffic();
         event_over = 1'b1;
         #(traffic_blocks * block_time);
+      end else if (drop_snr > 0.0) begin
+        snr_drop_under_traffic();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
       end else begin
         event_over = 1'b1;
         #(traffic_blocks * block_time);
@@ -1656,10 +1637,13 @@ module tb_top;
         sent = scoreboard[d].started_count();
         if ((directions >> d) & 1) scoreboard[d].finish(min_frames);
         else scoreboard[d].finish(0);
-        if ((reset_kind != "none" || thp_arm == "c") && ((directions >> d) & 1) &&
-            scoreboard[d].intact_after_windows < min_after)
-          fail($sformatf("%s: only %0d intact frames after the reset window", scoreboard[d].name,
+        if ((reset_kind != "none" || thp_arm == "c" || (drop_snr > 0.0 && d == 1 - event_inst)) &&
+            ((directions >> d) & 1) && scoreboard[d].intact_after_windows < min_after)
+          fail($sformatf("%s: only %0d intact frames after the loss window", scoreboard[d].name,
                          scoreboard[d].intact_after_windows));
+        if (drop_snr > 0.0 && d == 1 - event_inst && scoreboard[d].marked != 1)
+          fail($sformatf("%s: %0d frames marked bad across the SNR drop, only the cut one expected", scoreboard[d].name,
+                         scoreboard[d].marked));
         measure_latency(d);
         if (latency_count[d] > 0)
           $display("[tb] latency %s, ADC sample to first GMII byte: %0d frames, min %0.1f, mean %0.1f, max %0.1f rx cycles",
