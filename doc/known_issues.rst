@@ -49,8 +49,9 @@ Features not built or not joined up
        and decision-directed offset, and the top-level cases have not been run
        on the changed loop. On the unit the changed loop meets the 32-phase
        pull-in sweeps and the lock-detector cases of ``acq`` except one
-       full-size sweep, and misses the 20 ppm step in Data (see *Failing
-       tests*).
+       full-size sweep, and tracks the 20 ppm step in Data, but at the reset
+       decision-directed gains one full-size Data case slips by a symbol
+       against the bench's fixed FFE (see *Failing tests*).
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -106,13 +107,15 @@ Limits of the design as built
        0.025 symbol of the phase the FFE was trained at (``acq/dd_15m``,
        ``acq/dd_50m``), because a larger offset closes the eye of the
        THP-expanded lattice. The loop must therefore be settled before Data,
-       and the decision-directed offset is limited to ``TIM_DD_LIMIT`` (48 at
-       reset) so that it never asks the detector for more. Set from one pilot,
-       as first defined, the offset threw the loop out of that range at full
-       size. With ``PILOT_IN_DATA`` cleared (its reset value) a phase or
+       and the decision-directed offset is limited to ``TIM_DD_LIMIT`` (96 at
+       reset) so that it never asks the detector for much more. Set from one
+       pilot, as first defined, the offset threw the loop out of that range at
+       full size. With ``PILOT_IN_DATA`` cleared (its reset value) a phase or
        clock change that takes the detector out of its range is not pulled
-       back (see ``acq/dd_ppm_step_15m`` and ``acq/dd_ppm_step_full`` under
-       *Failing tests*).
+       back. The 20 ppm steps of ``acq/dd_ppm_step_15m`` and
+       ``acq/dd_ppm_step_full`` stay in range at the reset values, but
+       ``acq/dd_loop_full`` slips by one symbol at the entry to Data and is
+       not pulled back (see *Failing tests*).
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
        (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
@@ -222,8 +225,11 @@ Missed targets
        the pilots set to every decision-directed error (see
        :doc:`acquisition`). On the unit it meets every ``acq`` sweep but one
        full-size sweep (0.0513 symbol) and holds block timing for 20 full-size
-       blocks of S1 only, but with the reset gains it does not track a 20 ppm
-       step in Data. The top-level figures of *Acquisition and tracking
+       blocks of S1 only. At the Data-path reset values (``DD_KP`` 1,
+       ``DD_KI`` 6, ``DD_TRACK`` 4, ``DD_LIMIT`` 96) it tracks a 20 ppm step
+       in Data on the unit, but a bias or a bad pilot moves the block mean by
+       more than 0.005 symbol and one full-size Data case slips by a symbol
+       (see *Failing tests*). The top-level figures of *Acquisition and tracking
        targets at the top level* are still those of the loop before it.
        The link run of the C model (``qph_cli --link``) reproduces the walk
        of the loop before it and shows why the loss outlived the
@@ -306,28 +312,44 @@ the last run of ``make test`` and ``make test-long``.
    * - Case
      - Reason
    * - ``acq/dd_bad_pilot_15m``
-     - The block mean of the phase moves 0.0057 symbol in the block of the
+     - The block mean of the phase moves 0.0123 symbol in the block of the
        bad pilot against 0.005. The pilot, limited to 1024, moves the
-       decision-directed offset to ``DD_LIMIT``. Timing lock is kept.
+       decision-directed offset by about 64 at ``DD_TRACK`` 4, and at
+       ``DD_KP`` 1 the phase follows the offset within the block. Timing lock
+       is kept.
    * - ``acq/dd_bad_pilot_50m``
-     - The block mean of the phase moves 0.0062 symbol in the block of the
-       bad pilot against 0.005, for the same reason. Timing lock is kept.
-   * - ``acq/dd_bias_15m``
-     - With a decision-directed bias of +41 from Data entry the block mean of
-       the phase moves 0.00504 symbol in block 12 against 0.005
-       (``acq/dd_bias_50m``, -41, passes at 0.0046).
-   * - ``acq/dd_ppm_step_15m``
-     - The 20 ppm step in Data is not tracked. The decision-directed detector
-       leaves its range, the offset stops at ``DD_LIMIT``, the phase walks
-       1.78 symbol and timing lock falls (``DD_KP`` and ``DD_KI`` 6 and 13,
-       ``PILOT_IN_DATA`` clear).
-   * - ``acq/dd_ppm_step_full``
-     - As ``acq/dd_ppm_step_15m`` at full size. The phase walks 8.3 symbol
-       and timing lock falls.
+     - The block mean of the phase moves 0.0114 symbol in the block of the
+       bad pilot and 0.0052 in the next against 0.005, for the same reason.
+       Timing lock is kept.
+   * - ``acq/dd_bias_50m``
+     - With a decision-directed bias of -41 from Data entry the block mean of
+       the phase moves 0.00586 symbol in the first block of Data against
+       0.005, before the offset has taken up the bias (``acq/dd_bias_15m``,
+       +41, passes at 0.0047).
+   * - ``acq/dd_loop_full``
+     - At the reset ``DD_KP`` and ``DD_KI`` of 1 and 6 the phase slips by one
+       symbol in the first block of Data against the bench's fixed FFE
+       (50 m, +100 ppm). The offset stops at ``DD_LIMIT``, timing lock falls
+       in block 9 and the loop runs away. The rms timing error over blocks 8
+       to 11 is 0.999 symbol against 0.02. With 6 and 13 the case failed too
+       (0.240 symbol), and with 1 and 6 and ``DD_LIMIT`` at 48 it holds
+       (0.0092 symbol, run by hand). ``acq/dd_loop_full_pilots``, with the same settings
+       and ``PILOT_IN_DATA`` set, passes at 0.0058 symbol.
    * - ``acq/loop_s1only``
      - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1
        error a block is limited to ``PILOT_CLIP`` (1024), which slows the
        pull-in. With the limit off the lock comes in block 12.
+   * - ``acq/model_dd_loop_full``
+     - Agrees with the C model in every cycle. As in ``acq/dd_loop_full`` the
+       phase leaves the design phase in the first block of Data, timing lock
+       falls in block 9 and the frequency word ends 286 ppm off (rms timing
+       error 33.8 symbol against 0.02).
+   * - ``acq/model_dd_only``
+     - Agrees with the C model in every cycle. With decision-directed errors
+       16 times as often as at reset (1,727 a block) and the reset gains of 1
+       and 6 the frequency word reads up to 12 ppm off at a block end and
+       averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
+       symbol.
    * - ``acq/sweep_full_15m_p100``
      - After timing lock 2,139 samples at start phase 0.653 lie up to 0.0513
        symbol from the timing reference against 0.05. The other 31 phases stay
