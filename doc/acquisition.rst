@@ -865,8 +865,25 @@ runs an FFE of the specification's formula on the stream that ``qph_timing``
 receives. Both sets come from an MMSE-DFE design for the channel sampled at
 the pilot-aided detector zero. In ``dd_loop`` cases the sets are designed
 again when Data starts, at the mean phase where the pilot-aided loop sat
-during the block before, which stands in for equalizer training. Every
-``ted_o`` and ``dd_o`` is compared with an independent computation on the
+during the block before, which stands in for equalizer training.
+
+Unlike the receiver's equalizer, the bench's FFE does not track. It keeps the
+sets designed at the entry to Data for the rest of the case, so the
+decision-directed detector has a fixed zero of its own near the design phase,
+as with ``EQ_ADAPT.FREEZE`` set in the link run. The offset ``O`` must then
+hold the whole difference between that zero and the pilots' zero for as long
+as Data lasts, and a phase that moves more than about 0.025 symbol from the
+design phase stays out of the detector's range, because no FFE follows it.
+The reset values of the Data path were chosen on the link run with the
+tracking FFE (section *Loop and tracking equalizer in Data*), so the
+``dd_loop`` cases check the rules of the loop at those values on another
+equalizer than the receiver's, and their figures do not stand for the top
+level. On 50 m at full size the decision-directed errors read about -35/4096
+where the pilots settle, so ``O`` must carry a large part of the detector's
+range, and ``dd_loop_full`` slips by a symbol in its first block of Data at
+``DD_LIMIT`` 96 (see :doc:`known_issues`).
+
+Every ``ted_o`` and ``dd_o`` is compared with an independent computation on the
 streams that ``qph_timing`` receives. ``freq_word_o``, ``lock_o``,
 ``lock_lost_o``, ``gear_o`` and ``dd_offset_o`` are compared in every cycle
 with the bench's own model of the loop, gear, phase pulse, hold, offset and
@@ -888,12 +905,16 @@ timing lock (``model_loop_rehold``), 16 pairs an error (``model_dd_only``,
 (``model_s1_hold``, ``model_s1_hold_50m``, 34 hold errors), a bias of +41 from
 Data entry (``model_dd_offset``) and a bad pilot in Data limited by
 ``PILOT_CLIP`` (``model_dd_clip``), these last four at the reset values.
-Every ``model_`` case agrees with the model in every cycle (``make test``,
-``acq/model_*``: 41 cases, 20.7 million cycles, 4,947 pilot-aided and 27,853
-decision-directed errors, 67 pilot errors limited, 34 hold errors and 490
-offset updates). No run has had a pilot-aided and a decision-directed error in the
-same cycle, or an opening of the loop during the phase pulse, so those two
-rules are modelled but not compared.
+The decision-directed cases run at the reset ``DD_KP`` and ``DD_KI``, except
+``model_dd_collide``, which keeps 10 and 17 on purpose. Every ``model_`` case
+agrees with the model in every cycle (``make test``, ``acq/model_*``: 41
+cases, 20.7 million cycles, 4,880 pilot-aided and 27,852 decision-directed
+errors, 70 pilot errors limited, 34 hold errors and 423 offset updates), but
+``model_dd_loop_full`` and ``model_dd_only`` fail on their phase and frequency
+bounds at the reset gains (see :doc:`known_issues`). No run has had a
+pilot-aided and a decision-directed error in the same cycle, or an opening of
+the loop during the phase pulse, so those two rules are modelled but not
+compared.
 
 The bench sets ``PILOT_S1``, a ``TED_OFFSET`` of 0 and one gear (both gear
 lengths 0) unless a case gives ``+pilot_s1``, ``+ted_offset`` or the gear
@@ -985,10 +1006,13 @@ for a hold at -3 and -2, as the AGC rule says. The floating-point mode is
 checked on its own in a closed loop by ``qph_cli --acq``
 (``model/acq_float``).
 
-The results below were measured on the RTL of the loop before the pilot error
-limit, the gears, the hold errors and the decision-directed offset of section
-*Loop*, with the reset values of that loop. The model runs of the changed loop
-follow in section *Model runs of the loop*.
+Most results below were measured on the RTL of the loop before the pilot
+error limit, the gears, the hold errors and the decision-directed offset of
+section *Loop*, with the reset values of that loop. The rows of the
+``dd_loop`` cases, the sweeps, ``s1_hold_full`` and the lock cases are from
+the loop as it stands, with the ``dd_loop`` rows at the Data-path reset
+values (``make test`` and ``make test-long``). The model runs of the changed
+loop follow in section *Model runs of the loop*.
 
 .. list-table:: Measured results (SNR 25 dB at the slicer where noise is used)
    :header-rows: 1
@@ -1045,14 +1069,16 @@ follow in section *Model runs of the loop*.
        blocks 3 and 4, rms 0.016 and 0.015 symbol in all
    * - ``dd_loop_full``
      - 50 m, +100 ppm, ``CW_PER_SB`` = 8, decision-directed errors with the
-       offset in Data from block 6 (``DD_KP`` = 6, ``DD_KI`` = 13): rms timing
-       error 0.0077 symbol over blocks 8 to 11 (0.0031 about the mean),
-       frequency word within 0.001 ppm
+       offset in Data from block 6: the phase slips by one symbol in block 6,
+       ``O`` stops at ``DD_LIMIT`` and timing lock falls in block 9, rms
+       timing error 0.999 symbol over blocks 8 to 11 (fails). Run by hand
+       with ``+dd_limit=48`` added, it holds at 0.0092 symbol with ``O`` at
+       the limit
    * - ``dd_loop_full_pilots``
-     - the same with ``PILOT_IN_DATA`` set: rms timing error 0.0059 symbol
+     - the same with ``PILOT_IN_DATA`` set: rms timing error 0.0058 symbol
    * - ``dd_loop_15m``
      - 15 m, -100 ppm, ``CW_PER_SB`` = 1, Data from block 8: rms timing error
-       0.0017 symbol over blocks 10 to 13
+       0.0042 symbol over blocks 10 to 13
    * - ``loop_gears``
      - gears of 6 and 12 pilot errors before gear 2, timing lock in block 3,
        within 0.08 ppm
@@ -1080,17 +1106,18 @@ follow in section *Model runs of the loop*.
      - both bad pilots read beyond 6144, timing lock rises once in block 3
        and never falls
    * - ``dd_bias_15m``, ``dd_bias_50m``
-     - bias of +41 and -41 from Data entry: block means at most 0.0050 and
-       0.0046 symbol from the block before Data, samples at most 0.008.
-       ``dd_bias_15m`` misses the bound of 0.005 (0.00504 in block 12)
+     - bias of +41 and -41 from Data entry: block means at most 0.0047 and
+       0.0059 symbol from the block before Data, samples at most 0.016 and
+       0.019. ``dd_bias_50m`` misses the bound of 0.005 (0.00586 in block 8,
+       the first block of Data)
    * - ``dd_bad_pilot_15m``, ``dd_bad_pilot_50m``
-     - one bad pilot in block 10: timing lock kept, block mean moves 0.0057
-       and 0.0062 symbol against 0.005, because the limited pilot moves the
-       offset to ``DD_LIMIT``
+     - one bad pilot in block 10: timing lock kept, block mean moves 0.0123
+       and 0.0114 symbol against 0.005, because the limited pilot moves the
+       offset by about 64 and the phase follows it within the block
    * - ``dd_ppm_step_15m``, ``dd_ppm_step_full``
-     - 20 ppm step in Data (``DD_KP`` = 6, ``DD_KI`` = 13, ``PILOT_IN_DATA``
-       clear): not tracked, the detector leaves its range, the offset stops
-       at ``DD_LIMIT`` and timing lock falls
+     - 20 ppm step in Data (``PILOT_IN_DATA`` clear): tracked, every sample
+       within 0.0187 and 0.0123 symbol of the phase before the step, timing
+       lock kept, rms timing error 0.0046 and 0.0074 symbol
    * - ``phase_load_15m``, ``phase_load_50m``
      - S1 only, 4 phases each: the pulse moves the sampling instant by
        ``P / 32`` within 0.02 symbol. The instant then lies from -0.02 to 0.44
@@ -1110,9 +1137,10 @@ S1 alone it moves the loop 0.03 symbol early of the pulse's own detector
 zero. With all 14 pilots it stays within 0.01 symbol.
 
 The requirement of at most 2% of a symbol rms timing error after lock is met
-on the unit by ``dd_loop_full`` (0.0077 symbol), ``dd_loop_full_pilots``
-(0.0059) and ``loop_full`` (0.017). These runs use the bench's FFE and a
-fixed partner, so they do not replace the two-instance runs.
+on the unit by ``dd_loop_full_pilots`` (0.0058 symbol), ``dd_ppm_step_full``
+(0.0074) and ``loop_full`` (0.017), and missed by ``dd_loop_full`` (0.999).
+These runs use the bench's FFE and a fixed partner, so they do not replace
+the two-instance runs.
 
 Model runs of the loop
 ----------------------

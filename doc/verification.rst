@@ -120,9 +120,10 @@ The 15 m sweep at +100 ppm and the 50 m sweep at -100 ppm run in
 (``+cw=8``) run in ``make test-long``. A shortened sweep of 32 phases takes
 about 20 s of CPU time. On the loop as it stands every sweep and lock case
 passes except ``acq/sweep_full_15m_p100`` (one phase at 0.0513 symbol), the
-S1-only hold keeps block timing, and of the Data cases the bias and bad-pilot
-cases miss 0.005 symbol by up to 0.0012 and the 20 ppm step is not tracked
-(see :doc:`known_issues`).
+S1-only hold keeps block timing, and at the Data-path reset values the 20 ppm
+steps are tracked, ``dd_bias_50m`` misses 0.005 symbol at 0.00586, the
+bad-pilot cases miss it at 0.0114 and 0.0123, and ``dd_loop_full`` slips by a
+symbol at the entry to Data (see :doc:`known_issues`).
 
 Top-level testbench
 -------------------
