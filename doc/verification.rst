@@ -1700,6 +1700,12 @@ the CPU time of each case.
      - B released 6 blocks after A. Both in Data at 8.99 and 9.02 blocks of B's
        release, link up at 13.30 and 13.33 blocks, no relink
 
+After main was merged again at 1ce271f, with the changed frame accounting
+of the testbench and no change of the design, ``top/dd_bias_15m``,
+``top/bad_pilot_15m``, ``top_full/dd_bias_15m`` and
+``top_full/bad_pilot_15m`` were run once more with the same results. The
+other timing cases were not run on that merge.
+
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
 ``top_full`` timeouts allow about three times the wall-clock time that the
