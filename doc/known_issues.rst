@@ -46,8 +46,11 @@ Features not built or not joined up
        clock step of 20 ppm is tracked without a lost frame
        (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). These top-level
        figures are those of the loop before the pull-in gears, S1 hold errors
-       and decision-directed offset, and the top-level cases have not been run
-       on the changed loop. On the unit the changed loop meets the 32-phase
+       and decision-directed offset. Of the top-level cases only the timing
+       cases of :doc:`verification` (*Results*) have been run on the changed
+       loop. On 15 m it holds every block mean within 0.0025 symbol over 40
+       blocks from link up (``top_full/track40_15m``), where the loop before
+       the change was 0.052 symbol off in the first block. On the unit the changed loop meets the 32-phase
        pull-in sweeps and the lock-detector cases of ``acq`` except one
        full-size sweep, and tracks the 20 ppm step in Data, but at the reset
        decision-directed gains one full-size Data case slips by a symbol
@@ -400,6 +403,11 @@ the last run of ``make test`` and ``make test-long``.
        variant B case B's equalizer error power then stays near 490 after the
        SNR returns, against 240 before the drop, and every codeword still
        fails, so no packet reaches B again. The variant A case decodes again.
+   * - ``top/bad_pilot_15m``
+     - One S2 pilot from B to A with echoes one symbol early and late. A keeps
+       its timing lock and neither end relinks, but one frame from B to A is
+       lost and one marked just after the bad pilot, and A's block mean moves
+       to -0.0074 symbol.
    * - ``top_full/acq_15m_1``
      - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
        after link up is 0.121 and 0.071 symbol against 0.02, and A's block
@@ -466,3 +474,9 @@ the last run of ``make test`` and ``make test-long``.
        three blocks after Data starts, and from block 20 the frames from B to
        A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
        timing loop causes.
+   * - ``top_full/bad_pilot_15m``
+     - A keeps its timing lock through the bad pilot and neither end relinks,
+       but A fails 3 codewords just after it, which loses 2 frames from B to A
+       and marks 3. A's sampling instant moves 0.033 symbol between the block
+       reports around the burst, and the mean of the block after it is -0.014
+       symbol.
