@@ -547,7 +547,7 @@ The loop settings are registers in the extended map (see the interface
 specification, section *Timing loop registers*). Their reset values depend on
 the core's ``CW_PER_SB`` where two are given (the first at any size other
 than 1), with S1 errors in use only as hold errors, pilot-aided errors in Data
-only through the offset, and the phase load off.
+only through the offset, and the phase load on at full size only.
 
 .. list-table:: Names used above
    :header-rows: 1
@@ -563,7 +563,7 @@ only through the offset, and the phase load off.
      - 8, 13
    * - ``DD_KP``, ``DD_KI``
      - ``TIM_DD_GAIN``
-     - 6, 13
+     - 1, 6
    * - ``S1_KP``, ``S1_KI``
      - ``TIM_S1_GAIN``
      - 11, 12 (8, 9 when ``CW_PER_SB`` is 1)
@@ -572,7 +572,7 @@ only through the offset, and the phase load off.
      - 8, 10, 0, 0
    * - ``DD_MEAN``, ``DD_TRACK``
      - ``TIM_DD_FILTER``
-     - 4, 3
+     - 4, 4
    * - ``DD_BIAS``
      - ``TIM_DD_BIAS``
      - 0
@@ -581,7 +581,7 @@ only through the offset, and the phase load off.
      - 1024
    * - ``DD_LIMIT``
      - ``TIM_DD_LIMIT``
-     - 48
+     - 96
    * - ``TED_OFFSET``
      - ``TIM_TED_OFFSET``
      - -1638
@@ -596,7 +596,7 @@ only through the offset, and the phase load off.
      - 4, 1
    * - ``PHASE_LOAD_ENABLE``, ``PHASE_LOAD_LENGTH``, ``PHASE_OFFSET``
      - ``TIM_PHASE_LOAD``
-     - 0, 12, 9
+     - 1, 12, 0 (0, 12, 9 when ``CW_PER_SB`` is 1)
    * - ``LOOP_HOLD``, ``FREQ``
      - ``MODE``, ``FREQ_LO`` and ``FREQ_HI``
      - 0, 0

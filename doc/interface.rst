@@ -1443,8 +1443,9 @@ sees part of an update. The word is sent again whenever the rx domain leaves
 reset. At reset the loop pulls in through two gears on S2 errors, holds on S1
 errors with the S1 gains while the partner sends S1 only, settles at a
 pilot-aided error of ``TIM_TED_OFFSET``, and in Data follows the
-decision-directed errors corrected by the offset, which the pilots set. The
-coarse phase is not loaded. ``LOOP_HOLD`` and the held frequency word stay in
+decision-directed errors corrected by the offset, which the pilots set. At
+full size the coarse phase is loaded when the loop closes, and with
+``CW_PER_SB`` = 1 it is not. ``LOOP_HOLD`` and the held frequency word stay in
 ``MODE``, ``FREQ_LO`` and ``FREQ_HI``.
 
 The reset gains follow the ``CW_PER_SB`` parameter of ``qph_core``, so a core
@@ -1598,7 +1599,7 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 5:0
      - ``OFFSET``
      - rw
-     - 0x09
+     - 0x00 (0x09)
      - Detector zero after the pulse maximum in 1/32 symbol (signed)
    * -
      -
@@ -1612,7 +1613,7 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - 15
      - ``ENABLE``
      - rw
-     - 0x0
+     - 0x1 (0x0)
      - Loads the coarse phase when the timing loop closes
    * - 0x050A
      - ``TIM_STATUS``

@@ -290,9 +290,9 @@ package qph_pkg;
       unlock_thresh: 13'd1228,
       lock_count: 8'd4,
       unlock_count: 8'd1,
-      phase_load_enable: 1'b0,
+      phase_load_enable: 1'b1,
       phase_load_length: 4'd12,
-      phase_offset: 6'sd9,
+      phase_offset: 6'sd0,
       pilot_clip: 13'd1024,
       s1_gain: S1_GAIN_RESET,
       dd_mean: 4'd4,
@@ -302,12 +302,16 @@ package qph_pkg;
   };
 
   // Shortened blocks carry their pilots seven times closer, so they start with
-  // the larger gains that the acquisition guide gives for that size
+  // the larger gains that the acquisition guide gives for that size. Their
+  // coarse frequency error is larger too, and the phase load made pull-in
+  // worse there, so it stays off at that size.
   function automatic timing_cfg_t timing_cfg_reset(int unsigned cw_per_sb);
     timing_cfg_t cfg = TIMING_CFG_RESET;
     if (cw_per_sb == 1) begin
-      cfg.gear    = LOOP_GAIN_SHORT_RESET;
-      cfg.s1_gain = S1_GAIN_SHORT_RESET;
+      cfg.gear              = LOOP_GAIN_SHORT_RESET;
+      cfg.s1_gain           = S1_GAIN_SHORT_RESET;
+      cfg.phase_load_enable = 1'b0;
+      cfg.phase_offset      = 6'sd9;
     end
     return cfg;
   endfunction

@@ -2712,6 +2712,10 @@ module tb_acq_bench
     cfg.unlock_count = 8'd1;
     cfg.gear_length = '0;
 
+    // Leave the phase load off, which the full-size reset turns on, unless a case asks for it
+    cfg.phase_load_enable = 1'b0;
+    cfg.phase_offset = 6'sd9;
+
     // Take S1 errors and settle at the detector zero, as the models of the loop do
     cfg.pilot_s1 = 1'b1;
     cfg.ted_offset = '0;
