@@ -656,16 +656,21 @@ module tb_top;
       ext_lock[inst].put();
     endtask
 
-    static task automatic start_machine(int inst);
-      logic [15:0] control;
-
-      // Write the registers given as +regN and +valN
+    // Write the registers given as +regN and +valN
+    static task automatic write_plusarg_regs(int inst);
       for (int k = 1; k <= 4; k++) begin
         int address;
         int value;
-        if ($value$plusargs($sformatf("reg%0d=%%h", k), address) && $value$plusargs($sformatf("val%0d=%%h", k), value))
+        if ($value$plusargs($sformatf("reg%0d=%%h", k), address) && $value$plusargs($sformatf("val%0d=%%h", k), value)) begin
           ext_write(inst, 16'(address), 16'(value));
+          $display("[tb] %s register 0x%04h written 0x%04h", inst_name(inst), address, value);
+        end
       end
+    endtask
+
+    static task automatic start_machine(int inst);
+      logic [15:0] control;
+      write_plusarg_regs(inst);
       ext_read(inst, EXT_LINK_CTRL, control);
       if (control != 16'h0003) fail($sformatf("%s LINK_CTRL reads 0x%04h after reset", inst_name(inst), control));
     endtask
@@ -1350,17 +1355,30 @@ module tb_top;
         if (auto_start) begin
           logic [15:0] adapt[2];
           logic [15:0] power[2];
+          logic [15:0] offset[2];
           for (int i = 0; i < 2; i++) show_receiver(i);
           fork
             begin
               ext_read(0, EXT_EQ_ADAPT_STATUS, adapt[0]);
               ext_read(0, EXT_EQ_ERR_POWER, power[0]);
+              ext_read(0, EXT_TIM_DD_OFFSET, offset[0]);
             end
             begin
               ext_read(1, EXT_EQ_ADAPT_STATUS, adapt[1]);
               ext_read(1, EXT_EQ_ERR_POWER, power[1]);
+              ext_read(1, EXT_TIM_DD_OFFSET, offset[1]);
             end
           join
+
+          // Report the timing error of the block that just ended
+          for (int i = 0; i < 2; i++) begin
+            real mean;
+            real rms;
+            block_timing(i, $realtime - block_time, $realtime, mean, rms);
+            if (mean == mean)
+              $display("[tb] receiver %s: timing error over the last block mean %0.4f rms %0.4f symbol, TIM_DD_OFFSET %0d",
+                       inst_name(i), mean, rms, int'($signed(offset[i][13:0])));
+          end
           $display("[tb] equalizer status A 0x%04h B 0x%04h, error power A %0d B %0d", adapt[0], adapt[1], power[0],
                    power[1]);
         end

@@ -109,17 +109,56 @@
   // Mean phase of each receiver in sixteenths of a block, from a fixed anchor
   localparam int PHASE_BINS = 16;
   real phase_sum[2][int];
+  real phase_sq[2][int];
   int phase_count[2][int];
+  int phase_gain[2][int];
 
   function automatic void phase_sample(int rx, real offset);
     int bin = int'($floor($realtime / (block_time / PHASE_BINS)));
     real error = offset - $floor(offset + 0.5);
     if (!phase_sum[rx].exists(bin)) begin
       phase_sum[rx][bin] = 0.0;
+      phase_sq[rx][bin] = 0.0;
       phase_count[rx][bin] = 0;
     end
     phase_sum[rx][bin] += error;
+    phase_sq[rx][bin] += error * error;
     phase_count[rx][bin]++;
+    phase_gain[rx][bin] = int'(pga_gain[rx]);
+  endfunction
+
+  // Print the mean and rms timing error and the gain word of every sixteenth of a block
+  function automatic void dump_phase();
+    for (int rx = 0; rx < 2; rx++) begin
+      real shift = ted_zero[1-rx] - anchor[1-rx];
+      foreach (phase_sum[rx][bin]) begin
+        real mean = phase_sum[rx][bin] / real'(phase_count[rx][bin]);
+        real sq = phase_sq[rx][bin] / real'(phase_count[rx][bin]);
+        $display("[phase] %s %0.4f blocks: mean %0.4f rms %0.4f symbol, gain word %0d", inst_name(rx),
+                 blocks_since(0, real'(bin) * block_time / PHASE_BINS), mean - shift,
+                 $sqrt(sq - 2.0 * shift * mean + shift * shift), phase_gain[rx][bin]);
+      end
+    end
+  endfunction
+
+  // Mean and rms timing error of a receiver over the whole bins between two
+  // times, from the reference in use; NaN when none was sampled
+  function automatic void block_timing(int rx, realtime from, realtime to, output real mean, output real rms);
+    real sum = 0.0;
+    real sq = 0.0;
+    int count = 0;
+    real shift = ted_zero[1-rx] - anchor[1-rx];
+    int first = int'($ceil(from / (block_time / PHASE_BINS)));
+    int last = int'($floor(to / (block_time / PHASE_BINS))) - 1;
+    for (int bin = first; bin <= last; bin++) begin
+      if (phase_sum[rx].exists(bin)) begin
+        sum += phase_sum[rx][bin];
+        sq += phase_sq[rx][bin];
+        count += phase_count[rx][bin];
+      end
+    end
+    mean = count > 0 ? sum / real'(count) - shift : $sqrt(-1.0);
+    rms = count > 0 ? $sqrt(sq / real'(count) - 2.0 * shift * sum / real'(count) + shift * shift) : $sqrt(-1.0);
   endfunction
 
   // Mean over the whole bins between two times, NaN when none was sampled

@@ -180,6 +180,7 @@
     static task automatic configure_auto(int inst);
       logic [15:0] value;
       int in = 1 - inst;
+      write_plusarg_regs(inst);
       if (main_lag_write) ext_write(inst, EXT_MAIN_LAG, 16'(cursor[in]));
       if (quality_threshold >= 0) ext_write(inst, EXT_QUALITY_THRESHOLD, 16'(quality_threshold));
 
@@ -368,6 +369,7 @@
         if (stats[2] != 0) fail($sformatf("channel %0d sampled %0d times ahead of the DAC words", c, stats[2]));
       end
       report_all();
+      if ($test$plusargs("phase_dump")) dump_phase();
       total = errors + u_mdio_a.errors + u_mdio_b.errors;
       for (int d = 0; d < 2; d++) total += scoreboard[d].errors + line[d].errors;
       $display("[startup] scenario %s: %0d tx cycles of A, %0d errors", scenario, cycles, total);
