@@ -363,7 +363,14 @@ and the end, and ``HDR_GOOD`` must be above 0 and no more than the headers the
 partner sent.
 
 Every case has a cycle watchdog on the transmit clock of A, prints its progress
-once per block, and ends with ``TEST PASSED`` or ``TEST FAILED``.
+once per block, and ends with ``TEST PASSED`` or ``TEST FAILED``. In the
+``+auto`` cases the progress report gives, for each receiver, the mean and
+rms timing error over the block that just ended (from the timing reference of
+the C model) and ``TIM_DD_OFFSET``. With ``+phase_dump`` a startup scenario
+also prints the timing error and the gain word of each receiver for every
+sixteenth of a block at its end. Up to four registers can be written on both
+ends at the start with ``+reg1=ADDR +val1=VALUE`` to ``+reg4``, in hex, which
+you can use to try loop settings in a failing case.
 
 Client statistics
 ~~~~~~~~~~~~~~~~~
