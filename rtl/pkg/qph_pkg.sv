@@ -67,6 +67,8 @@ package qph_pkg;
   localparam int unsigned L1_BITS = 4;
   localparam int unsigned L2_BITS = 3;
 
+  typedef logic [L1_BITS+L2_BITS-1:0] point_bits_t;
+
   // g(x), coefficient of x^i in bit i; built by dv/model/gen_bch_tables.py
   localparam logic [308:0] BCH_GEN = 309'h14b62490df07814d8899e9b9db626700d37a9049dbc0c4484ad6c549abae7e6f58a406cf86c0bd;
 
@@ -139,12 +141,25 @@ package qph_pkg;
   localparam int unsigned THP_LAT = 6;
   localparam int unsigned TX_DATA_LEAD = ENC_LAT + THP_LAT;
 
-  // Positions inside a sub-block and a codeword
+  // Positions inside a block, a sub-block and a codeword
+  localparam int unsigned SB_INDEX_W = $clog2(NUM_SUBBLOCKS);
   localparam int unsigned SYM_INDEX_W = 13;
+  localparam int unsigned CW_INDEX_W = 3;
   localparam int unsigned CW_SYM_INDEX_W = 10;
+  localparam int unsigned POINT_INDEX_W = $clog2(CW_POINTS);
 
+  typedef logic [SB_INDEX_W-1:0] sb_index_t;
   typedef logic [SYM_INDEX_W-1:0] sym_index_t;
+  typedef logic [CW_INDEX_W-1:0] cw_index_t;
   typedef logic [CW_SYM_INDEX_W-1:0] cw_sym_t;
+  typedef logic [POINT_INDEX_W-1:0] point_index_t;
+
+  // Codeword number in a block, and the decoder buffer slot of a codeword
+  localparam int unsigned CW_NUM_W = 8;
+  localparam int unsigned CW_SLOT_W = 2;
+
+  typedef logic [CW_NUM_W-1:0] cw_num_t;
+  typedef logic [CW_SLOT_W-1:0] cw_slot_t;
 
   // Sub-block kinds and receive position tag
   typedef enum logic [1:0] {
@@ -157,28 +172,28 @@ package qph_pkg;
   typedef struct packed {
     logic       blk_start;
     sb_kind_e   kind;
-    logic [4:0] sb_index;
+    sb_index_t  sb_index;
     logic [3:0] small_index;
     sym_index_t sym;
-    logic [2:0] cw;
+    cw_index_t  cw;
     cw_sym_t    cw_sym;
   } rx_tag_t;
 
   // Transmit data-symbol request from the framer
   typedef struct packed {
-    logic       blk_first;
-    logic       sb_first;
-    logic       cw_first;
-    logic       tap_switch;
-    logic [4:0] sb_index;
-    logic [2:0] cw;
-    logic [9:0] cw_sym;
+    logic      blk_first;
+    logic      sb_first;
+    logic      cw_first;
+    logic      tap_switch;
+    sb_index_t sb_index;
+    cw_index_t cw;
+    cw_sym_t   cw_sym;
   } tx_req_t;
 
   // Codeword tag carried through the decoder
   typedef struct packed {
-    logic       blk_first;
-    logic [7:0] cw_num;
+    logic    blk_first;
+    cw_num_t cw_num;
   } cw_tag_t;
 
   // 64B/65B block: bit 0 of the stream is the control flag
@@ -202,13 +217,16 @@ package qph_pkg;
     logic [2:0] lane;
   } ctrl_type_t;
 
-  localparam logic [7:0] GMII_PREAMBLE = 8'h55;
-  localparam logic [7:0] GMII_SFD = 8'hD5;
-  localparam logic [7:0] GMII_FALSE_CARRIER = 8'h0E;
+  // Client byte
+  typedef logic [7:0] gmii_data_t;
+
+  localparam gmii_data_t GMII_PREAMBLE = 8'h55;
+  localparam gmii_data_t GMII_SFD = 8'hD5;
+  localparam gmii_data_t GMII_FALSE_CARRIER = 8'h0E;
   localparam int unsigned MIN_GAP_BYTES = 8;
 
   typedef struct packed {
-    logic [7:0] data;
+    gmii_data_t data;
     logic       en;
     logic       er;
   } gmii_byte_t;
@@ -352,6 +370,8 @@ package qph_pkg;
   localparam int unsigned LINK_EVENTS_W = 16;
   localparam int unsigned LINK_COUNT_W = 32;
   localparam int unsigned PHASE65_W = 7;
+  localparam int unsigned BLK_COUNT_W = 16;
+  localparam int unsigned COUNTDOWN_W = 4;
 
   typedef logic [THP_SET_NUM_W-1:0] thp_set_num_t;
   typedef logic [LINK_LIMIT_W-1:0] link_limit_t;
@@ -361,6 +381,8 @@ package qph_pkg;
   typedef logic [LINK_EVENTS_W-1:0] link_events_t;
   typedef logic [LINK_COUNT_W-1:0] link_count_t;
   typedef logic [PHASE65_W-1:0] phase65_t;
+  typedef logic [BLK_COUNT_W-1:0] blk_count_t;
+  typedef logic [COUNTDOWN_W-1:0] countdown_t;
 
   // Header fields and THP load from the link controller to its own transmitter
   typedef struct packed {
@@ -399,22 +421,22 @@ package qph_pkg;
 
   // Header message, bit 0 first on the line
   typedef struct packed {
-    logic [15:0] crc;
+    logic [15:0]   crc;
     logic [1123:0] spare;
-    logic [31:0] lpi_rsvd;
-    logic [127:0] rra_rsvd;
-    logic [5:0] flags_rsvd;
-    logic       fallback_req;
-    logic       offer_valid;
-    logic [7:0] link_quality;
-    thp_set_t   offer_taps;
-    logic [3:0] offer_set;
-    logic [3:0] countdown;
-    logic [3:0] next_set;
-    logic [3:0] tx_set;
-    logic [6:0] phase65;
-    logic [15:0] blk_count;
-    link_state_e state;
+    logic [31:0]   lpi_rsvd;
+    logic [127:0]  rra_rsvd;
+    logic [5:0]    flags_rsvd;
+    logic          fallback_req;
+    logic          offer_valid;
+    link_quality_t link_quality;
+    thp_set_t      offer_taps;
+    thp_set_num_t  offer_set;
+    countdown_t    countdown;
+    thp_set_num_t  next_set;
+    thp_set_num_t  tx_set;
+    phase65_t      phase65;
+    blk_count_t    blk_count;
+    link_state_e   state;
   } hdr_msg_t;
 
   localparam int unsigned HDR_CRC_LSB = HDR_MSG_BITS - 16;
