@@ -9,21 +9,21 @@ module qph_tx_framer #(
     input logic rst_ni,
 
     // Block content
-    input qph_pkg::link_state_e       state_i,
-    input qph_pkg::test_mode_e        test_mode_i,
-    input qph_pkg::amp_t              pilot_amp_i,
-    input qph_pkg::amp_t              hdr_amp_i,
-    input logic                       offer_valid_i,
-    input logic                 [3:0] offer_set_i,
-    input qph_pkg::thp_set_t          offer_taps_i,
-    input logic                 [7:0] link_quality_i,
-    input logic                       fallback_req_i,
+    input qph_pkg::link_state_e   state_i,
+    input qph_pkg::test_mode_e    test_mode_i,
+    input qph_pkg::amp_t          pilot_amp_i,
+    input qph_pkg::amp_t          hdr_amp_i,
+    input logic                   offer_valid_i,
+    input qph_pkg::thp_set_num_t  offer_set_i,
+    input qph_pkg::thp_set_t      offer_taps_i,
+    input qph_pkg::link_quality_t link_quality_i,
+    input logic                   fallback_req_i,
 
     // THP set switch
-    input logic       thp_commit_i,
-    input logic [3:0] thp_commit_set_i,
-    input logic [3:0] countdown_len_i,
-    input logic [3:0] restart_set_i,
+    input logic                  thp_commit_i,
+    input qph_pkg::thp_set_num_t thp_commit_set_i,
+    input qph_pkg::countdown_t   countdown_len_i,
+    input qph_pkg::thp_set_num_t restart_set_i,
 
     // Data-symbol requests and the THP return
     output logic               req_valid_o,
@@ -35,21 +35,21 @@ module qph_tx_framer #(
     output qph_pkg::dac_word_t dac_o,
 
     // Status
-    output logic        blk_start_o,
-    output logic [15:0] blk_count_o,
-    output logic [ 3:0] tx_set_o,
-    output logic        switch_pending_o,
-    output logic [ 3:0] countdown_o,
-    output logic        commit_refused_o,
-    input  logic        commit_refused_clr_i
+    output logic                  blk_start_o,
+    output qph_pkg::blk_count_t   blk_count_o,
+    output qph_pkg::thp_set_num_t tx_set_o,
+    output logic                  switch_pending_o,
+    output qph_pkg::countdown_t   countdown_o,
+    output logic                  commit_refused_o,
+    input  logic                  commit_refused_clr_i
 );
 
   import qph_pkg::*;
 
   localparam int unsigned SYM_W = $clog2(SMALL_LEN);
-  localparam int unsigned CW_SYM_W = $clog2(CW_SYMS);
-  localparam int unsigned SB_W = $clog2(NUM_SUBBLOCKS);
-  localparam int unsigned CW_W = 3;
+  localparam int unsigned CW_SYM_W = CW_SYM_INDEX_W;
+  localparam int unsigned SB_W = SB_INDEX_W;
+  localparam int unsigned CW_W = CW_INDEX_W;
   localparam int unsigned REQ_START = SMALL_LEN - TX_DATA_LEAD;
   localparam int unsigned PHASE_STEP = phase65_step(CW_PER_SB);
   localparam int unsigned FIELD_BITS = 276;
@@ -76,18 +76,22 @@ module qph_tx_framer #(
   endfunction
 
   // Advance the 65-bit phase by one block
-  function automatic logic [6:0] phase_add(logic [6:0] phase);
-    logic [7:0] sum;
-    sum = {1'b0, phase} + 8'(PHASE_STEP);
-    return (sum >= 8'd65) ? 7'(sum - 8'd65) : sum[6:0];
+  typedef logic [PHASE65_W:0] phase_sum_t;
+
+  localparam phase_sum_t PHASE_LIMIT = phase_sum_t'(65);
+
+  function automatic phase65_t phase_add(phase65_t phase);
+    phase_sum_t sum;
+    sum = {1'b0, phase} + phase_sum_t'(PHASE_STEP);
+    return (sum >= PHASE_LIMIT) ? phase65_t'(sum - PHASE_LIMIT) : phase65_t'(sum);
   endfunction
 
   // Block position
   logic in_data_q;
-  logic [SB_W-1:0] sb_q;
+  sb_index_t sb_q;
   logic [SYM_W-1:0] sym_q;
-  logic [CW_W-1:0] cw_q;
-  logic [CW_SYM_W-1:0] cw_sym_q;
+  cw_index_t cw_q;
+  cw_sym_t cw_sym_q;
   logic blk_start;
   logic small_active;
   logic is_s1;
@@ -106,22 +110,22 @@ module qph_tx_framer #(
   test_mode_e mode_now;
   amp_t pilot_amp_now;
   amp_t hdr_amp_now;
-  logic [15:0] blk_count_q;
-  logic [15:0] blk_count_d;
-  logic [6:0] phase_q;
-  logic [6:0] phase_d;
+  blk_count_t blk_count_q;
+  blk_count_t blk_count_d;
+  phase65_t phase_q;
+  phase65_t phase_d;
   hdr_msg_t hdr_fields;
 
   // Switch countdown
   logic armed_q;
-  logic [3:0] armed_set_q;
-  logic [3:0] armed_len_q;
-  logic [3:0] countdown_q;
-  logic [3:0] countdown_d;
-  logic [3:0] next_set_q;
-  logic [3:0] next_set_d;
-  logic [3:0] tx_set_q;
-  logic [3:0] tx_set_d;
+  thp_set_num_t armed_set_q;
+  countdown_t armed_len_q;
+  countdown_t countdown_q;
+  countdown_t countdown_d;
+  thp_set_num_t next_set_q;
+  thp_set_num_t next_set_d;
+  thp_set_num_t tx_set_q;
+  thp_set_num_t tx_set_d;
   logic switch_blk_q;
   logic switch_blk_d;
   logic pending;
@@ -228,7 +232,7 @@ module qph_tx_framer #(
       next_set_d   = restart_set_i;
       tx_set_d     = restart_set_i;
       switch_blk_d = 1'b1;
-    end else if (countdown_q == 4'd1) begin
+    end else if (countdown_q == countdown_t'(1)) begin
       countdown_d  = '0;
       tx_set_d     = next_set_q;
       switch_blk_d = 1'b1;
@@ -263,7 +267,7 @@ module qph_tx_framer #(
     end else if (thp_commit_i && !commit_busy) begin
       armed_q     <= 1'b1;
       armed_set_q <= thp_commit_set_i;
-      armed_len_q <= (countdown_len_i == '0) ? 4'd1 : countdown_len_i;
+      armed_len_q <= (countdown_len_i == '0) ? countdown_t'(1) : countdown_len_i;
     end else if (blk_start && countdown_q == '0) begin
       armed_q <= 1'b0;
     end
