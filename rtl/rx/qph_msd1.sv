@@ -5,22 +5,22 @@ module qph_msd1
 #(
     parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    eq_valid_i,
-    input  ffe_out_t                eq_i,
-    input  rx_tag_t                 eq_tag_i,
-    output logic                    hb_valid_o,
-    output logic      [L1_BITS-1:0] hb_bits_o,
-    output logic                    hb_first_o,
-    output logic                    hb_last_o,
-    output cw_tag_t                 hb_tag_o,
-    output logic      [        1:0] hb_slot_o,
-    output logic                    hb_cut_o,
-    input  logic                    l2_rd_en_i,
-    input  logic      [        1:0] l2_rd_slot_i,
-    input  logic      [        8:0] l2_rd_point_i,
-    output l2_point_t               l2_rd_data_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       eq_valid_i,
+    input  ffe_out_t                   eq_i,
+    input  rx_tag_t                    eq_tag_i,
+    output logic                       hb_valid_o,
+    output logic         [L1_BITS-1:0] hb_bits_o,
+    output logic                       hb_first_o,
+    output logic                       hb_last_o,
+    output cw_tag_t                    hb_tag_o,
+    output cw_slot_t                   hb_slot_o,
+    output logic                       hb_cut_o,
+    input  logic                       l2_rd_en_i,
+    input  cw_slot_t                   l2_rd_slot_i,
+    input  point_index_t               l2_rd_point_i,
+    output l2_point_t                  l2_rd_data_o
 );
 
   `include "qph_assert.svh"
@@ -29,10 +29,7 @@ module qph_msd1
   localparam int unsigned INDEX_LSB = L2_COORD_F + 1;
   localparam int unsigned INDEX_MSB = L2_COORD_F + 2;
   localparam int unsigned NUM_SLOTS = 3;
-  localparam logic [8:0] LAST_POINT = 9'(CW_POINTS - 1);
-
-  typedef logic [1:0] slot_t;
-  typedef logic [8:0] point_t;
+  localparam point_index_t LAST_POINT = point_index_t'(CW_POINTS - 1);
 
   logic is_data;
   logic restart;
@@ -44,31 +41,31 @@ module qph_msd1
   logic sym_valid_q;
   logic tag_valid_q;
   l2_coord_t sym_q;
-  logic [9:0] cw_sym_q;
-  logic [2:0] cw_q;
-  logic [4:0] sb_index_q;
+  cw_sym_t cw_sym_q;
+  cw_index_t cw_q;
+  sb_index_t sb_index_q;
 
-  point_t point;
+  point_index_t point;
   logic second;
   logic have_first_q;
   l2_coord_t first_q;
-  point_t first_point_q;
+  point_index_t first_point_q;
   logic pair_ok;
   logic emit;
   logic in_step;
   logic cut;
   logic live_q;
   logic open_q;
-  logic [9:0] next_sym_q;
-  logic [2:0] open_cw_q;
-  logic [4:0] open_sb_q;
+  cw_sym_t next_sym_q;
+  cw_index_t open_cw_q;
+  sb_index_t open_sb_q;
   logic in_order;
-  logic [2:0] prev_cw_q;
-  logic [4:0] prev_sb_q;
-  point_t last_point_q;
-  slot_t next_slot_q;
-  slot_t cur_slot_q;
-  slot_t slot;
+  cw_index_t prev_cw_q;
+  sb_index_t prev_sb_q;
+  point_index_t last_point_q;
+  cw_slot_t next_slot_q;
+  cw_slot_t cur_slot_q;
+  cw_slot_t slot;
 
   logic hb_valid_q;
   logic hb_cut_q;
@@ -76,15 +73,15 @@ module qph_msd1
   logic hb_first_q;
   logic hb_last_q;
   cw_tag_t hb_tag_q;
-  slot_t hb_slot_q;
-  point_t hb_point_q;
+  cw_slot_t hb_slot_q;
+  point_index_t hb_point_q;
   l2_point_t hb_point_data_q;
 
   function automatic logic [SSCR_LFSR_LEN-1:0] scr_step(logic [SSCR_LFSR_LEN-1:0] r);
     return {r[SSCR_LFSR_LEN-SSCR_LFSR_TAP] ^ r[0], r[SSCR_LFSR_LEN-1:1]};
   endfunction
 
-  function automatic logic [1:0] gray_pair(l2_coord_t q);
+  function automatic logic [L1_BITS/2-1:0] gray_pair(l2_coord_t q);
     return {q[INDEX_MSB] ^ q[INDEX_LSB], q[INDEX_MSB]};
   endfunction
 
@@ -124,7 +121,7 @@ module qph_msd1
   end
 
   // Pair the coordinates
-  assign point = cw_sym_q[9:1];
+  assign point = cw_sym_q[CW_SYM_INDEX_W-1:1];
   assign second = cw_sym_q[0];
   assign pair_ok = sym_valid_q && second && have_first_q && first_point_q == point;
   assign emit = pair_ok && (point == '0 || open_q) && !cut;
@@ -149,11 +146,11 @@ module qph_msd1
   // Check that a new codeword follows the previous one, so that a jump of the
   // tag between codewords is a break as well
   always_comb begin
-    if (prev_cw_q != 3'(CW_PER_SB - 1)) begin
+    if (prev_cw_q != cw_index_t'(CW_PER_SB - 1)) begin
       in_order = cw_q == prev_cw_q + 1'b1 && sb_index_q == prev_sb_q;
     end else begin
       in_order = cw_q == '0
-          && sb_index_q == (prev_sb_q == 5'(NUM_SUBBLOCKS - 1) ? '0 : prev_sb_q + 1'b1);
+          && sb_index_q == (prev_sb_q == sb_index_t'(NUM_SUBBLOCKS - 1) ? '0 : prev_sb_q + 1'b1);
     end
   end
 
@@ -201,7 +198,7 @@ module qph_msd1
         prev_cw_q   <= cw_q;
         prev_sb_q   <= sb_index_q;
         cur_slot_q  <= next_slot_q;
-        next_slot_q <= (next_slot_q == slot_t'(NUM_SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
+        next_slot_q <= (next_slot_q == cw_slot_t'(NUM_SLOTS - 1)) ? '0 : next_slot_q + 1'b1;
       end
     end
   end
@@ -223,7 +220,7 @@ module qph_msd1
       hb_first_q <= point == '0;
       hb_last_q <= point == LAST_POINT;
       hb_tag_q.blk_first <= sb_index_q == '0 && cw_q == '0;
-      hb_tag_q.cw_num <= 8'(sb_index_q) * 8'(CW_PER_SB) + 8'(cw_q);
+      hb_tag_q.cw_num <= cw_num_t'(sb_index_q) * cw_num_t'(CW_PER_SB) + cw_num_t'(cw_q);
       hb_slot_q <= slot;
       hb_point_q <= point;
       hb_point_data_q <= '{c1: sym_q, c0: first_q};
@@ -253,8 +250,8 @@ module qph_msd1
 
   `QPH_ASSERT_KNOWN(a_eq_valid_known, clk_i, rst_ni, eq_valid_i)
   `QPH_ASSERT(a_eq_known, clk_i, rst_ni, !eq_valid_i || !$isunknown({eq_i, eq_tag_i}))
-  `QPH_ASSERT(a_cw_sym_range, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < 10'(CW_SYMS))
-  `QPH_ASSERT(a_cw_range, clk_i, rst_ni, !is_data || 32'(eq_tag_i.cw) < CW_PER_SB)
+  `QPH_ASSERT(a_cw_sym_range, clk_i, rst_ni, !is_data || eq_tag_i.cw_sym < cw_sym_t'(CW_SYMS))
+  `QPH_ASSERT(a_cw_range, clk_i, rst_ni, !is_data || int'(eq_tag_i.cw) < CW_PER_SB)
   `QPH_ASSERT(a_point_order, clk_i, rst_ni, !emit || point == '0 || point == last_point_q + 1'b1)
   `QPH_ASSERT(a_pair_in_codeword, clk_i, rst_ni,
               !(sym_valid_q && second && open_q && !cut) || pair_ok)
