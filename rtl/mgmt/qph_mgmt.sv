@@ -8,17 +8,17 @@ module qph_mgmt
   import qph_mgmt_pkg::*;
   import qph_stats_pkg::*;
 #(
-    parameter logic [31:0] PHY_ID = '0,
+    parameter phy_id_t     PHY_ID    = '0,
     parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
 ) (
     // Management, clk_tx_i domain
-    input  logic       clk_tx_i,
-    input  logic       rst_mgmt_ni,
-    input  logic [4:0] phy_addr_i,
-    input  logic       mdc_i,
-    input  logic       mdio_i,
-    output logic       mdio_o,
-    output logic       mdio_oe_o,
+    input  logic      clk_tx_i,
+    input  logic      rst_mgmt_ni,
+    input  phy_addr_t phy_addr_i,
+    input  logic      mdc_i,
+    input  logic      mdio_i,
+    output logic      mdio_o,
+    output logic      mdio_oe_o,
 
     // Software reset requests, each in its own domain
     output logic sw_rst_tx_o,
@@ -26,34 +26,34 @@ module qph_mgmt
     output logic sw_rst_client_o,
 
     // tx domain settings
-    output test_mode_e       test_mode_o,
-    output amp_t             pilot_amp_o,
-    output amp_t             hdr_amp_o,
-    output scale_t           data_scale_o,
-    output logic       [3:0] countdown_len_o,
+    output test_mode_e test_mode_o,
+    output amp_t       pilot_amp_o,
+    output amp_t       hdr_amp_o,
+    output scale_t     data_scale_o,
+    output countdown_t countdown_len_o,
 
     // tx domain THP commit
-    input  logic           rst_tx_ni,
-    output logic           thp_commit_o,
-    output logic     [3:0] thp_commit_set_o,
-    output thp_set_t       thp_taps_o,
-    output logic     [3:0] thp_restart_set_o,
-    output logic           thp_refused_clr_o,
-    input  logic           thp_refused_i,
-    input  logic           link_updated_i,
-    input  link_tx_t       link_tx_i,
+    input  logic         rst_tx_ni,
+    output logic         thp_commit_o,
+    output thp_set_num_t thp_commit_set_o,
+    output thp_set_t     thp_taps_o,
+    output thp_set_num_t thp_restart_set_o,
+    output logic         thp_refused_clr_o,
+    input  logic         thp_refused_i,
+    input  logic         link_updated_i,
+    input  link_tx_t     link_tx_i,
 
     // tx domain status and events
-    input logic            blk_start_i,
-    input logic     [15:0] blk_count_i,
-    input logic     [ 3:0] tx_set_i,
-    input logic            switch_pending_i,
-    input logic     [ 3:0] countdown_i,
-    input logic            tx_fill_valid_i,
-    input tx_fill_t        tx_fill_i,
-    input logic            tx_idle_insert_i,
-    input logic            tx_idle_delete_i,
-    input logic            tx_frame_cut_i,
+    input logic         blk_start_i,
+    input blk_count_t   blk_count_i,
+    input thp_set_num_t tx_set_i,
+    input logic         switch_pending_i,
+    input countdown_t   countdown_i,
+    input logic         tx_fill_valid_i,
+    input tx_fill_t     tx_fill_i,
+    input logic         tx_idle_insert_i,
+    input logic         tx_idle_delete_i,
+    input logic         tx_frame_cut_i,
 
     // rx domain configuration
     input  logic    clk_rx_i,
@@ -66,23 +66,23 @@ module qph_mgmt
     input  timing_status_t timing_status_i,
 
     // rx domain status
-    input logic                    eq_armed_i,
-    input commit_seq_t             eq_active_seq_i,
-    input link_state_e             link_state_i,
-    input logic                    link_up_i,
-    input logic                    locked_i,
-    input logic                    phase_locked_i,
-    input link_state_e             partner_state_i,
-    input logic             [ 3:0] partner_tx_set_i,
-    input logic             [ 3:0] partner_next_set_i,
-    input logic                    partner_switch_pending_i,
-    input ebuf_fill_t              ebuf_fill_i,
-    input logic             [15:0] relink_count_i,
-    input logic             [15:0] fallback_count_i,
-    input logic             [ 7:0] link_quality_i,
-    input relink_cause_e           relink_cause_i,
-    input logic                    fallback_i,
-    input eq_adapt_status_t        eq_adapt_status_i,
+    input logic             eq_armed_i,
+    input commit_seq_t      eq_active_seq_i,
+    input link_state_e      link_state_i,
+    input logic             link_up_i,
+    input logic             locked_i,
+    input logic             phase_locked_i,
+    input link_state_e      partner_state_i,
+    input thp_set_num_t     partner_tx_set_i,
+    input thp_set_num_t     partner_next_set_i,
+    input logic             partner_switch_pending_i,
+    input ebuf_fill_t       ebuf_fill_i,
+    input link_events_t     relink_count_i,
+    input link_events_t     fallback_count_i,
+    input link_quality_t    link_quality_i,
+    input relink_cause_e    relink_cause_i,
+    input logic             fallback_i,
+    input eq_adapt_status_t eq_adapt_status_i,
 
     // rx domain running totals
     input count_t hdr_fail_count_i,
@@ -117,18 +117,18 @@ module qph_mgmt
 
   mdio_req_t mdio_req;
   logic rsp_valid;
-  logic [15:0] rsp_data;
-  logic [15:0] regfile_rdata;
-  logic [15:0] stats_rdata;
+  reg_word_t rsp_data;
+  reg_word_t regfile_rdata;
+  reg_word_t stats_rdata;
   settings_t settings;
   logic sw_reset;
   ext_req_t coef_req;
-  logic [15:0] coef_rdata;
-  logic [15:0] adapt_rdata;
+  reg_word_t coef_rdata;
+  reg_word_t adapt_rdata;
   tx_status_t tx_status;
   counters_t counters;
   eq_cfg_t eq_commit;
-  logic [15:0] timing_rdata;
+  reg_word_t timing_rdata;
 
   logic rst_rx_stats_n;
   logic rst_client_stats_n;

@@ -12,20 +12,20 @@ module qph_mgmt_coef
     input logic rst_ni,
 
     // Extended map access
-    input  ext_req_t        req_i,
-    output logic     [15:0] rdata_o,
+    input  ext_req_t  req_i,
+    output reg_word_t rdata_o,
 
     // Framer and THP, tx domain
-    input  logic           rst_tx_ni,
-    input  logic           blk_start_i,
-    input  logic           switch_pending_i,
-    input  logic     [3:0] countdown_i,
-    input  logic           refused_i,
-    output logic           thp_commit_o,
-    output logic     [3:0] thp_commit_set_o,
-    output logic           refused_clr_o,
-    output thp_set_t       thp_taps_o,
-    output logic     [3:0] restart_set_o,
+    input  logic         rst_tx_ni,
+    input  logic         blk_start_i,
+    input  logic         switch_pending_i,
+    input  countdown_t   countdown_i,
+    input  logic         refused_i,
+    output logic         thp_commit_o,
+    output thp_set_num_t thp_commit_set_o,
+    output logic         refused_clr_o,
+    output thp_set_t     thp_taps_o,
+    output thp_set_num_t restart_set_o,
 
     // THP load from the startup machine, tx domain
     input logic     auto_start_i,
@@ -38,21 +38,22 @@ module qph_mgmt_coef
     input  logic    eq_live_i
 );
 
-  if (EXT_FFE_TAP[3:0] != '0 || EXT_FFE_TAP_COUNT != NUM_TAPS) begin : g_ffe_check
+  if (EXT_FFE_TAP[TAP_INDEX_W-1:0] != '0 || EXT_FFE_TAP_COUNT != NUM_TAPS) begin : g_ffe_check
     $error("FFE_TAP must be 16 registers on a 16-register boundary");
   end
-  if (EXT_FB_TAP[3:0] != '0 || EXT_FB_TAP_COUNT != NUM_TAPS) begin : g_fb_check
+  if (EXT_FB_TAP[TAP_INDEX_W-1:0] != '0 || EXT_FB_TAP_COUNT != NUM_TAPS) begin : g_fb_check
     $error("FB_TAP must be 16 registers on a 16-register boundary");
   end
-  if (EXT_THP_TAP[3:0] != '0 || EXT_THP_TAP_COUNT != NUM_TAPS) begin : g_thp_check
+  if (EXT_THP_TAP[TAP_INDEX_W-1:0] != '0 || EXT_THP_TAP_COUNT != NUM_TAPS) begin : g_thp_check
     $error("THP_TAP must be 16 registers on a 16-register boundary");
   end
 
-  localparam logic [11:0] FFE_BLOCK = EXT_FFE_TAP[15:4];
-  localparam logic [11:0] FB_BLOCK = EXT_FB_TAP[15:4];
-  localparam logic [11:0] THP_BLOCK = EXT_THP_TAP[15:4];
+  localparam tap_block_t FFE_BLOCK = EXT_FFE_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
+  localparam tap_block_t FB_BLOCK = EXT_FB_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
+  localparam tap_block_t THP_BLOCK = EXT_THP_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
 
-  logic [3:0] tap;
+  tap_index_t tap;
+  tap_block_t block;
   logic ffe_commit;
   logic thp_commit;
   logic mdio_commit;
@@ -61,9 +62,9 @@ module qph_mgmt_coef
   logic link_wait;
   logic link_busy;
   logic link_valid_q;
-  logic [3:0] link_seq_q;
-  logic [3:0] link_done_q;
-  logic [3:0] link_try_seq_q;
+  thp_set_num_t link_seq_q;
+  thp_set_num_t link_done_q;
+  thp_set_num_t link_try_seq_q;
   logic link_check_q;
 
   ffe_set_t ffe_q;
@@ -85,15 +86,16 @@ module qph_mgmt_coef
   logic due_q;
   thp_set_t taps_q;
   set_num_t taps_set_q;
-  logic [3:0] countdown_prev_q;
+  countdown_t countdown_prev_q;
   logic switch_seen;
   thp_set_t live_q;
   set_num_t live_set_q;
   set_num_t last_set_q;
   logic refused_q;
-  logic [15:0] rdata_q;
+  reg_word_t rdata_q;
 
-  assign tap = req_i.addr[3:0];
+  assign tap = req_i.addr[TAP_INDEX_W-1:0];
+  assign block = req_i.addr[EXT_ADDR_W-1:TAP_INDEX_W];
   assign ffe_commit = req_i.wr && req_i.addr == EXT_FFE_COMMIT && req_i.wdata[1:0] != '0;
   assign mdio_commit = req_i.wr && req_i.addr == EXT_THP_COMMIT && req_i.wdata[0];
 
@@ -146,9 +148,9 @@ module qph_mgmt_coef
       thp_q         <= '0;
       thp_set_q     <= '0;
     end else if (req_i.wr) begin
-      if (req_i.addr[15:4] == FFE_BLOCK) ffe_q[tap] <= ffe_tap_t'(req_i.wdata);
-      if (req_i.addr[15:4] == FB_BLOCK) fb_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
-      if (req_i.addr[15:4] == THP_BLOCK) thp_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (block == FFE_BLOCK) ffe_q[tap] <= ffe_tap_t'(req_i.wdata);
+      if (block == FB_BLOCK) fb_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
+      if (block == THP_BLOCK) thp_q[tap] <= thp_tap_t'(req_i.wdata[THP_TAP_W-1:0]);
       if (req_i.addr == EXT_FFE_MAIN_DELAY) main_delay_q <= req_i.wdata[MAIN_DELAY_W-1:0];
       if (req_i.addr == EXT_FFE_PARTNER_SET) partner_set_q <= req_i.wdata[SET_NUM_W-1:0];
       if (req_i.addr == EXT_THP_SET) thp_set_q <= req_i.wdata[SET_NUM_W-1:0];
@@ -248,7 +250,7 @@ module qph_mgmt_coef
     else countdown_prev_q <= countdown_i;
   end
 
-  assign switch_seen = blk_start_i && countdown_prev_q == 4'd1;
+  assign switch_seen = blk_start_i && countdown_prev_q == countdown_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,9 +284,9 @@ module qph_mgmt_coef
       rdata_q <= '0;
     end else if (req_i.rd) begin
       rdata_q <= '0;
-      if (req_i.addr[15:4] == FFE_BLOCK) rdata_q <= ffe_q[tap];
-      if (req_i.addr[15:4] == FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= fb_q[tap];
-      if (req_i.addr[15:4] == THP_BLOCK) rdata_q[THP_TAP_W-1:0] <= thp_q[tap];
+      if (block == FFE_BLOCK) rdata_q <= ffe_q[tap];
+      if (block == FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= fb_q[tap];
+      if (block == THP_BLOCK) rdata_q[THP_TAP_W-1:0] <= thp_q[tap];
       case (req_i.addr)
         EXT_FFE_MAIN_DELAY: rdata_q[MAIN_DELAY_W-1:0] <= main_delay_q;
         EXT_FFE_PARTNER_SET: rdata_q[SET_NUM_W-1:0] <= partner_set_q;

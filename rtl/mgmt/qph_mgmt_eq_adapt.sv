@@ -9,10 +9,10 @@ module qph_mgmt_eq_adapt
   import qph_regs_pkg::*;
 (
     // Registers, clk_tx_i domain
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  ext_req_t        req_i,
-    output logic     [15:0] rdata_o,
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  ext_req_t  req_i,
+    output reg_word_t rdata_o,
 
     // rx domain
     input  logic             clk_rx_i,
@@ -22,25 +22,26 @@ module qph_mgmt_eq_adapt
     input  eq_adapt_status_t status_i
 );
 
-  localparam logic [11:0] LIVE_FFE_BLOCK = EXT_EQ_LIVE_FFE_TAP[15:4];
-  localparam logic [11:0] LIVE_FB_BLOCK = EXT_EQ_LIVE_FB_TAP[15:4];
-  localparam logic [11:0] EST_BLOCK = EXT_EQ_EST_TAP[15:4];
-  localparam logic [11:0] OFFER_BLOCK = EXT_EQ_OFFER_TAP[15:4];
+  localparam tap_block_t LIVE_FFE_BLOCK = EXT_EQ_LIVE_FFE_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
+  localparam tap_block_t LIVE_FB_BLOCK = EXT_EQ_LIVE_FB_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
+  localparam tap_block_t EST_BLOCK = EXT_EQ_EST_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
+  localparam tap_block_t OFFER_BLOCK = EXT_EQ_OFFER_TAP[EXT_ADDR_W-1:TAP_INDEX_W];
 
   eq_adapt_cfg_t cfg_q;
   eq_adapt_status_t status;
-  logic [3:0] tap;
-  logic [15:0] rdata_q;
+  tap_index_t tap;
+  tap_block_t block;
+  reg_word_t rdata_q;
   logic unused_busy_cfg;
   logic unused_updated_cfg;
   logic unused_busy_status;
   logic unused_updated_status;
 
-  function automatic gear_t gear_of(logic [15:0] word);
+  function automatic gear_t gear_of(reg_word_t word);
     return '{length: word[15:8], fb_shift: word[7:4], ffe_shift: word[3:0]};
   endfunction
 
-  function automatic logic [15:0] gear_word(gear_t gear);
+  function automatic reg_word_t gear_word(gear_t gear);
     return {gear.length, gear.fb_shift, gear.ffe_shift};
   endfunction
 
@@ -69,7 +70,8 @@ module qph_mgmt_eq_adapt
   end
 
   // Read the settings and the last snapshot
-  assign tap = req_i.addr[3:0];
+  assign tap   = req_i.addr[TAP_INDEX_W-1:0];
+  assign block = req_i.addr[EXT_ADDR_W-1:TAP_INDEX_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,10 +106,10 @@ module qph_mgmt_eq_adapt
         end
         EXT_EQ_ERR_POWER: rdata_q <= status.err_power;
         default: begin
-          if (req_i.addr[15:4] == LIVE_FFE_BLOCK) rdata_q <= status.live_ffe[tap];
-          if (req_i.addr[15:4] == LIVE_FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.live_fb[tap];
-          if (req_i.addr[15:4] == EST_BLOCK) rdata_q <= status.est_taps[tap];
-          if (req_i.addr[15:4] == OFFER_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.offer_taps[tap];
+          if (block == LIVE_FFE_BLOCK) rdata_q <= status.live_ffe[tap];
+          if (block == LIVE_FB_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.live_fb[tap];
+          if (block == EST_BLOCK) rdata_q <= status.est_taps[tap];
+          if (block == OFFER_BLOCK) rdata_q[THP_TAP_W-1:0] <= status.offer_taps[tap];
         end
       endcase
     end

@@ -16,6 +16,42 @@ package qph_mgmt_pkg;
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  // Number of the last statistics snapshot
+  localparam int unsigned SNAPSHOT_SEQ_W = 8;
+
+  typedef logic [SNAPSHOT_SEQ_W-1:0] snapshot_seq_t;
+
+  // PHY identity, register words and addresses
+  localparam int unsigned PHY_ID_W = 32;
+  localparam int unsigned PHY_ADDR_W = 5;
+  localparam int unsigned C22_ADDR_W = 5;
+  localparam int unsigned EXT_ADDR_W = 16;
+  localparam int unsigned REG_WORD_W = 16;
+
+  typedef logic [PHY_ID_W-1:0] phy_id_t;
+  typedef logic [PHY_ADDR_W-1:0] phy_addr_t;
+  typedef logic [C22_ADDR_W-1:0] c22_addr_t;
+  typedef logic [EXT_ADDR_W-1:0] ext_addr_t;
+  typedef logic [REG_WORD_W-1:0] reg_word_t;
+
+  // Tap registers, in blocks of NUM_TAPS addresses whose low bits pick the tap
+  localparam int unsigned TAP_INDEX_W = $clog2(NUM_TAPS);
+  localparam int unsigned TAP_BLOCK_W = EXT_ADDR_W - TAP_INDEX_W;
+
+  typedef logic [TAP_INDEX_W-1:0] tap_index_t;
+  typedef logic [TAP_BLOCK_W-1:0] tap_block_t;
+
+  // Acquisition settings, as wide as the ports of qph_acq
+  localparam int unsigned S1_MISS_LIMIT_W = 4;
+  localparam int unsigned ACQ_THRESHOLD_W = 8;
+  localparam int unsigned AGC_TARGET_W = 8;
+  localparam int unsigned MAIN_LAG_W = 4;
+
+  typedef logic [S1_MISS_LIMIT_W-1:0] s1_miss_limit_t;
+  typedef logic [ACQ_THRESHOLD_W-1:0] acq_threshold_t;
+  typedef logic [AGC_TARGET_W-1:0] agc_level_t;
+  typedef logic [MAIN_LAG_W-1:0] main_lag_t;
+
   // Register blocks of the extended map, and one address range of the map
   typedef enum logic [3:0] {
     TGT_NONE     = 4'd0,
@@ -30,8 +66,8 @@ package qph_mgmt_pkg;
   } ext_target_e;
 
   typedef struct packed {
-    logic [15:0] first;
-    logic [15:0] last;
+    ext_addr_t   first;
+    ext_addr_t   last;
     ext_target_e target;
   } ext_range_t;
 
@@ -54,49 +90,49 @@ package qph_mgmt_pkg;
 
   // Register access from the MDIO frame engine
   typedef struct packed {
-    logic        rd;
-    logic        wr;
-    logic [4:0]  addr;
-    logic [15:0] wdata;
+    logic      rd;
+    logic      wr;
+    c22_addr_t addr;
+    reg_word_t wdata;
   } mdio_req_t;
 
   // Access to the extended map
   typedef struct packed {
-    logic        rd;
-    logic        wr;
-    logic [15:0] addr;
-    logic [15:0] wdata;
+    logic      rd;
+    logic      wr;
+    ext_addr_t addr;
+    reg_word_t wdata;
   } ext_req_t;
 
   // Settings used in the rx domain
   typedef struct packed {
-    logic       force_data;
-    logic       loop_hold;
-    logic       agc_hold;
-    freq_word_t freq_word;
-    gain_t      gain;
-    amp_t       pilot_amp;
-    amp_t       hdr_amp;
-    logic [3:0] s1_miss_limit;
-    logic [3:0] hdr_fail_limit;
-    logic [3:0] fail_blocks;
-    logic [7:0] link_up_run;
-    logic [7:0] quality_threshold;
-    logic [7:0] acq_threshold;
-    logic [7:0] agc_target;
-    logic [3:0] main_lag;
-    logic       auto_start;
-    logic       fallback_enable;
-    logic [7:0] train_timeout;
-    logic [7:0] offer_timeout;
-    logic [7:0] data_timeout;
+    logic           force_data;
+    logic           loop_hold;
+    logic           agc_hold;
+    freq_word_t     freq_word;
+    gain_t          gain;
+    amp_t           pilot_amp;
+    amp_t           hdr_amp;
+    s1_miss_limit_t s1_miss_limit;
+    link_limit_t    hdr_fail_limit;
+    link_limit_t    fail_blocks;
+    link_run_t      link_up_run;
+    link_quality_t  quality_threshold;
+    acq_threshold_t acq_threshold;
+    agc_level_t     agc_target;
+    main_lag_t      main_lag;
+    logic           auto_start;
+    logic           fallback_enable;
+    link_blocks_t   train_timeout;
+    link_blocks_t   offer_timeout;
+    link_blocks_t   data_timeout;
   } rx_cfg_t;
 
   // Register settings, with the amplitudes used in both directions
   typedef struct packed {
     rx_cfg_t    rx;
     test_mode_e test_mode;
-    logic [3:0] countdown_len;
+    countdown_t countdown_len;
     scale_t     data_scale;
   } settings_t;
 
@@ -171,16 +207,16 @@ package qph_mgmt_pkg;
     logic                    locked;
     logic                    phase_locked;
     link_state_e             partner_state;
-    logic [3:0]              partner_tx_set;
-    logic [3:0]              partner_next_set;
+    thp_set_num_t            partner_tx_set;
+    thp_set_num_t            partner_next_set;
     logic                    partner_switch_pending;
     logic                    eq_armed;
     logic                    eq_live;
     qph_eq_pkg::commit_seq_t eq_active_seq;
     ebuf_fill_t              ebuf_fill;
-    logic [15:0]             relink_count;
-    logic [15:0]             fallback_count;
-    logic [7:0]              link_quality;
+    link_events_t            relink_count;
+    link_events_t            fallback_count;
+    link_quality_t           link_quality;
     relink_cause_e           relink_cause;
     logic                    fallback;
   } rx_status_t;
@@ -201,12 +237,12 @@ package qph_mgmt_pkg;
 
   // tx domain status from the framer and the PCS
   typedef struct packed {
-    logic [15:0] blk_count;
-    logic [3:0]  tx_set;
-    logic [3:0]  countdown;
-    logic        switch_pending;
-    logic        fill_valid;
-    tx_fill_t    fill;
+    blk_count_t   blk_count;
+    thp_set_num_t tx_set;
+    countdown_t   countdown;
+    logic         switch_pending;
+    logic         fill_valid;
+    tx_fill_t     fill;
   } tx_status_t;
 
 endpackage

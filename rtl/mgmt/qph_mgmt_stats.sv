@@ -8,11 +8,11 @@ module qph_mgmt_stats
   import qph_stats_pkg::*;
 (
     // Registers, clk_tx_i domain
-    input  logic            clk_tx_i,
-    input  logic            rst_mgmt_ni,
-    input  ext_req_t        req_i,
-    output logic     [15:0] rdata_o,
-    output logic            prbs_tx_enable_o,
+    input  logic      clk_tx_i,
+    input  logic      rst_mgmt_ni,
+    input  ext_req_t  req_i,
+    output reg_word_t rdata_o,
+    output logic      prbs_tx_enable_o,
 
     // Decoder counters from the rx snapshot
     input count_t cw_corrected_i,
@@ -33,7 +33,7 @@ module qph_mgmt_stats
 
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
-  localparam logic [15:0] LAST_STAT = EXT_STAT_TX_FRAMES_LO + 16'(2 * ENTRIES - 1);
+  localparam ext_addr_t LAST_STAT = EXT_STAT_TX_FRAMES_LO + ext_addr_t'(2 * ENTRIES - 1);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -41,14 +41,14 @@ module qph_mgmt_stats
   rx_quality_t rx;
   count_t [ENTRIES-1:0] live;
   count_t [ENTRIES-1:0] bank_q;
-  logic [7:0] seq_q;
+  snapshot_seq_t seq_q;
   prbs_ctrl_t ctrl_q;
 
   logic stat_hit;
   index_t index;
   count_t entry;
-  logic [15:0] rdata;
-  logic [15:0] data_q;
+  reg_word_t rdata;
+  reg_word_t data_q;
 
   logic unused_busy_client;
   logic unused_busy_rx;
@@ -137,7 +137,7 @@ module qph_mgmt_stats
   always_comb begin
     rdata = '0;
     if (stat_hit) begin
-      rdata = req_i.addr[0] ? entry[31:16] : entry[15:0];
+      rdata = req_i.addr[0] ? entry[COUNT_W-1:REG_WORD_W] : entry[REG_WORD_W-1:0];
     end else if (req_i.addr == EXT_STATS_CONTROL) begin
       rdata[15:8] = seq_q;
     end else if (req_i.addr == EXT_PRBS_CONTROL) begin

@@ -10,10 +10,10 @@ module qph_mgmt_timing
     parameter int unsigned CW_PER_SB = CW_PER_SB_FULL
 ) (
     // Management, clk_tx_i domain
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  ext_req_t        req_i,
-    output logic     [15:0] rdata_o,
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  ext_req_t  req_i,
+    output reg_word_t rdata_o,
 
     // rx domain
     input  logic           clk_rx_i,
@@ -27,7 +27,7 @@ module qph_mgmt_timing
 
   timing_cfg_t cfg_q;
   timing_status_t status;
-  logic [15:0] rdata_q;
+  reg_word_t rdata_q;
   logic unused_busy_cfg;
   logic unused_updated_cfg;
   logic unused_busy_status;
@@ -115,8 +115,8 @@ module qph_mgmt_timing
             };
           end
           EXT_TIM_STATUS: rdata_q[3:0] <= {status.dd, status.gear, status.lock};
-          EXT_TIM_FREQ_LO: rdata_q <= status.freq_word[15:0];
-          EXT_TIM_FREQ_HI: rdata_q[7:0] <= status.freq_word[FREQ_W-1:16];
+          EXT_TIM_FREQ_LO: rdata_q <= status.freq_word[REG_WORD_W-1:0];
+          EXT_TIM_FREQ_HI: rdata_q[FREQ_W-REG_WORD_W-1:0] <= status.freq_word[FREQ_W-1:REG_WORD_W];
           EXT_TIM_TED_OFFSET: rdata_q[TIM_TED_W-1:0] <= cfg_q.ted_offset;
           EXT_TIM_DD_OFFSET: rdata_q[TIM_TED_W-1:0] <= status.dd_offset;
           EXT_TIM_PILOT_CLIP: rdata_q[TIM_CLIP_W-1:0] <= cfg_q.pilot_clip;
