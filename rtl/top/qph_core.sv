@@ -7,7 +7,7 @@ module qph_core
   import qph_mgmt_pkg::*;
 #(
     parameter int unsigned CW_PER_SB = CW_PER_SB_FULL,
-    parameter logic [31:0] PHY_ID    = '0
+    parameter phy_id_t     PHY_ID    = '0
 ) (
     input logic clk_tx_i,
     input logic clk_rx_i,
@@ -24,17 +24,17 @@ module qph_core
     output freq_word_t pll_freq_o,
 
     // Management
-    input  logic       mdc_i,
-    input  logic       mdio_i,
-    output logic       mdio_o,
-    output logic       mdio_oe_o,
-    input  logic [4:0] phy_addr_i,
+    input  logic      mdc_i,
+    input  logic      mdio_i,
+    output logic      mdio_o,
+    output logic      mdio_oe_o,
+    input  phy_addr_t phy_addr_i,
 
     // Client bytes
-    input  logic [7:0] gmii_txd_i,
+    input  gmii_data_t gmii_txd_i,
     input  logic       gmii_tx_en_i,
     input  logic       gmii_tx_er_i,
-    output logic [7:0] gmii_rxd_o,
+    output gmii_data_t gmii_rxd_o,
     output logic       gmii_rx_dv_o,
     output logic       gmii_rx_er_o,
 
@@ -57,7 +57,7 @@ module qph_core
   logic sw_rst_client;
 
   // Transmit path
-  logic [6:0] pay_bits;
+  point_bits_t pay_bits;
   logic pay_take;
   logic pay_take7;
   logic pay_blk_first;
@@ -74,10 +74,10 @@ module qph_core
 
   // Transmit status
   logic blk_start;
-  logic [15:0] blk_count;
-  logic [3:0] tx_set;
+  blk_count_t blk_count;
+  thp_set_num_t tx_set;
   logic switch_pending;
-  logic [3:0] countdown;
+  countdown_t countdown;
   logic commit_refused;
   logic commit_refused_clr;
   qph_pcs_tx_pkg::drop_count_t client_frame_drop;
@@ -93,11 +93,11 @@ module qph_core
   amp_t pilot_amp;
   amp_t hdr_amp;
   scale_t data_scale;
-  logic [3:0] countdown_len;
+  countdown_t countdown_len;
   logic thp_commit;
-  logic [3:0] thp_commit_set;
+  thp_set_num_t thp_commit_set;
   thp_set_t thp_taps;
-  logic [3:0] thp_restart_set;
+  thp_set_num_t thp_restart_set;
 
   // Receive path
   rx_cfg_t rx_cfg;
@@ -142,7 +142,7 @@ module qph_core
   logic hb_first;
   logic hb_last;
   cw_tag_t hb_tag;
-  logic [1:0] hb_slot;
+  cw_slot_t hb_slot;
   logic hb_cut;
   logic dec_valid;
   logic [L1_BITS-1:0] dec_bits;
@@ -151,12 +151,12 @@ module qph_core
   logic dec_fail;
   qph_bch_dec_pkg::bch_count_t dec_count;
   cw_tag_t dec_tag;
-  logic [1:0] dec_slot;
+  cw_slot_t dec_slot;
   logic dec_cut;
   logic cw_released;
   logic l2_rd_en;
-  logic [1:0] l2_rd_slot;
-  logic [8:0] l2_rd_point;
+  cw_slot_t l2_rd_slot;
+  point_index_t l2_rd_point;
   l2_point_t l2_rd_data;
 
   // Link
@@ -165,12 +165,12 @@ module qph_core
   logic hdr_fail;
   logic psw_pending;
   logic psw_next;
-  logic [3:0] psw_set;
+  thp_set_num_t psw_set;
   logic phase_valid;
-  logic [6:0] phase65;
+  phase65_t phase65;
   link_state_e partner_state;
   logic partner_valid;
-  logic [3:0] partner_tx_set;
+  thp_set_num_t partner_tx_set;
   link_state_e link_state;
   logic link_up;
   logic phase_locked;
@@ -180,9 +180,9 @@ module qph_core
   logic acq_restart;
   link_tx_t link_tx;
   logic link_fallback;
-  logic [7:0] link_quality;
-  logic [15:0] relink_count;
-  logic [15:0] fallback_count;
+  link_quality_t link_quality;
+  link_events_t relink_count;
+  link_events_t fallback_count;
   relink_cause_e relink_cause;
 
   // Receive counters
@@ -199,7 +199,7 @@ module qph_core
   count_t ebuf_bad_frame_count;
 
   // Payload test and statistics
-  logic [6:0] pcs_bits;
+  point_bits_t pcs_bits;
   logic prbs_tx_enable;
   logic prbs_rx_enable;
   logic chunk_valid;
@@ -210,7 +210,7 @@ module qph_core
   logic tx_up_client;
 
   // Crossings
-  logic [2:0] link_state_tx;
+  logic [$bits(link_state_e)-1:0] link_state_tx;
   link_tx_t link_tx_tx;
   logic link_tx_updated;
   link_state_e tx_state;
@@ -663,12 +663,12 @@ module qph_core
 
   // Carry the startup state to the framer
   qph_cdc_handshake #(
-      .WIDTH      (3),
-      .RESET_VALUE(3'(LS_S1_ONLY))
+      .WIDTH      ($bits(link_state_e)),
+      .RESET_VALUE(LS_S1_ONLY)
   ) u_state_to_tx (
       .clk_src_i    (clk_rx_i),
       .rst_src_ni   (rst_rx_n),
-      .src_data_i   (3'(link_state)),
+      .src_data_i   (link_state),
       .src_send_i   (1'b0),
       .src_busy_o   (),
       .clk_dst_i    (clk_tx_i),
