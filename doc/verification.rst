@@ -1778,7 +1778,7 @@ each age. Those invariants are proved with the properties.
        or read while empty
      - ``qph_async_fifo`` (``DEPTH`` 4, ``WIDTH`` 2, ``STAGES`` 2)
      - bmc, 60 steps from reset (``async_fifo_data``)
-     - 25
+     - 12
      - Depth. The rendezvous takes about 30 of the 60 steps, and the cover
        reaches a word read behind two others at step 53 but no full FIFO.
        pdr did not close within 5 minutes.
@@ -1786,7 +1786,7 @@ each age. Those invariants are proved with the properties.
      - ``qph_async_fifo`` (as above)
      - bmc, 20 steps from the state right after the rendezvous, with both
        sides up and empty (``async_fifo_up``)
-     - 7
+     - 4
      - Depth. The cover reaches a read from a full FIFO at step 15, but no
        pointer wrap (step 43) and no read after a flush.
    * - The same
@@ -1807,13 +1807,13 @@ each age. Those invariants are proved with the properties.
        and the destination has loaded it
      - ``qph_cdc_handshake`` (``WIDTH`` 2, ``AUTO_SEND`` 1, ``STAGES`` 2)
      - prove, pdr (``cdc_handshake_prove``)
-     - 20
+     - 8
      - Metastability, ``AUTO_SEND`` 0
    * - Frame data only from entries taken, each byte once and in order, and
        no frame data from an empty window
      - ``qph_msd2_client`` (as built)
      - prove, induction over 3 cycles (``msd2_client_prove``)
-     - 12
+     - 5
      - The buffer itself, whose read port is free here: valid, fill, flush
        and the entries are inputs. The cover reaches both marked bytes sent
        at step 6 and frame data again after an empty window inside a frame
@@ -1823,29 +1823,31 @@ each age. Those invariants are proved with the properties.
        last input point
      - ``qph_bch_dec`` (as built)
      - prove, induction over 3 cycles (``bch_dec_prove``)
-     - 6
+     - 3
      - The datapath (syndromes, key equation, root search results and buffer
        contents are free values)
    * - The DAC word at unit data scale is the loop output of its symbol,
        which its 9 bits keep inside the modulo range [-16, 16)
      - ``qph_thp`` (16 taps, as built)
      - prove, pdr (``thp_prove``)
-     - 9
+     - 4
      - Data scales other than unit. The congruence of the loop output with
        the exact feedback sum modulo 32 is checked in simulation only
        (``a_loop_exact``, ``a_chain_exact``).
    * - Only the steps of the state table, at most one a cycle, S1-only only
-       after a relink or a restart, Data only from Offer
+       after a relink or a restart, Data only from Offer under automatic
+       start, and with ``AUTO_START`` clear Data only while forced and block
+       timing is present
      - ``qph_link_fsm`` (as built)
      - prove, pdr (``link_fsm_prove``)
-     - 2
+     - 1
      - Nothing. The inputs are free, including combinations that the rest
        of ``qph_link`` never makes.
 
 Every group also has a cover task (``<unit>_cover``, ``async_fifo_data_cover``,
 ``async_fifo_up_cover`` and ``async_fifo_steady_cover``) that must reach the events named above, so that
 no proof passes because its assumptions leave nothing to check. The whole of
-``make formal`` took 69 s on two jobs of a shared machine. Each proof was
+``make formal`` took 32 s on two jobs of a shared machine. Each proof was
 also run on a copy of the RTL with a one-line fault in the unit (a word
 sampled out of turn, a full or empty flag stuck low, a skipped guard of the
 state table, a skipped byte position, the loop output one symbol late, a slot
@@ -1862,6 +1864,17 @@ forward steps are the inputs named in the specification (``locked_i``;
 before, and ``hdr_good_i``). A new cause that moves the state without counting
 a relink, or a link-down condition that changes the state, breaks the first
 two.
+
+Every relink trigger is a free input of the harness, the failed-block run
+(``blocks_failed_i``, cause 6) included, so a relink on any of them is
+covered by the first two. The hold after an abandoned fallback offer keeps
+the state at Data and needs no property of its own. With ``AUTO_START``
+clear the state must be Data exactly when ``MODE.FORCE_DATA`` was set and
+``locked_i`` was high in the cycle before, and S1-only otherwise. The proof
+fails, as it should, on a copy of the machine that forces Data without block
+timing and on one that relinks on failed blocks without counting the relink.
+``dd_enable_o`` is not part of the proof. The ``link`` testbench checks it
+against its own model of the state and the equalizer mode.
 
 Run time
 --------

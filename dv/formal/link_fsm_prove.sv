@@ -3,47 +3,48 @@
 module link_fsm_prove
   import qph_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              auto_start,
-    input logic              force_data,
-    input logic              fallback_enable,
-    input logic        [7:0] train_timeout,
-    input logic        [7:0] offer_timeout,
-    input logic        [7:0] data_timeout,
-    input logic              blk_start,
-    input logic              locked,
-    input logic              timing_lock,
-    input logic              lock_lost,
-    input logic              hdr_good,
-    input logic              pilots_return,
-    input link_state_e       partner_state,
-    input logic              hdr_lost,
-    input logic              partner_reset,
-    input logic              hdr_valid,
-    input link_state_e       hdr_state,
-    input logic              hdr_offer_valid,
-    input logic        [3:0] hdr_offer_set,
-    input thp_set_t          hdr_offer_taps,
-    input logic        [3:0] partner_tx_set,
-    input logic              psw_pending,
-    input logic        [3:0] psw_set,
-    input logic              link_up,
-    input logic              quality_low,
-    input eq_report_t        eq_report
+    input logic         clk,
+    input logic         rst_n,
+    input logic         auto_start,
+    input logic         force_data,
+    input logic         fallback_enable,
+    input link_blocks_t train_timeout,
+    input link_blocks_t offer_timeout,
+    input link_blocks_t data_timeout,
+    input logic         blk_start,
+    input logic         locked,
+    input logic         timing_lock,
+    input logic         lock_lost,
+    input logic         hdr_good,
+    input logic         pilots_return,
+    input link_state_e  partner_state,
+    input logic         hdr_lost,
+    input logic         blocks_failed,
+    input logic         partner_reset,
+    input logic         hdr_valid,
+    input link_state_e  hdr_state,
+    input logic         hdr_offer_valid,
+    input thp_set_num_t hdr_offer_set,
+    input thp_set_t     hdr_offer_taps,
+    input thp_set_num_t partner_tx_set,
+    input logic         psw_pending,
+    input thp_set_num_t psw_set,
+    input logic         link_up,
+    input logic         quality_low,
+    input eq_report_t   eq_report
 );
 
   eq_mode_e eq_mode;
   logic train_restart, dd_enable, acq_restart;
-  logic           offer_valid;
-  logic     [3:0] offer_set;
-  thp_set_t       offer_taps;
+  logic         offer_valid;
+  thp_set_num_t offer_set;
+  thp_set_t     offer_taps;
   logic fallback_req, load_valid;
-  logic [3:0] load_seq, load_set;
+  thp_set_num_t load_seq, load_set;
   thp_set_t    load_taps;
   link_state_e state;
   logic        fallback;
-  logic [15:0] relink_count, fallback_count;
+  link_events_t relink_count, fallback_count;
   relink_cause_e relink_cause;
 
   qph_link_fsm dut (
@@ -63,6 +64,7 @@ module link_fsm_prove
       .pilots_return_i  (pilots_return),
       .partner_state_i  (partner_state),
       .hdr_lost_i       (hdr_lost),
+      .blocks_failed_i  (blocks_failed),
       .partner_reset_i  (partner_reset),
       .hdr_valid_i      (hdr_valid),
       .hdr_state_i      (hdr_state),
@@ -100,8 +102,8 @@ module link_fsm_prove
   link_state_e state_q;
   logic auto_q, auto_before_q, force_q;
   logic locked_q, lock_q, lock_before_q, hdr_good_q, converged_q, offered_q;
-  logic [15:0] relink_count_q;
-  logic [ 3:0] load_seq_q;
+  link_events_t relink_count_q;
+  thp_set_num_t load_seq_q;
 
   always @(posedge clk) begin
     init_q         <= 1'b0;
@@ -140,7 +142,7 @@ module link_fsm_prove
 
   always_comb begin
     if (!auto_q) begin
-      legal = state == (force_q ? LS_DATA : LS_S1_ONLY);
+      legal = state == (force_q && locked_q ? LS_DATA : LS_S1_ONLY);
     end else if (restart) begin
       legal = state == LS_S1_ONLY && !relinked;
     end else begin

@@ -5,17 +5,17 @@
 module qph_link_fsm_sva
   import qph_pkg::*;
 (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               auto_start_i,
-    input logic               force_data_i,
-    input logic               locked_i,
-    input logic               timing_lock_i,
-    input logic               hdr_good_i,
-    input eq_report_t         eq_report_i,
-    input link_state_e        state_o,
-    input logic        [15:0] relink_count_o,
-    input logic        [ 3:0] load_seq_o
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         auto_start_i,
+    input logic         force_data_i,
+    input logic         locked_i,
+    input logic         timing_lock_i,
+    input logic         hdr_good_i,
+    input eq_report_t   eq_report_i,
+    input link_state_e  state_o,
+    input link_events_t relink_count_o,
+    input thp_set_num_t load_seq_o
 );
 
   // Keep the state and the inputs of the cycle before
@@ -23,8 +23,8 @@ module qph_link_fsm_sva
   link_state_e state_q;
   logic auto_q, auto_before_q, force_q;
   logic locked_q, lock_q, lock_before_q, hdr_good_q, converged_q, offered_q;
-  logic [15:0] relink_count_q;
-  logic [ 3:0] load_seq_q;
+  link_events_t relink_count_q;
+  thp_set_num_t load_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,7 +69,7 @@ module qph_link_fsm_sva
 
   always_comb begin
     if (!auto_q) begin
-      legal = state_o == (force_q ? LS_DATA : LS_S1_ONLY);
+      legal = state_o == (force_q && locked_q ? LS_DATA : LS_S1_ONLY);
     end else if (restart) begin
       legal = state_o == LS_S1_ONLY && !relinked;
     end else begin
