@@ -467,6 +467,11 @@ function automatic eq_mode_e expect_mode();
   endcase
 endfunction
 
+// Enable the detector in Data unless the equalizer trains
+function automatic bit expect_dd_enable();
+  return x_state == LS_DATA && expect_mode() != EQ_MODE_TRAIN;
+endfunction
+
 // Compare the link with the model
 task automatic check_machine(int b, string where);
   bit offering;
@@ -478,7 +483,8 @@ task automatic check_machine(int b, string where);
                    expect_link_up(), x_run));
   if (eq_mode != expect_mode())
     fail($sformatf("block %0d %0s: equalizer mode %0d, expected %0d", b, where, eq_mode, expect_mode()));
-  if (dd_enable != (state == LS_DATA)) fail($sformatf("block %0d %0s: dd_enable %0d", b, where, dd_enable));
+  if (dd_enable != expect_dd_enable())
+    fail($sformatf("block %0d %0s: dd_enable %0d, expected %0d", b, where, dd_enable, expect_dd_enable()));
   if (link_tx.offer_valid != offering ||
       (offering && (int'(link_tx.offer_set) != x_offer_set || link_tx.offer_taps != x_offer_taps)))
     fail($sformatf("block %0d %0s: offer %0d set %0d, expected %0d set %0d", b, where,
