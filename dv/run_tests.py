@@ -48,14 +48,31 @@ def load_cases(tb):
     return cases
 
 
+def coverage_file(build, name):
+    """Coverage data file of one case, in the case's own folder."""
+    tb, case_name = name.split("/", 1)
+    return build / tb / case_name / "coverage.dat"
+
+
+def case_command(build, name, args):
+    """Command line of one case: its model, its seed and its coverage data file."""
+    tb = name.split("/", 1)[0]
+    seed = zlib.crc32(name.encode()) & 0x7FFFFFFF
+    return [str(build / tb / "Vtb"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+            f"+verilator+coverage+file+{coverage_file(build, name)}"] + args
+
+
 def run_case(build, case):
     """Run one case, then return its name, verdict, wall-clock and CPU seconds and log."""
     name, args, timeout, _ = case
     tb, case_name = name.split("/", 1)
-    model = build / tb / "Vtb"
     log = build / tb / f"{case_name}.log"
-    seed = zlib.crc32(name.encode()) & 0x7FFFFFFF
-    cmd = [str(model), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + args
+    cmd = case_command(build, name, args)
+
+    # Remove the data file of an earlier run, so that a case that stops early leaves none
+    data = coverage_file(build, name)
+    data.parent.mkdir(parents=True, exist_ok=True)
+    data.unlink(missing_ok=True)
     start = time.time()
     timed_out = False
     with open(log, "w") as out:

@@ -12,7 +12,6 @@ import shutil
 import subprocess
 import sys
 import time
-import zlib
 
 import table
 
@@ -108,8 +107,7 @@ def earlier_pass(model, case):
     log = model.parent / f"{name.split('/', 1)[1]}.log"
     if not log.exists() or log.stat().st_mtime < model.stat().st_mtime:
         return False
-    seed = zlib.crc32(name.encode()) & 0x7FFFFFFF
-    command = [str(model), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + args
+    command = run_tests.case_command(model.parent.parent, name, args)
     lines = log.read_text(errors="replace").splitlines()
     if len(lines) < 2 or lines[0] != " ".join(command):
         return False
