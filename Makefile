@@ -26,10 +26,18 @@ DPI_PARTS := 0 1 2 3
 DPI_VFLAGS := $(foreach part,$(DPI_PARTS), \
   -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:CXXFLAGS+=-O0 \
   -MAKEFLAGS --eval=%_qph_model_dpi__$(part).o:VK_PCH_I_FAST=)
-VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+SIM_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/common \
   --build-jobs $(MODEL_BUILD_JOBS) --output-groups 0 -LDFLAGS "-lm" \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 $(DPI_VFLAGS)
+# Every model of make test counts the lines and branches of the RTL and the
+# cover points of dv/coverage. The testbench files are left uninstrumented in
+# coverage.vlt because their counters would only slow the cases down, and so
+# are the exclusions of kind off, written to a configuration file of their own.
+COVERAGE_OFF := $(abspath $(BUILD))/coverage/off.vlt
+COVERAGE_VFLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt $(COVERAGE_OFF) \
+  -f dv/coverage/cover.f
+VFLAGS := $(SIM_VFLAGS) $(COVERAGE_VFLAGS)
 VLINT := $(VERILATOR) --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt
 
 # The models of the long top-level cases run about a quarter faster at -O2.
@@ -41,7 +49,7 @@ TB_LISTS := $(wildcard dv/tb/*/files.f)
 CASE_LISTS := $(wildcard dv/tb/*/cases.txt)
 TBS := $(patsubst dv/tb/%/files.f,%,$(TB_LISTS))
 
-.PHONY: all lint test test-long elab model mutants clean $(addprefix tb-,$(TBS))
+.PHONY: all lint test test-long coverage elab model mutants clean $(addprefix tb-,$(TBS))
 
 all: lint elab test
 
@@ -83,7 +91,7 @@ tb_dirs = $(sort $(dir $(shell sed -n 's|^\(-f \)\{0,1\}\(dv/[^ ]*\)|\2|p' \
   dv/tb/$(1)/files.f $(call included_lists,dv/tb/$(1)/files.f))))
 
 .SECONDEXPANSION:
-$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) \
+$(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) $(COVERAGE_OFF) $(wildcard dv/coverage/*.sv dv/coverage/*.f dv/coverage/*.vlt) \
   $$(filter-out $(CASE_LISTS),$$(wildcard dv/tb/%/*) $$(wildcard $$(addsuffix *,$$(call tb_dirs,$$*))))
 	@mkdir -p $(BUILD)/$*
 	@echo "build: $*"
@@ -92,6 +100,12 @@ $(BUILD)/%/Vtb: dv/tb/%/files.f $(RTL_SRCS) \
 	  '-DQPH_TB_BUILD_DIR="$(BUILD)/$*"' \
 	  -Mdir $(BUILD)/$* -o Vtb > $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+
+# Exclusions that are not instrumented at all
+$(COVERAGE_OFF): dv/coverage/exclusions.txt
+	@mkdir -p $(@D)
+	@awk 'BEGIN {print "`verilator_config"} !/^#/ && $$2 == "off" {split($$1, where, ":"); \
+	  printf "coverage_off -file \"%s\" -lines %s\n", where[1], where[2]}' $< > $@
 
 # Test vectors of the testbenches that have a generator
 VECTOR_TBS := $(patsubst dv/tb/%/gen_vectors.py,%,$(wildcard dv/tb/*/gen_vectors.py))
@@ -141,6 +155,12 @@ test:
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --make \
 	  $(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS))
 
+# Line and branch coverage of the RTL and the cover points, merged from the
+# data files that the cases of make test leave in their folders
+coverage:
+	@python3 dv/coverage/report.py --build $(BUILD) \
+	  $(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS))
+
 # Full-size target measurements and repeated kinds, marked suite=long in cases.txt
 test-long:
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --make --suite long \
@@ -179,4 +199,4 @@ pnr:
 
 # Gate-level checks of the synthesized GMII top, see doc/implementation.rst
 gates:
-	@QPH_VFLAGS='$(VFLAGS)' syn/gates.sh $(SYN_BUILD)
+	@QPH_VFLAGS='$(SIM_VFLAGS)' syn/gates.sh $(SYN_BUILD)

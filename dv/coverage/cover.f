@@ -1,0 +1,1 @@
+dv/coverage/qph_cover.sv

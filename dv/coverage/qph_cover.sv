@@ -1,0 +1,425 @@
+// Cover points of the test plan
+
+// Startup states, fallback steps and relink causes
+module qph_cover_link (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic auto_start_i,
+    input logic link_up_i,
+    input logic s1_only_i,
+    input logic train_i,
+    input logic offer_i,
+    input logic data_i,
+    input logic fallback_train_i,
+    input logic fallback_offer_i,
+    input logic relink_i,
+    input logic cause_timing_i,
+    input logic cause_s1_i,
+    input logic cause_header_i,
+    input logic cause_partner_i,
+    input logic cause_timeout_i,
+    input logic partner_reset_i
+);
+
+  // Reach every state of the startup machine on its own
+  cov_state_s1_only: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      auto_start_i && s1_only_i);
+  cov_state_train: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      auto_start_i && train_i);
+  cov_state_offer: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      auto_start_i && offer_i);
+  cov_state_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      auto_start_i && data_i && link_up_i);
+  cov_fallback_train: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      data_i && fallback_train_i);
+  cov_fallback_offer: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      data_i && fallback_offer_i);
+
+  // Relink on each cause
+  cov_relink_timing: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_timing_i);
+  cov_relink_s1: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_s1_i);
+  cov_relink_header: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_header_i);
+  cov_relink_partner: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_partner_i);
+  cov_relink_timeout: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_timeout_i);
+  // Relink cause 6, a run of blocks with every codeword failing, joins here
+
+  // See the partner reset while the link carries traffic
+  cov_partner_reset_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      partner_reset_i && data_i && link_up_i);
+
+endmodule
+
+// BCH decoder at and past its correction limit
+module qph_cover_bch (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic done_i,
+    input logic fail_i,
+    input logic count_at_t_i,
+    input logic length_past_t_i
+);
+
+  // Correct exactly t errors
+  cov_bch_28_corrected: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i && !fail_i && count_at_t_i);
+
+  // Fail on a locator of degree above t, as for 29 errors
+  cov_bch_past_t: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i && fail_i && length_past_t_i);
+
+  // Fail on roots missing from the shortened code
+  cov_bch_shortened_root: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i && fail_i && !length_past_t_i);
+
+endmodule
+
+// Decoded 64B/65B blocks
+module qph_cover_blocks (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       valid_i,
+    input logic       data_i,
+    input logic       idle_i,
+    input logic       start_i,
+    input logic       term_i,
+    input logic       error_i,
+    input logic       lost_i,
+    input logic       bad_i,
+    input logic [2:0] lane_i
+);
+
+  // Cover data, idle, error and lost blocks
+  cov_block_data: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && data_i);
+  cov_block_idle: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && idle_i);
+  cov_block_error: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && error_i);
+  cov_block_lost: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && lost_i);
+  cov_block_bad_term: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && term_i && bad_i);
+
+  // Cover start and terminate blocks in every lane. The properties are
+  // written out because those of a generate loop share one counter.
+  logic start, term;
+
+  assign start = valid_i && start_i;
+  assign term  = valid_i && term_i;
+
+  cov_block_start_0: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd0);
+  cov_block_start_1: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd1);
+  cov_block_start_2: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd2);
+  cov_block_start_3: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd3);
+  cov_block_start_4: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd4);
+  cov_block_start_5: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd5);
+  cov_block_start_6: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd6);
+  cov_block_start_7: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd7);
+  cov_block_term_0: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd0);
+  cov_block_term_1: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd1);
+  cov_block_term_2: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd2);
+  cov_block_term_3: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd3);
+  cov_block_term_4: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd4);
+  cov_block_term_5: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd5);
+  cov_block_term_6: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd6);
+  cov_block_term_7: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd7);
+
+endmodule
+
+// Client FIFO and elastic buffer at their limits with a transfer offered.
+// A cover property has one counter over every instance of its module,
+// so each buffer has its own module.
+module qph_cover_client_fifo (
+    input logic clk_wr_i,
+    input logic rst_wr_ni,
+    input logic wr_valid_i,
+    input logic full_i,
+    input logic clk_rd_i,
+    input logic rst_rd_ni,
+    input logic rd_ready_i,
+    input logic empty_i
+);
+
+  cov_client_fifo_full: cover property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
+      wr_valid_i && full_i);
+  cov_client_fifo_empty: cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni)
+      rd_ready_i && empty_i);
+
+endmodule
+
+module qph_cover_ebuf (
+    input logic clk_wr_i,
+    input logic rst_wr_ni,
+    input logic wr_valid_i,
+    input logic full_i,
+    input logic clk_rd_i,
+    input logic rst_rd_ni,
+    input logic rd_ready_i,
+    input logic empty_i
+);
+
+  cov_ebuf_full: cover property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
+      wr_valid_i && full_i);
+  cov_ebuf_empty: cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni)
+      rd_ready_i && empty_i);
+
+endmodule
+
+// Frames open across each kind of small sub-block
+module qph_cover_straddle (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic chunk_sb_start_i,
+    input logic chunk_blk_start_i,
+    input logic blk_valid_i,
+    input logic sb_start_i,
+    input logic in_frame_i
+);
+
+  logic [4:0] sb_index_q;
+  logic       straddle;
+
+  // Count the data sub-blocks of the block. The decoder sees the first block
+  // of a sub-block a few cycles after its first chunk, long before the next.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_index_q <= '0;
+    end else if (chunk_sb_start_i) begin
+      sb_index_q <= chunk_blk_start_i ? '0 : sb_index_q + 1'b1;
+    end
+  end
+
+  assign straddle = blk_valid_i && sb_start_i && in_frame_i;
+
+  // Small sub-block 0 is S1, odd ones are headers, even ones pilots
+  cov_straddle_s1: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      straddle && sb_index_q == '0);
+  cov_straddle_phs: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      straddle && sb_index_q[0]);
+  cov_straddle_s2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      straddle && sb_index_q != '0 && !sb_index_q[0]);
+
+endmodule
+
+// Resets, THP change and traffic at one end
+module qph_cover_core (
+    input logic clk_tx_i,
+    input logic clk_client_i,
+    input logic rst_tx_n_i,
+    input logic rst_rx_n_i,
+    input logic rst_client_n_i,
+    input logic rst_mgmt_n_i,
+    input logic gmii_tx_en_i,
+    input logic link_up_i,
+    input logic taps_change_i
+);
+
+  logic [3:0] resets_n;
+
+  assign resets_n = {rst_mgmt_n_i, rst_client_n_i, rst_rx_n_i, rst_tx_n_i};
+
+  // Hold one domain in reset alone while the client sends
+  cov_reset_tx_alone: cover property (@(posedge clk_client_i)
+      resets_n == 4'b1110 && gmii_tx_en_i);
+  cov_reset_rx_alone: cover property (@(posedge clk_client_i)
+      resets_n == 4'b1101 && gmii_tx_en_i);
+  cov_reset_client_alone: cover property (@(posedge clk_client_i)
+      resets_n == 4'b1011 && gmii_tx_en_i);
+  cov_reset_mgmt_alone: cover property (@(posedge clk_client_i)
+      resets_n == 4'b0111 && gmii_tx_en_i);
+  cov_reset_all: cover property (@(posedge clk_client_i)
+      resets_n == 4'b0000 && gmii_tx_en_i);
+
+  // Offer a frame byte on the first client edge after the release
+  cov_reset_tx_first: cover property (@(posedge clk_client_i)
+      $rose(rst_tx_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
+  cov_reset_rx_first: cover property (@(posedge clk_client_i)
+      $rose(rst_rx_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
+  cov_reset_client_first: cover property (@(posedge clk_client_i)
+      $rose(rst_client_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
+  cov_reset_mgmt_first: cover property (@(posedge clk_client_i)
+      $rose(rst_mgmt_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
+
+  // Switch to other THP taps with the link up and a frame on the client port
+  cov_thp_change_in_traffic: cover property (@(posedge clk_tx_i) disable iff (!rst_tx_n_i)
+      taps_change_i && link_up_i && gmii_tx_en_i);
+
+endmodule
+
+// Stream adapters of variant B under backpressure
+module qph_cover_axis_tx (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tvalid_i,
+    input logic tready_i,
+    input logic line_ready_i,
+    input logic packet_dry_i
+);
+
+  cov_axis_tx_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && !tready_i && line_ready_i);
+  cov_axis_tx_line_stop: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && !line_ready_i);
+  cov_axis_tx_source_gap: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && tready_i ##1 !tvalid_i ##1 tvalid_i);
+  cov_axis_tx_dry: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      packet_dry_i);
+
+endmodule
+
+module qph_cover_axis_rx (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tvalid_i,
+    input logic tready_i,
+    input logic tlast_i,
+    input logic packet_cut_i,
+    input logic packet_drop_i
+);
+
+  cov_axis_rx_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && !tready_i ##1 tvalid_i && tready_i);
+  cov_axis_rx_stall_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && tlast_i && !tready_i);
+  cov_axis_rx_long_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (tvalid_i && !tready_i) [* 64]);
+  cov_axis_rx_cut: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      packet_cut_i);
+  cov_axis_rx_drop: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      packet_drop_i);
+
+endmodule
+
+// Clock step of the testbench while both ends send
+module qph_cover_clock_step (
+    input logic clk_i,
+    input real  period_i,
+    input logic traffic_i
+);
+
+  real  period_q = 0.0;
+  logic step_q = 1'b0;
+
+  // Mark a change of the period after the first setting
+  always @(posedge clk_i) begin
+    step_q   <= period_q != 0.0 && period_i != period_q;
+    period_q <= period_i;
+  end
+
+  cov_clock_step_in_traffic: cover property (@(posedge clk_i) step_q && traffic_i);
+
+endmodule
+
+// Attach the cover points to the design and to the top-level testbench
+bind qph_link_fsm qph_cover_link u_cover_link (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .auto_start_i    (auto_start_i),
+    .link_up_i       (link_up_i),
+    .s1_only_i       (state_q == LS_S1_ONLY),
+    .train_i         (state_q == LS_TRAIN),
+    .offer_i         (state_q == LS_OFFER),
+    .data_i          (state_q == LS_DATA),
+    .fallback_train_i(fallback_q == FB_TRAIN),
+    .fallback_offer_i(fallback_q == FB_OFFER),
+    .relink_i        (relink),
+    .cause_timing_i  (cause == RELINK_TIMING),
+    .cause_s1_i      (cause == RELINK_S1),
+    .cause_header_i  (cause == RELINK_HEADER),
+    .cause_partner_i (cause == RELINK_PARTNER),
+    .cause_timeout_i (cause == RELINK_TIMEOUT),
+    .partner_reset_i (partner_reset_i)
+);
+
+bind qph_bch_chien qph_cover_bch u_cover_bch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .done_i         (done_q),
+    .fail_i         (fail_o),
+    .count_at_t_i   (roots_q == BCH_T),
+    .length_past_t_i(len_q > BCH_T)
+);
+
+bind qph_msd2_dec65 qph_cover_blocks u_cover_blocks (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(blk_valid_i),
+    .data_i (class_d == BC_DATA),
+    .idle_i (class_d == BC_IDLE),
+    .start_i(class_d == BC_START),
+    .term_i (class_d == BC_TERM),
+    .error_i(class_d == BC_ERROR),
+    .lost_i (class_d == BC_LOST),
+    .bad_i  (type_byte.bad),
+    .lane_i (type_byte.lane)
+);
+
+bind qph_pcs_tx qph_cover_client_fifo u_cover_client_fifo (
+    .clk_wr_i  (clk_client_i),
+    .rst_wr_ni (rst_client_ni),
+    .wr_valid_i(u_fifo.wr_valid_i),
+    .full_i    (u_fifo.full),
+    .clk_rd_i  (clk_tx_i),
+    .rst_rd_ni (rst_tx_ni),
+    .rd_ready_i(u_fifo.rd_ready_i),
+    .empty_i   (u_fifo.empty)
+);
+
+bind qph_msd2 qph_cover_ebuf u_cover_ebuf (
+    .clk_wr_i  (clk_rx_i),
+    .rst_wr_ni (rst_rx_ni),
+    .wr_valid_i(u_ebuf.wr_valid_i),
+    .full_i    (u_ebuf.full),
+    .clk_rd_i  (clk_client_i),
+    .rst_rd_ni (rst_client_ni),
+    .rd_ready_i(u_ebuf.rd_ready_i),
+    .empty_i   (u_ebuf.empty)
+);
+
+bind qph_msd2 qph_cover_straddle u_cover_straddle (
+    .clk_i        (clk_rx_i),
+    .rst_ni       (rst_rx_ni),
+    .chunk_sb_start_i (chunk_valid && chunk.sb_start),
+    .chunk_blk_start_i(chunk.blk_start),
+    .blk_valid_i      (blk_valid),
+    .sb_start_i       (align_sb_start),
+    .in_frame_i       (u_dec65.in_frame_q)
+);
+
+bind qph_core qph_cover_core u_cover_core (
+    .clk_tx_i      (clk_tx_i),
+    .clk_client_i  (clk_client_i),
+    .rst_tx_n_i    (rst_tx_n_i),
+    .rst_rx_n_i    (rst_rx_n_i),
+    .rst_client_n_i(rst_client_n_i),
+    .rst_mgmt_n_i  (rst_mgmt_n_i),
+    .gmii_tx_en_i  (gmii_tx_en_i),
+    .link_up_i     (link_up),
+    .taps_change_i (u_thp.load_taps && u_thp.taps_next_i != u_thp.taps_active_o)
+);
+
+bind qph_axis_tx_adapter qph_cover_axis_tx u_cover_axis_tx (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tvalid_i    (s_axis_tvalid_i),
+    .tready_i    (s_axis_tready_o),
+    .line_ready_i(line_ready_i),
+    .packet_dry_i(packet_dry_o)
+);
+
+bind qph_axis_rx_adapter qph_cover_axis_rx u_cover_axis_rx (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .tvalid_i     (m_axis_tvalid_o),
+    .tready_i     (m_axis_tready_i),
+    .tlast_i      (m_axis_tlast_o),
+    .packet_cut_i (packet_cut_o),
+    .packet_drop_i(packet_drop_o)
+);
+
+bind tb_top qph_cover_clock_step u_cover_clock_step (
+    .clk_i    (clk_client[1]),
+    .period_i (tx_half[1]),
+    .traffic_i(tx_en[0] && tx_en[1])
+);
