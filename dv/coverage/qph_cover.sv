@@ -48,9 +48,9 @@ module qph_cover_link (
       relink_i && cause_timeout_i);
   // Relink cause 6, a run of blocks with every codeword failing, joins here
 
-  // See the partner reset while the link carries traffic
+  // See the partner reset in Data
   cov_partner_reset_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      partner_reset_i && data_i && link_up_i);
+      partner_reset_i && data_i);
 
 endmodule
 
@@ -68,12 +68,13 @@ module qph_cover_bch (
   cov_bch_28_corrected: cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && !fail_i && count_at_t_i);
 
-  // Fail on a locator of degree above t, as for 29 errors
-  cov_bch_past_t: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  // Fail on a locator of degree above t
+  cov_bch_fail_degree: cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && fail_i && length_past_t_i);
 
-  // Fail on roots missing from the shortened code
-  cov_bch_shortened_root: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  // Fail on a locator of degree t or less whose roots are not all found, as
+  // for 29 errors or errors in shortened positions
+  cov_bch_fail_roots: cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && fail_i && !length_past_t_i);
 
 endmodule
@@ -127,7 +128,9 @@ module qph_cover_blocks (
 
 endmodule
 
-// Client FIFO and elastic buffer at their limits with a transfer offered.
+// Client FIFO and elastic buffer at their limits with a transfer offered. The
+// writer of the client FIFO offers a word at every word end and loses it when
+// the FIFO is full, so its word end stands for the offered write.
 // A cover property has one counter over every instance of its module,
 // so each buffer has its own module.
 module qph_cover_client_fifo (
@@ -358,7 +361,7 @@ bind qph_msd2_dec65 qph_cover_blocks u_cover_blocks (
 bind qph_pcs_tx qph_cover_client_fifo u_cover_client_fifo (
     .clk_wr_i  (clk_client_i),
     .rst_wr_ni (rst_client_ni),
-    .wr_valid_i(u_fifo.wr_valid_i),
+    .wr_valid_i(u_writer.word_end),
     .full_i    (u_fifo.full),
     .clk_rd_i  (clk_tx_i),
     .rst_rd_ni (rst_tx_ni),

@@ -96,11 +96,12 @@ def read_exclusions():
 def read_plan():
     """Cover points of the test plan, each with the cases that it names."""
     text = PLAN.read_text()
-    match = re.search(rf"^{PLAN_TITLE}\n-+\n(.*?)(?=^\S.*\n[-=~^]+\n)", text, re.M | re.S)
+    match = re.search(rf"^{PLAN_TITLE}\n-+\n(.*?)(?=^\S[^\n]*\n[-=~^]+\n)", text, re.M | re.S)
     if not match:
         raise ReportError(f"no section {PLAN_TITLE!r} in the test plan")
     plan = {}
-    for row in re.split(r"^\s*\* - ", match.group(1), flags=re.M)[1:]:
+    # Skip the header row of the table
+    for row in re.split(r"^\s*\* - ", match.group(1), flags=re.M)[2:]:
         cells = [cell.strip() for cell in re.split(r"^\s*- ", row, flags=re.M)]
         names = re.findall(r"``([^`]+)``", cells[0])
         cases = re.findall(r"``([^`]+/[^`]+)``", cells[-1]) if len(cells) > 1 else []
