@@ -72,8 +72,21 @@ Features not built or not joined up
        comparisons rests on pipeline latencies from the unit documents,
        because the specification bounds when a codeword is counted only from
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Formal target
+     - ``make formal`` does not exist yet.
+   * - Cover point of a full elastic buffer
+     - ``cov_ebuf_full`` (a write offered to a full elastic buffer) is hit by
+       no case, and ``a_ebuf_overflow`` of ``qph_msd2`` asserts that it never
+       happens while both sides run, so ``make coverage`` fails on it. The
+       test plan still has to say which condition stands for a full elastic
+       buffer. The renamed cover points and ``cov_partner_reset_in_data`` in
+       its present form have not been run (see :doc:`verification`,
+       *Coverage*).
+   * - Run time of CI with coverage
+     - The coverage counters make the top-level cases about 2.2 times slower
+       even with the BCH field arithmetic left out, so ``bash .ci/run`` is
+       expected to take well over 30 minutes on two cores. It has not been
+       run with ``make coverage``.
 
 Limits of the design as built
 -----------------------------

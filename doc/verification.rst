@@ -1392,6 +1392,318 @@ counts and two figures), the figure computed with ``E / 15`` (four figures),
 and in the mixed pair a source at B that never sets ``tuser`` (two frames
 unmarked at A and ``STAT_TX_BAD_FRAMES`` of B against the scoreboard).
 
+Cover points
+------------
+
+The cover points of the test plan are SVA cover properties in
+``dv/coverage/qph_cover.sv``. The file binds a small module into each unit
+that it observes and reads design signals only, so it leaves the testbenches
+and the RTL as they are. Every model of ``make test`` is built with it and
+with ``--coverage-user``, so each case records which points it hits, and
+``make coverage`` checks the table below against the data of every case. A
+point that no case hits fails the target, a point in the file that the table
+does not name fails too, and so does a case in the last column that does not
+hit its point. A name with ``*`` stands for every point that matches it.
+
+Verilator keeps one counter per cover property over every instance, so a
+property placed in a generate loop counts every iteration together, and a
+module bound into two places counts both. Lane covers are therefore written
+out one per lane, and the client FIFO and the elastic buffer have one module
+each. The sequence operators that Verilator does not check are not used.
+
+.. list-table:: Cover points of the test plan
+   :header-rows: 1
+   :widths: 32 44 24
+
+   * - Cover point
+     - Condition
+     - Case
+   * - ``cov_state_s1_only``
+     - startup machine in S1-only with automatic start
+     - ``top/apart_4``
+   * - ``cov_state_train``
+     - startup machine in Train
+     - ``top/apart_4``
+   * - ``cov_state_offer``
+     - startup machine in Offer
+     - ``top/apart_4``
+   * - ``cov_state_data``
+     - startup machine in Data with the link up
+     - ``top/apart_4``
+   * - ``cov_fallback_train``
+     - fallback retraining in Data
+     - ``top/fallback_snr``
+   * - ``cov_fallback_offer``
+     - fallback offering in Data
+     - ``top/fallback_snr``
+   * - ``cov_relink_timing``
+     - relink on cause 1, timing lock lost
+     - ``link/relink``
+   * - ``cov_relink_s1``
+     - relink on cause 2, S1 lost
+     - ``link/relink``
+   * - ``cov_relink_header``
+     - relink on cause 3, headers lost
+     - ``link/relink``
+   * - ``cov_relink_partner``
+     - relink on cause 4, partner reset
+     - ``link/partner``
+   * - ``cov_relink_timeout``
+     - relink on cause 5, state timeout
+     - ``link/timeout``
+   * - ``cov_partner_reset_in_data``
+     - partner reset seen in Data
+     - ``link/partner``
+   * - ``cov_bch_28_corrected``
+     - codeword with exactly 28 errors corrected
+     - ``bch_dec/full_rate_t28``
+   * - ``cov_bch_fail_degree``
+     - codeword failed on a locator of degree above 28
+     - ``top/ch50_snr``
+   * - ``cov_bch_fail_roots``
+     - codeword failed on a locator whose roots are not all found, hit by
+       29 errors and by errors in shortened positions
+     - ``bch_dec/errors_29``, ``bch_dec/shortened_roots``
+   * - ``cov_block_data``
+     - data block decoded
+     - ``top/b2b_short``
+   * - ``cov_block_idle``
+     - idle block decoded
+     - ``top/b2b_short``
+   * - ``cov_block_start_*``
+     - start block in each lane (eight points)
+     - ``top/ideal_random``
+   * - ``cov_block_term_*``
+     - terminate block in each lane (eight points)
+     - ``top/ideal_random``
+   * - ``cov_block_bad_term``
+     - terminate block marked bad
+     - ``top/ideal_random``
+   * - ``cov_block_error``
+     - block with a bad type byte or from a failed codeword
+     - ``top/prbs_errors``
+   * - ``cov_block_lost``
+     - block lost with the link down
+     - ``top/b2b_short``
+   * - ``cov_straddle_s1``
+     - frame open across S1 and the block boundary
+     - ``top/straddle``
+   * - ``cov_straddle_phs``
+     - frame open across a header sub-block
+     - ``top/straddle``
+   * - ``cov_straddle_s2``
+     - frame open across a pilot sub-block
+     - ``top/straddle``
+   * - ``cov_client_fifo_full``
+     - client FIFO full with a write offered
+     - ``pcs_tx/overflow``
+   * - ``cov_client_fifo_empty``
+     - client FIFO empty with a read offered
+     - ``top/reset_tx``
+   * - ``cov_ebuf_full``
+     - elastic buffer full with a write offered
+     - ``msd2/overflow``
+   * - ``cov_ebuf_empty``
+     - elastic buffer empty with a read offered
+     - ``msd2/underflow``
+   * - ``cov_reset_tx_alone``
+     - tx reset alone with a frame on the client port
+     - ``top/reset_tx``
+   * - ``cov_reset_rx_alone``
+     - rx reset alone with a frame on the client port
+     - ``top/reset_rx``
+   * - ``cov_reset_client_alone``
+     - client reset alone with a frame on the client port
+     - ``top/reset_client``
+   * - ``cov_reset_mgmt_alone``
+     - management reset alone with a frame on the client port
+     - ``top/reset_mgmt``
+   * - ``cov_reset_all``
+     - every reset of one end under traffic (partner reset)
+     - ``top/partner_reset``
+   * - ``cov_reset_tx_first``
+     - frame byte on the first client edge after a tx reset
+     - ``top/reset_tx``
+   * - ``cov_reset_rx_first``
+     - frame byte on the first client edge after an rx reset
+     - ``top/reset_rx``
+   * - ``cov_reset_client_first``
+     - frame byte on the first client edge after a client reset
+     - ``top/reset_client``
+   * - ``cov_reset_mgmt_first``
+     - frame byte on the first client edge after a management reset
+     - ``top/reset_mgmt``
+   * - ``cov_thp_change_in_traffic``
+     - THP taps switched with the link up and a frame on the port
+     - ``top/thp_change_b``
+   * - ``cov_clock_step_in_traffic``
+     - transmit clock of B steps while both ends send
+     - ``top/ppm_step``
+   * - ``cov_axis_tx_stall``
+     - ``s_axis`` beat offered while ``tready`` is low
+     - ``top_axis/reset_client``
+   * - ``cov_axis_tx_line_stop``
+     - ``s_axis`` beat offered while the line refuses data
+     - ``top_axis/link_down_relink``
+   * - ``cov_axis_tx_source_gap``
+     - source leaves ``tvalid`` low for a cycle inside a packet
+     - ``top_axis/reset_client``
+   * - ``cov_axis_tx_dry``
+     - transmit adapter runs dry in a packet
+     - ``top_axis/link_down_relink``
+   * - ``cov_axis_rx_stall``
+     - ``m_axis`` beat held by ``tready`` low, then taken
+     - ``top_axis/reset_client``
+   * - ``cov_axis_rx_stall_last``
+     - last beat of a packet held by ``tready`` low
+     - ``top_axis/reset_client``
+   * - ``cov_axis_rx_long_stall``
+     - ``m_axis`` beat held for 64 cycles
+     - ``axis/backpressure``
+   * - ``cov_axis_rx_cut``
+     - receive packet cut under backpressure
+     - ``axis/backpressure``
+   * - ``cov_axis_rx_drop``
+     - receive packet dropped under backpressure
+     - ``axis/backpressure``
+
+The relink cause 6 (a run of blocks in which every codeword fails) joins the
+table, and ``qph_cover_link``, with the cause.
+
+Coverage
+--------
+
+The models of ``make test`` count the lines and branches of the RTL
+(``--coverage-line``). ``dv/coverage/coverage.vlt`` turns the counting off for
+every file under ``dv``, so the testbench classes, the reference model
+wrappers and the cover modules cost no counters. Each case writes its data
+file into its own folder (``build/<testbench>/<case>/coverage.dat``, given
+with ``+verilator+coverage+file+``), and ``make coverage`` merges the files
+of every case of ``make test`` with ``verilator_coverage`` and counts the
+shipped RTL files, the files of the two top file lists. It fails when a
+case has no data file or one older than its model, when a line of a data
+file cannot be parsed, below 90 % of the lines or of the branches in total,
+on an exclusion that matches nothing, and on the cover points as above. A
+case listed in ``dv/known_failures.txt`` that stops on ``$fatal`` writes no
+data, which is reported and not counted.
+
+A line is a statement line of a ``v_line`` or ``v_branch`` point, as
+``verilator_coverage --write-info`` lists it, and is hit when any instance
+executes it. Verilator 5.052 reports branches in two forms. An ``if`` without
+an ``else`` or with a plain ``else``, and every conditional operator, give two
+``v_branch`` points (``if`` and ``else``, ``cond_then`` and ``cond_else``). A
+chain of ``else if`` and every ``case`` give one ``v_line`` point per arm
+(``elsif``, ``if``, ``else``, ``case``). The branch figure counts every one of
+these arms, each once over all instances. The ``BRDA`` records of
+``--write-info`` are not used, because they only group points that share a
+source line. The units are those of ``dv/coverage/units.txt``, and
+``build/coverage/missed.txt`` lists every line and arm that no case reached.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the file and
+line, the kind (``line``, ``branch`` or one arm such as ``branch:else``) and
+its reason. Only code that cannot be reached by construction is excluded:
+an arm that exists for an assertion, a default arm of a fully decoded
+``case`` and a register bit without function. Code that no case reaches yet
+is not excluded.
+
+The table gives the figures of ``make coverage`` over the data of one run of
+``make test`` with three jobs on a shared 8-core machine (326 cases, 319
+passed and the seven listed failures failed as listed). The six listed
+``acq`` failures stop on ``$fatal`` and left no data, so 320 files were
+merged. That run was made before the exclusions of kind ``off`` took effect
+in the build, so the instrumented GF functions were counted there, and the
+table leaves them out as the exclusions say. ``make coverage`` failed on that
+data only on the cover points. The client FIFO, elastic buffer, lane and
+decoder failure points were split or renamed after the run, so their data
+carried the old names, and ``cov_partner_reset_in_data`` was not hit in the
+form that the run had (with the link up as well). Every other point of the
+table was hit by the case that it names.
+
+.. list-table:: Coverage of the RTL per unit (``make coverage``)
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Unit
+     - Lines
+     - Branches
+     - Exclusions
+   * - ``acq``
+     - 604 of 611 (98.9 %)
+     - 247 of 262 (94.3 %)
+     - 0
+   * - ``axis``
+     - 189 of 189 (100.0 %)
+     - 71 of 71 (100.0 %)
+     - 0
+   * - ``bch_dec``
+     - 252 of 252 (100.0 %)
+     - 126 of 126 (100.0 %)
+     - 3
+   * - ``common``
+     - 105 of 105 (100.0 %)
+     - 67 of 68 (98.5 %)
+     - 0
+   * - ``eq``
+     - 462 of 477 (96.9 %)
+     - 189 of 200 (94.5 %)
+     - 1
+   * - ``framer``
+     - 266 of 267 (99.6 %)
+     - 113 of 114 (99.1 %)
+     - 0
+   * - ``link``
+     - 396 of 397 (99.7 %)
+     - 217 of 219 (99.1 %)
+     - 2
+   * - ``mgmt``
+     - 650 of 651 (99.8 %)
+     - 360 of 363 (99.2 %)
+     - 1
+   * - ``mlcc_enc``
+     - 62 of 62 (100.0 %)
+     - 26 of 26 (100.0 %)
+     - 0
+   * - ``msd1``
+     - 134 of 134 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - 0
+   * - ``msd2``
+     - 565 of 565 (100.0 %)
+     - 216 of 216 (100.0 %)
+     - 0
+   * - ``pcs_tx``
+     - 388 of 388 (100.0 %)
+     - 178 of 178 (100.0 %)
+     - 1
+   * - ``thp``
+     - 83 of 83 (100.0 %)
+     - 27 of 27 (100.0 %)
+     - 0
+   * - ``top``
+     - 1 of 1 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - total
+     - 4,157 of 4,182 (99.4 %)
+     - 1,893 of 1,926 (98.3 %)
+     - 8
+
+The lines and arms that no case reached are of four kinds. Saturation arms
+that no case drives into their limit: the coarse frequency of ``qph_acq``, the
+AGC gain sum, the FFE and feedback sums of ``qph_eq_bank`` and ``qph_eq_fbf``,
+the THP tap rounding of ``qph_eq_train``, the integrator, frequency and error
+limits of ``qph_timing``, ``qph_timing_dd`` and ``qph_timing_ted``, and the
+shift of zero in ``qph_eq_lms``. The MDIO opcodes ``00`` and ``11``
+(``qph_mdio_slave``, the default of the opcode case), which no case sends.
+Rare control arms: the fallback step timing out in Train
+(``qph_link_fsm``), the wrap of ``commit_seq`` in ``qph_mgmt_coef``, one
+arm of the run counter of ``qph_eq_train`` and of the error sum of
+``qph_link``, the DD wait value of ``qph_timing`` and the negative level of
+the framer's test pattern. And the jitter arm of the simulation model in
+``qph_sync``, which runs only when two edges fall within the set jitter.
+``build/coverage/missed.txt`` gives each by file and line.
+
+
 Run time
 --------
 
@@ -1489,6 +1801,42 @@ The cases of the second run took 13 % less CPU time although their models
 changed only in ``top_mixed`` and in the DPI wrappers, so a good part of the
 difference comes from the load on the other cores. An earlier run of commit
 8c63a4c under the same conditions took 31.3 minutes.
+
+The coverage counters cost run time. The run of ``make test`` above, with
+every RTL line counted, took 6,378 s of CPU time in the cases and 2,039 s in
+the builds, against 1,766 s and 865 s in the run of commit f9912bf. The load
+of the machine differed, so ``top/b2b_short`` and the ``top`` model were
+measured again one after the other on the same load, each with one job.
+
+.. list-table:: Cost of the coverage counters in the ``top`` model
+   :header-rows: 1
+
+   * - Build
+     - Model build, CPU (s)
+     - ``top/b2b_short``, CPU (s)
+   * - without coverage
+     - 154
+     - 16.5
+   * - every RTL line counted
+     - 312
+     - 80.7
+   * - exclusions of kind ``off`` not instrumented
+     - 178
+     - 36.0
+
+A ``perf`` profile of the fully counted model put about 60 % of the samples
+in the field arithmetic of the BCH decoder (``gf_apply``, ``gf_mul``,
+``gf_times_alpha``). Each of these loops over the bits of a field element
+with an ``if`` per bit, which Verilator turns into an XOR network unless a
+counter sits in every arm. They are therefore excluded and not instrumented.
+Even so ``top/b2b_short`` takes 2.2 times its CPU time without coverage,
+and the models take about 16 % longer to build. The next items in the profile
+are the assertion controls (``assertCtlGet`` and ``assertOnMask``, about 10 %
+together), which the cover properties add to. No complete run of
+``bash .ci/run`` has been made with coverage, so the half hour that the
+requirements aim at is not shown. Scaled by the two measurements above, the
+cases of ``make test`` would take about twice their CPU time and CI would
+take well over 30 minutes on two cores.
 
 A mutant is built in a folder of its own under the paths of ``make test``,
 so ccache serves every file whose generated code has not changed. Most rows

@@ -66,10 +66,19 @@ Cases that fail on the design as it stands are listed in
 `dv/known_failures.txt` and `doc/known_issues.rst` and do not fail the run.
 `make test-long` runs the cases marked `suite=long`, which are the full-size
 runs that measure the targets and the shortened cases that repeat a kind of
-`make test` on another channel, seed or variant. `bash .ci/run` installs galois, NumPy
-and ccache and runs `make lint elab`, `make test` and `make mutants`.
+`make test` on another channel, seed or variant.
+
+Every model of `make test` counts the lines and branches of the RTL, and each
+case leaves a coverage data file in its own folder. `make coverage`, run after
+`make test`, merges them with `verilator_coverage` without running a case
+again, prints the figures per unit and fails below 90 % of the lines or
+branches or on a cover point of the test plan that no case hits
+(`doc/verification.rst`, *Coverage*). `bash .ci/run` installs galois, NumPy
+and ccache and runs `make lint elab`, `make test`, `make coverage` and
+`make mutants`.
 On two cores kept free of the machine's other jobs, `bash .ci/run` took
-25.1 minutes (`doc/verification.rst`, *Run time*).
+25.1 minutes before the coverage counters were added, which about double the
+CPU time of the cases (`doc/verification.rst`, *Run time*).
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
 `make gates` checks the synthesized GMII top from unknown state and runs one
