@@ -79,8 +79,8 @@ Features not built or not joined up
        no case, and ``a_ebuf_overflow`` of ``qph_msd2`` asserts that it never
        happens while both sides run, so ``make coverage`` fails on it. The
        test plan still has to say which condition stands for a full elastic
-       buffer. The renamed cover points and ``cov_partner_reset_in_data`` in
-       its present form have not been run (see :doc:`verification`,
+       buffer. ``cov_bch_fail_degree`` and ``cov_client_fifo_empty`` have
+       not been run in their present form (see :doc:`verification`,
        *Coverage*).
    * - Run time of CI with coverage
      - The coverage counters make the top-level cases about 2.2 times slower
