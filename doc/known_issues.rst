@@ -74,14 +74,15 @@ Features not built or not joined up
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
    * - Formal target
      - ``make formal`` does not exist yet.
-   * - Cover point of a full elastic buffer
+   * - Cover points of a full elastic buffer and an empty client FIFO
      - ``cov_ebuf_full`` (a write offered to a full elastic buffer) is hit by
        no case, and ``a_ebuf_overflow`` of ``qph_msd2`` asserts that it never
-       happens while both sides run, so ``make coverage`` fails on it. The
-       test plan still has to say which condition stands for a full elastic
-       buffer. ``cov_bch_fail_degree`` and ``cov_client_fifo_empty`` have
-       not been run in their present form (see :doc:`verification`,
-       *Coverage*).
+       happens while both sides run. ``cov_client_fifo_empty`` (the reader of
+       the client FIFO wanting a word in a running stream while the FIFO is
+       empty) is hit by no case either, because the FIFO also takes the idle
+       bytes and its reader runs dry only while the FIFO is down. ``make
+       coverage`` fails on both until the test plan says which conditions
+       stand for these corners or a case reaches them.
    * - Run time of CI with coverage
      - The coverage counters make the top-level cases about 2.2 times slower
        even with the BCH field arithmetic left out, so ``bash .ci/run`` is

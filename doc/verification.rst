@@ -1498,8 +1498,8 @@ each. The sequence operators that Verilator does not check are not used.
      - client FIFO full with a write offered
      - ``pcs_tx/overflow``
    * - ``cov_client_fifo_empty``
-     - client FIFO empty with a read offered
-     - ``top/reset_tx``
+     - client FIFO empty while its reader wants a word in a running stream
+     - ``pcs_tx/link_down``
    * - ``cov_ebuf_full``
      - elastic buffer full with a write offered
      - ``msd2/overflow``
@@ -1628,11 +1628,11 @@ no case had met. The ``link``, ``msd2``, ``bch_dec`` and ``pcs_tx`` models
 were then built again with the final cover file and their 59 cases run with
 two jobs (all passed). There every lane point, ``cov_client_fifo_full``,
 ``cov_ebuf_empty``, ``cov_bch_fail_roots`` and ``cov_partner_reset_in_data``
-were hit by the cases named in the table. ``cov_bch_fail_degree`` and
-``cov_client_fifo_empty`` are named after the top-level cases that hit the
-same conditions under their old names, and have not been run in their
-present form. ``cov_ebuf_full`` was hit by no case (see :doc:`known_issues`).
-Every other point of the table was hit by the case that it names.
+were hit by the cases named in the table, and so was ``cov_bch_fail_degree``
+in ``top/ch50_snr`` on a ``top`` model built the same way.
+``cov_client_fifo_empty`` and ``cov_ebuf_full`` were hit by no case (see
+:doc:`known_issues`), so ``make coverage`` fails on them. Every other point of
+the table was hit by the case that it names.
 
 .. list-table:: Coverage of the RTL per unit (``make coverage``)
    :header-rows: 1

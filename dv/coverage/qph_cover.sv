@@ -130,7 +130,8 @@ endmodule
 
 // Client FIFO and elastic buffer at their limits with a transfer offered. The
 // writer of the client FIFO offers a word at every word end and loses it when
-// the FIFO is full, so its word end stands for the offered write.
+// the FIFO is full, and its reader wants a word at each step of a running
+// stream that finds none held, so those stand for the offered transfers.
 // A cover property has one counter over every instance of its module,
 // so each buffer has its own module.
 module qph_cover_client_fifo (
@@ -365,7 +366,7 @@ bind qph_pcs_tx qph_cover_client_fifo u_cover_client_fifo (
     .full_i    (u_fifo.full),
     .clk_rd_i  (clk_tx_i),
     .rst_rd_ni (rst_tx_ni),
-    .rd_ready_i(u_fifo.rd_ready_i),
+    .rd_ready_i(u_adapter.step && !u_adapter.hold_valid_q && u_adapter.mode_now == RD_RUN),
     .empty_i   (u_fifo.empty)
 );
 
