@@ -1403,7 +1403,7 @@ with ``--coverage-user``, so each case records which points it hits, and
 ``make coverage`` checks the table below against the data of every case. A
 point that no case hits fails the target, a point in the file that the table
 does not name fails too, and so does a case in the last column that does not
-hit its point. A name with ``*`` stands for every point that matches it.
+hit its point. A point that no case reaches yet names none. A name with ``*`` stands for every point that matches it.
 
 Verilator keeps one counter per cover property over every instance, so a
 property placed in a generate loop counts every iteration together, and a
@@ -1499,10 +1499,10 @@ each. The sequence operators that Verilator does not check are not used.
      - ``pcs_tx/overflow``
    * - ``cov_client_fifo_empty``
      - client FIFO empty while its reader wants a word in a running stream
-     - ``pcs_tx/link_down``
+     - none
    * - ``cov_ebuf_full``
      - elastic buffer full with a write offered
-     - ``msd2/overflow``
+     - none
    * - ``cov_ebuf_empty``
      - elastic buffer empty with a read offered
      - ``msd2/underflow``

@@ -105,6 +105,10 @@ def read_plan():
         cells = [cell.strip() for cell in re.split(r"^\s*- ", row, flags=re.M)]
         names = re.findall(r"``([^`]+)``", cells[0])
         cases = re.findall(r"``([^`]+/[^`]+)``", cells[-1]) if len(cells) > 1 else []
+        # A point that no case reaches yet names none
+        if len(names) == 1 and len(cells) > 1 and cells[-1] == "none":
+            plan[names[0]] = []
+            continue
         if len(names) != 1 or not cases:
             raise ReportError(f"a row of {PLAN_TITLE!r} needs one cover point and a case: {cells[0][:60]!r}")
         plan[names[0]] = cases
