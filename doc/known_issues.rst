@@ -81,8 +81,6 @@ Features not built or not joined up
        comparisons rests on pipeline latencies from the unit documents,
        because the specification bounds when a codeword is counted only from
        below. The PRBS statistics are checked only in ``top/prbs_errors``.
-   * - Coverage target
-     - ``make coverage`` does not exist yet.
    * - Bounded proof of the dual-clock FIFO across resets
      - The data properties of ``qph_async_fifo`` are proved without a bound
        only for a FIFO that is not reset after the start. Across resets they
@@ -90,6 +88,23 @@ Features not built or not joined up
        20 steps from the state after the reset rendezvous, which reach no
        read after a flush. The reset properties of the FIFO are proved
        without a bound.
+   * - Cover points of a full elastic buffer and an empty client FIFO
+     - ``cov_ebuf_full`` (a write offered to a full elastic buffer) is hit by
+       no case, and ``a_ebuf_overflow`` of ``qph_msd2`` asserts that it never
+       happens while both sides run. ``cov_client_fifo_empty`` (the reader of
+       the client FIFO wanting a word in a running stream while the FIFO is
+       empty) is hit by no case either, because the FIFO also takes the idle
+       bytes and its reader runs dry only while the FIFO is down. ``make
+       coverage`` fails on both until the test plan says which conditions
+       stand for these corners or a case reaches them.
+   * - Coverage not in CI
+     - ``make coverage`` runs after ``make test COVERAGE=1`` but is not part
+       of ``bash .ci/run``. It fails on the two cover points above, and the
+       counters make the top-level cases about 2.2 times slower even with the
+       BCH field arithmetic left out, which would take CI well past 30
+       minutes on two cores. The last full instrumented ``make test`` gave
+       99.4 % of the lines and 98.3 % of the branches of the RTL after eight
+       exclusions (:doc:`verification`, section *Coverage*).
 
 Limits of the design as built
 -----------------------------

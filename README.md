@@ -73,6 +73,16 @@ proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
 On two cores kept free of the machine's other jobs, `bash .ci/run` took
 25.1 minutes before `make formal` joined it (`doc/verification.rst`, *Run time*).
 
+`make test COVERAGE=1` builds every model with counters of the lines and
+branches of the RTL and the cover points of the test plan, and each case
+leaves a coverage data file in its own folder. `make coverage` then merges
+them with `verilator_coverage` without running a case again, prints the
+figures per unit and fails below 90 % of the lines or branches or on a cover
+point of the test plan that no case hits (`doc/verification.rst`,
+*Coverage*). It is not part of `bash .ci/run` yet, because two cover points are
+hit by no case and the counters about double the CPU time of the cases
+(`doc/known_issues.rst`).
+
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
 `make gates` checks the synthesized GMII top from unknown state and runs one
 top-level case with it in place of one end. The design is
