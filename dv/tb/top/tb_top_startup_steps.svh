@@ -807,12 +807,17 @@
       read_word(0, EXT_FALLBACK_COUNT, count);
       if (count != start_count[0]) fail($sformatf("A completed %0d fallbacks, none expected", count - start_count[0]));
 
-      // A runs its live sets in Data mode, and B loads nothing from A's headers
+      // Wait out the hold after the abandoned offer, at least four blocks in
+      // Fallback mode, then A runs its live sets in Data mode and B loads
+      // nothing from A's headers
       #(3 * block_time);
       line[0].hdr_sign_only = 1'b0;
+      limit = $realtime + 8.0 * block_time;
       ext_read(0, EXT_EQ_ADAPT_STATUS, adapt);
+      while (adapt[1:0] != 2'd2 && $realtime < limit) ext_read(0, EXT_EQ_ADAPT_STATUS, adapt);
       if (adapt[1:0] != 2'd2)
-        fail($sformatf("equalizer of A in mode %0d after the abandoned fallback, Data expected", adapt[1:0]));
+        fail($sformatf("equalizer of A in mode %0d 11 blocks after the abandoned fallback, Data expected", adapt[1:0]));
+      $display("[startup] %0t: equalizer of A in Data mode after the hold", $realtime);
       for (int i = 0; i < 2; i++) begin
         read_word(i, EXT_TX_STATUS, sets_after[i]);
         $display("[startup] RESULT %s: THP set %0d before and %0d after, status 0x%03h", inst_name(i), sets_before[i] & 15,
