@@ -1208,7 +1208,9 @@ header.
 The failed-block run counts receive blocks, from one block start tag at the
 equalizer output to the cycle before the next, in which the decoder released
 at least one codeword and every released codeword failed or was silent. It
-counts only while the link is up and is held at zero while it is down. A block
+counts only while the link is up and no fallback is in progress
+(``LINK_MONITOR.FALLBACK``), and is held at zero otherwise, because a fallback
+retrains while every codeword may fail and ends on its own timeouts. A block
 with a good codeword returns it to zero, and a block without a released
 codeword leaves it unchanged. A run at ``RELINK.FAIL_BLOCKS`` (0 is taken as 1,
 reset value 2) relinks when the machine runs on its own (see Relink). With the

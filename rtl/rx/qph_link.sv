@@ -332,7 +332,9 @@ module qph_link #(
   end
 
   // Count receive blocks with the link up in which codewords were released
-  // and every one of them failed or was silent
+  // and every one of them failed or was silent. Hold the count during a
+  // fallback, which retrains while every codeword may fail and ends on its own
+  // timeouts.
   assign fail_limit = (fail_blocks_i == '0) ? link_limit_t'(1) : fail_blocks_i;
   assign blocks_failed = link_up_q && fail_run_q >= fail_limit;
 
@@ -341,7 +343,7 @@ module qph_link #(
       blk_released_q <= 1'b0;
       blk_good_q     <= 1'b0;
       fail_run_q     <= '0;
-    end else if (!link_up_q) begin
+    end else if (!link_up_q || fallback_o) begin
       blk_released_q <= 1'b0;
       blk_good_q     <= 1'b0;
       fail_run_q     <= '0;

@@ -1161,6 +1161,10 @@ module tb_top;
       $display("[tb] %0t: A commits THP set %0d (THP_COMMIT 0x%04h)", $realtime, NEW_SET, value);
       if (value[2] || !value[1] || int'(value[7:4]) != NEW_SET) fail($sformatf("THP commit of A reads 0x%04h", value));
       limit = $realtime + (countdown_len + 4) * block_time;
+      // Open the loss window at the commit when B arms only after the switch.
+      // A failed codeword ends the frame open at B within microseconds, so its
+      // mark can arrive before B's report of the switch has been read.
+      if (thp_arm == "c") for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime);
       if (thp_arm == "b") begin
         do begin
           ext_read(1, EXT_PARTNER_SETS, value);
@@ -1197,7 +1201,6 @@ module tb_top;
       if (int'(value[3:0]) != NEW_SET) fail($sformatf("B never saw set %0d go live (PARTNER_SETS 0x%04h)", NEW_SET, value));
       $display("[tb] %0t: B reports set %0d live at A", $realtime, NEW_SET);
       if (thp_arm == "c") begin
-        for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - 2 * block_time);
         #(block_time);
         arm_b(seq);
       end
