@@ -25,36 +25,19 @@ Features not built or not joined up
        ``top/thp_exchange_mdio``, ``top/apart_4``, ``top/apart_8``,
        ``top/fallback_snr``, ``top/fallback_channel``,
        ``top/abandon_fallback``, ``top/silence_b_to_a``, ``top_axis/apart_4``
-       and ``top_axis/fallback_snr`` pass, and the other ``+auto`` cases fail
-       as listed below. The timing loop gains reset to the values of the block size, so
+       and ``top_axis/fallback_snr`` pass, and so do the other ``+auto`` cases
+       except those listed below. The timing loop gains reset to the values of the block size, so
        the ``+auto`` runs write no register of the startup path except in
        ``top/abandon_fallback``, which sets the fallback up by its registers.
    * - Acquisition and tracking targets at the top level
-     - Missed at full size (``make test-long``, the eight ``top_full/acq_*``
-       cases, from the timing reference of the model: static offset +0.025
-       symbol on 15 m and -0.016 on 50 m). All eight seeds have both ends in
-       Data within 16 blocks, at 9.02 to 14.00 blocks, but the cases fail on
-       the timing loop. In ``acq_15m_1``, ``acq_15m_3``, ``acq_15m_4`` and
-       ``acq_50m_2`` one end holds its coarse frequency word for four blocks
-       without timing lock, its block timing falls at about 5 blocks and it
-       relinks once (cause 2). Its S1-only block no longer trains the
-       partner's equalizer (see :doc:`specification`, section *Partner
-       pilots*). The RMS timing error after link up is 0.0029 to 0.0198 symbol
-       on 50 m except 0.0227 in one end of ``acq_50m_1``, and 0.071 to 0.172
-       on 15 m, against 0.02. In every 50 m seed the mean phase of both ends
-       moves by more than 0.005 symbol in the blocks after Data starts, and no
-       clock step of 20 ppm is tracked without a lost frame
-       (``top/ppm_sweep``, ``top_full/ppm_step_20_*``). These top-level
-       figures are those of the loop before the pull-in gears, S1 hold errors
-       and decision-directed offset. Of the top-level cases only the timing
-       cases of :doc:`verification` (*Results*) have been run on the changed
-       loop. On 15 m it holds every block mean within 0.0025 symbol over 40
-       blocks from link up (``top_full/track40_15m``), where the loop before
-       the change was 0.052 symbol off in the first block. On the unit the changed loop meets the 32-phase
-       pull-in sweeps and the lock-detector cases of ``acq`` except one
-       full-size sweep, and tracks the 20 ppm step in Data, but at the reset
-       decision-directed gains one full-size Data case slips by a symbol
-       against the bench's fixed FFE (see *Failing tests*).
+     - Met at full size on the changed timing loop (``make test-long``): all
+       eight ``top_full/acq_*`` seeds have both ends in Data at 10.02 blocks
+       with no relink, an RMS timing error of 0.0033 to 0.0045 symbol and the
+       mean phase steady within 0.005 symbol into Data, and
+       ``top_full/track40_*`` hold every block mean within 0.0031 symbol for 40
+       blocks. What is still missed is listed under *Missed targets* (the
+       20 ppm step at full size on 15 m) and *Limits of the design as built*
+       (large clock steps and bad pilots).
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -134,12 +117,41 @@ Limits of the design as built
        ``acq/dd_ppm_step_full`` stay in range at the reset values, but
        ``acq/dd_loop_full`` slips by one symbol at the entry to Data and is
        not pulled back (see *Failing tests*).
+   * - Lock detector and rejected pilots
+     - The lock detector sees only pilots that pass the detector's tests. When
+       the phase slips fast, after a clock step far beyond 20 ppm, every pilot
+       is rejected, the lock filter sees no error and timing lock stays up
+       while the phase slips (four blocks and about 17 symbols in the model's
+       link run). The end then relinks only on the failed-block run (cause 6)
+       or on lost S1. Counting a rejected pilot as an error above the unlock
+       level would end this, but it changes the loop's arithmetic and is not
+       built. Found in the model's link run and in ``top/ppm_step_auto``.
+   * - Return after a large clock step
+     - After a step of 100 to 200 ppm the ends relink and come back, but in
+       ``top_full/ppm_step_relink_full``, ``top_full/ppm_sweep_full`` and in
+       ``top/ppm_step_auto`` with other seeds (11 to 13) the link is lost again
+       4 to 5 blocks after it returned, on cause 6. In one run the gain word of
+       the AGC stepped by 0.5 dB in Data just before the first error, which
+       the tracking FFE at ``EQ_TRACK.SHIFT`` 14 follows only slowly. The
+       other runs were not traced, so the cause is not settled.
+       ``top/ppm_step_auto`` passes at its own seed in ``make test-long``.
+   * - Bad pilot in Data at the shortened size
+     - One pilot that passes the detector's tests but reads about +5,400
+       moves the decision-directed offset by up to ``DD_LIMIT`` and the
+       phase by about 0.01 symbol. At full size no frame is lost
+       (``top_full/bad_pilot_15m``), but at the shortened size, with nine
+       decision-directed errors a pilot interval, one frame is lost and one
+       marked (``top/bad_pilot_15m``), and the unit cases
+       ``acq/dd_bad_pilot_*`` move the block mean by more than 0.005 symbol.
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
        (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
-       carries the skew of the fiber channels. After the pulse the sampling
+       carries the skew of the fiber channels, so after the pulse the sampling
        instant was up to 0.44 symbol (15 m) and 0.53 symbol (50 m) from the
-       detector zero. ``TIM_PHASE_LOAD.ENABLE`` is therefore cleared at reset.
+       detector zero. The pull-in gears take it from there. The load is on at
+       reset at full size, with ``OFFSET`` 0, because it keeps block timing
+       while the partner sends S1 only, and off at ``CW_PER_SB`` = 1, where it
+       made pull-in worse.
    * - Main-cursor lag
      - The acquisition tag is placed ``MAIN_LAG`` symbols after the S1
        correlation peak, or at the lag of the channel estimate when
@@ -224,43 +236,19 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Timing loop: static offset, pull-in, lock and a 20 ppm clock step
-     - Missed after the first two attempts. The second was a loop with two pull-in gears
-       at reset, lock allowed only in the last gear with a limited error
-       magnitude, and a decision-directed offset measured at the entry to Data
-       and moved by the pilot errors. Built model first and bit-exact, it met
-       the pull-in and lock bounds of every ``acq`` sweep at both sizes (timing
-       lock one block after block timing, worst sample 0.041 symbol from the
-       reference), but at the top level at full size it did worse than the
-       loop as it stands: no seed met the RMS figure (50 m 0.021 to 0.076
-       symbol, 15 m 0.12 to 0.25), and in ``top_full/throughput_auto_50m`` the
-       frames of both directions were lost from about block 17 on while the
-       link stayed up, with the decision-directed detectors of both ends
-       switched off from block 19 (``top/auto_partner_reset`` failed too), so
-       it was taken out again. The third attempt, built now, keeps the gears
-       and lock rules, limits the pilot errors, holds block timing on S1
-       errors while the partner sends S1 only, and in Data adds an offset that
-       the pilots set to every decision-directed error (see
-       :doc:`acquisition`). On the unit it meets every ``acq`` sweep but one
-       full-size sweep (0.0513 symbol) and holds block timing for 20 full-size
-       blocks of S1 only. At the Data-path reset values (``DD_KP`` 1,
-       ``DD_KI`` 6, ``DD_TRACK`` 4, ``DD_LIMIT`` 96) it tracks a 20 ppm step
-       in Data on the unit, but a bias or a bad pilot moves the block mean by
-       more than 0.005 symbol and one full-size Data case slips by a symbol
-       (see *Failing tests*). The top-level figures of *Acquisition and tracking
-       targets at the top level* are still those of the loop before it.
-       The link run of the C model (``qph_cli --link``) reproduces the walk
-       of the loop before it and shows why the loss outlived the
-       decision-directed paths: the pilots pulled the phase back faster than
-       the tracking FFE followed, its decisions became random and it never
-       recovered without a retrain (see :doc:`acquisition`, section *Loop and
-       tracking equalizer in Data*). In the same run the third attempt at its
-       reset values (``EQ_TRACK.SHIFT`` 14, ``DD_KP`` 1, ``DD_KI`` 6) holds
-       every block mean within 0.005 symbol and every block rms within 0.007
-       for 40 blocks on both channels, and tracks a 20 ppm step in Data with
-       no failed codeword in the block of the step. A detector bias of -43/4096 switched on with data
-       mode still fails up to 8 codewords in the block where it starts. The
-       top-level runs have not been repeated on it.
+   * - Timing loop: a 20 ppm clock step at full size on 15 m
+     - Missed after three attempts, by one frame. The third loop (pull-in
+       gears, pilot limit, S1 hold errors and, in Data, an offset that the
+       pilots set to every decision-directed error, see :doc:`acquisition`)
+       meets the acquisition, RMS and lock targets at full size and tracks the
+       20 ppm steps of ``top/ppm_step_20_mid``, ``top/ppm_step_20_hi``,
+       ``top/ppm_sweep``, ``top_full/ppm_step_20_mid_full`` and
+       ``top_full/ppm_sweep_full`` without a lost frame. In
+       ``top_full/ppm_step_20_hi_full`` (15 m, +100 to +80 ppm) one frame of
+       402 arrives marked bad at the step, with no relink. A run of the same
+       case on the tree before the named-width change passed. The two earlier
+       attempts and why they walked are described in :doc:`acquisition`,
+       section *Loop and tracking equalizer in Data*.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on
@@ -374,124 +362,46 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``acq/sweep_full_15m_p100``
-     - After timing lock 2,139 samples at start phase 0.653 lie up to 0.0513
-       symbol from the timing reference against 0.05. The other 31 phases stay
-       within 0.050.
-   * - ``top/ppm_step_20_hi``
-     - The step from +100 to +80 ppm is not tracked without a lost frame.
-   * - ``top/ppm_step_20_mid``
-     - After the 20 ppm step frames from A to B are marked or lost, and from
-       0.3 ms after it none arrives, without a relink or a link drop.
-   * - ``top/ppm_sweep``
-     - The steps of 20 and 40 ppm each lose 2 frames, so no step is tracked
-       without a lost frame.
-   * - ``top/reset_tx``, ``top/reset_tx_short``, ``top/thp_reset_tx``,
-       ``top_axis/reset_tx``, ``top_axis/reset_tx_first``,
-       ``top_axis/reset_tx_last``
-     - A tx reset of one end leaves its link up while the partner finds the
-       new block schedule, so the frames that the end takes after the reset
-       are lost without a count at either end. Taken and lost against
-       counted as dropped or cut: 91 and 2, 939 and 4 (64-byte frames), 94
-       and 2 (A, reset inside its THP countdown), 99 and 1, 92 and 1, 92 and
-       2.
-   * - ``top/reset_sw``, ``top_axis/reset_sw``
-     - After the software reset B's link is up 0.23 ms before A's, so frames
-       that B takes then are lost without a count. Taken and lost against
-       counted as dropped or cut: 94 and 67, 28 and 0.
    * - ``top/reset_mgmt``, ``top_axis/reset_mgmt``
-     - After B's sets are loaded again B's link is up 0.16 ms before A's, so
-       frames that B takes then are lost without a count. Taken and lost
-       against counted as dropped or cut: 150 and 130, 24 and 1.
-   * - ``top/snr_drop``
-     - The frame open at B when every codeword starts failing is held open
-       with error bytes until the SNR returns (``rx_dv`` in 6,052 client
-       cycles while every codeword failed), because the failed codewords
-       become error blocks inside the frame.
-   * - ``top_axis/snr_drop``
-     - The packet open at B when every codeword starts failing does not end
-       while they fail, and ``m_axis_tvalid`` is high in 756 client cycles of
-       the drop.
-   * - ``top/snr_drop_relink``, ``top_axis/snr_drop_relink``
-     - B stays in Data for 12 blocks in which every codeword fails without a
-       relink, and the open frame is held open as in ``snr_drop``. In the
-       variant B case B's equalizer error power then stays near 490 after the
-       SNR returns, against 240 before the drop, and every codeword still
-       fails, so no packet reaches B again. The variant A case decodes again.
+     - After the management reset B restarts from S1-only, A's link goes down
+       on the missing headers, and once B's sets are loaded again B's link is
+       up 0.16 ms before A's, so frames that B takes then are lost without a
+       count. Taken and lost against counted as dropped or cut: 150 and 130,
+       24 and 1. An end cannot tell from the partner's header whether the
+       partner receives, because the header carries the startup state but not
+       the link status. A header bit with the sender's receive status, which
+       an end would need before it takes client frames, is the fix found by
+       reasoning. It is not built.
+   * - ``top/fallback_channel``
+     - A regression of the changed timing loop. After the channel change the
+       fallback completes only 24.64 blocks after it against 24, and frames
+       from A to B are lost after it. No relink happens now that the
+       failed-block run is held during a fallback. The decision-directed path
+       stays on in the fallback and steers on decisions that are mostly wrong.
+       Switching it off in a fallback made this case pass but lost frames in
+       ``top/fallback_snr``, because the offset is cleared at once, so the
+       fix needs a hand-over that holds the offset. It is not built.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
        its timing lock and neither end relinks, but one frame from B to A is
        lost and one marked just after the bad pilot, and A's block mean moves
        to -0.0074 symbol.
-   * - ``top_full/acq_15m_1``
-     - Both ends in Data at 12.97 and 13.03 blocks, but the rms timing error
-       after link up is 0.121 and 0.071 symbol against 0.02, and A's block
-       timing falls at 5.02 blocks before its timing loop locks (one relink,
-       cause 2).
-   * - ``top_full/acq_15m_2``
-     - Both ends in Data at 9.99 blocks, but the rms timing error after link up
-       is 0.150 and 0.143 symbol against 0.02.
-   * - ``top_full/acq_15m_3``
-     - Both ends in Data at 12.97 and 13.03 blocks and link up at 17.34 blocks,
-       but the timing loop misses three checks. The rms timing error after
-       link up is 0.154 and 0.172 symbol against 0.02, the mean phase moves up
-       to 0.018 symbol in the blocks after Data starts against 0.005, and B's
-       block timing falls at 5.01 blocks before its loop locks (one relink,
-       cause 2).
-   * - ``top_full/acq_15m_4``
-     - Both ends in Data at 14.00 and 13.03 blocks, but the rms timing error
-       after link up is 0.104 and 0.143 symbol against 0.02, and B's block
-       timing falls before its timing loop locks (one relink, cause 2).
-   * - ``top_full/acq_50m_1``
-     - Both ends in Data at 9.02 and 9.99 blocks, rms timing error after link
-       up 0.0227 symbol in A against 0.02 (B 0.0044).
-   * - ``top_full/acq_50m_2``
-     - Both ends in Data at 12.97 and 14.00 blocks with an rms timing error of
-       0.0039 and 0.0078 symbol, but the timing loop misses two checks. B's
-       block timing falls at 5.01 blocks before its loop locks (one relink,
-       cause 2, lock at 7.61 blocks), and the mean phase of A and B moves up
-       to 0.025 and 0.030 symbol in the blocks after Data starts against
-       0.005.
-   * - ``top_full/acq_50m_3``
-     - Both ends in Data at 10.00 and 9.02 blocks with an rms timing error of
-       0.0029 and 0.0046 symbol, but the mean phase of A and B moves up to
-       0.018 and 0.023 symbol in the blocks after Data starts against 0.005.
-   * - ``top_full/acq_50m_4``
-     - Both ends in Data at 9.02 and 9.99 blocks with an rms timing error of
-       0.0058 and 0.0198 symbol, but the mean phase of A and B moves up to
-       0.022 and 0.037 symbol in the blocks after Data starts against 0.005.
    * - ``top_full/fallback_channel_full``
-     - Both links come up from reset (A at 17.34 and B at 18.31 blocks, after
-       B relinks at 5.01 blocks because its block timing falls before its
-       timing loop locks). Frames from B to A are lost or marked from the start
-       of traffic on 15 m, and after the change to 50 m no fallback completes
-       and both ends relink on header failures (cause 3).
+     - After the change from 15 m to 50 m no fallback completes within 24
+       blocks and A relinks on cause 6 (measured in ``make test-long`` before
+       the failed-block run was held during a fallback, which makes the
+       shortened ``top/fallback_channel`` pass again).
    * - ``top_full/ppm_step_20_hi_full``
-     - The step from +100 to +80 ppm on 15 m takes A's link down and B relinks
-       on timing lock.
-   * - ``top_full/ppm_step_20_mid_full``
-     - The step from -10 to +10 ppm on 50 m makes A relink on timing lock.
+     - The 20 ppm step from +100 to +80 ppm on 15 m is tracked without a
+       relink, but one frame from A to B arrives marked bad at the step (401 of
+       402 intact).
    * - ``top_full/ppm_step_relink_full``
-     - Both links come up from reset (A at 18.31 and B at 17.34 blocks, after
-       B relinks at 5.01 blocks because its block timing falls before its
-       timing loop locks). Frames from B to A are lost or marked from the
-       start of traffic on 15 m. After the step both ends relink on block
-       timing (cause 2) and are in Data 14.57 blocks later, but the link does
-       not come up again, so B relinks on its Data timeout (cause 5) and A on
-       the partner reset that follows (cause 4).
+     - After the step from -100 to +100 ppm both ends relink on cause 6 but
+       are not both in Data 16 blocks after the step, and once the link is
+       back each end relinks again on cause 6, so only 102 frames from A to B
+       arrive intact against 200 (see *Return after a large clock step*).
    * - ``top_full/ppm_sweep_full``
-     - The steps of 20, 40 and 80 ppm each lose 2 frames and the step of 60 ppm
-       is tracked, so no step up to 20 ppm is tracked without a lost frame.
-   * - ``top_full/throughput_auto_15m``
-     - Both ends in Data at 14.00 blocks and link up at 18.31 blocks, after A
-       relinks at 5.02 blocks because its block timing falls before its timing
-       loop locks (cause 2). A's sampling instant then moves 0.19 symbol in the
-       three blocks after Data starts, and from block 20 the frames from B to
-       A are lost (854 sent, 176 intact, 6 marked, 672 lost), which the
-       timing loop causes.
-   * - ``top_full/bad_pilot_15m``
-     - A keeps its timing lock through the bad pilot and neither end relinks,
-       but A fails 3 codewords just after it, which loses 2 frames from B to A
-       and marks 3. A's sampling instant moves 0.033 symbol between the block
-       reports around the burst, and the mean of the block after it is -0.014
-       symbol.
+     - The 20 ppm step is tracked without a lost frame. The 40 and 60 ppm
+       steps lose 2 frames each and relink, and the link is not back within 24
+       blocks of the 60 ppm step because it relinks again on cause 6 after it
+       returned.

@@ -96,17 +96,17 @@ these runs in CI.
 |---|---|---|---|
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart, variant A | no frame lost or corrupted | 15 m: 821 and 851 frames, 50 m: 866 and 888 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_full/throughput_15m`, `top_full/throughput_50m` |
 | The same in variant B, with beat gaps and backpressure | no frame lost or corrupted | 15 m: 877 and 802 frames, 50 m: 875 and 845 frames, all intact | `make test-long`, `top_axis_full/throughput_15m`, `top_axis_full/throughput_50m` |
-| The same from reset with every loop closed | no frame lost or corrupted | 50 m: 878 and 874 frames, all intact. 15 m: missed, both links come up at 18.31 blocks, but A's sampling instant then moves 0.19 symbol and 672 of 854 frames from B to A are lost | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
+| The same from reset with every loop closed | no frame lost or corrupted | 15 m: 913 and 859 frames, 50 m: 881 and 877 frames, all intact, both links up at 14.32 blocks | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles, also with breaks in block timing | `make test`, `bch_dec/full_rate_t28`, `bch_dec/cut_points` |
 | ADC word to client byte | under 3,250 rx cycles (10 us) | 1,866 to 2,117 rx cycles | `make test-long`, `top_full/latency_full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3 | at most 0.5 dB | designed sets 0.16 dB (50 m) and 0.07 dB (15 m), trained sets 0.17 dB and 0.11 dB | `make model`, then `build/model/qph_cli --full` and `--full --adapt` |
 | RTL against the C model | bit-exact | bit-exact at every unit boundary, on every DAC word and in every cycle of the acquisition and loop comparisons | `make test`, `txchain/*`, `rxchain/*`, `acq/model_*` |
-| Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | all eight seeds have both ends in Data within 16 blocks (9.02 to 14.00 blocks), but in four of them one end relinks once on the way because its block timing falls before its timing loop locks, and every case fails on the timing checks | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
-| RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | missed: 50 m 0.29% to 1.98% (`acq_50m_2`, `acq_50m_3`, `acq_50m_4`, met) and 2.27% in one end of `acq_50m_1`; 15 m 7.1% to 17.2% | `make test-long`, `top_full/acq_*` |
-| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met on the changed loop: 15 m 0.41% at both ends, 50 m 0.35%, every block mean within 0.003 symbol, about 4,070 frames intact each way (before the change 15 m was 0.052 symbol off in the first block) | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
-| Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in 11 of 12 sweeps and the lock cases (lock one block after block timing, worst sample 0.047 symbol at the shortened size); missed by one phase of `acq/sweep_full_15m_p100` (0.0513 symbol) | `make test`, `acq/sweep_15m_p100`, `acq/sweep_50m_m100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
-| Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | missed: the steps of 20 ppm lose 2 frames at the shortened size and relink one end at full size | `make test-long`, `top/ppm_sweep`, `top_full/ppm_step_20_*` |
+| Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | met: all eight seeds have both ends in Data at 10.02 blocks and the link up at 14.32 blocks, with no relink | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
+| RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | met: 15 m 0.38% to 0.45%, 50 m 0.33% to 0.36% at both ends of every seed, the mean phase steady within 0.005 symbol into Data | `make test-long`, `top_full/acq_*` |
+| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met: 15 m 0.41% at both ends, 50 m 0.34% and 0.36%, every block mean within 0.0031 symbol, about 4,060 to 4,110 frames intact each way | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
+| Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in all 12 sweeps and the lock cases: timing lock one block after block timing, worst sample after lock 0.047 symbol | `make test`, `acq/sweep_15m_p100`, `acq/sweep_50m_m100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
+| Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | met at the shortened size (`top/ppm_step_20_mid`, `top/ppm_step_20_hi`, the 20 ppm step of `top/ppm_sweep`) and at full size on 50 m (`top_full/ppm_step_20_mid_full`, the 20 ppm step of `top_full/ppm_sweep_full`); missed at full size on 15 m by one frame marked bad at the step from +100 to +80 ppm (`top_full/ppm_step_20_hi_full`) | `make test`, `make test-long` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
