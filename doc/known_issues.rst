@@ -23,10 +23,9 @@ Features not built or not joined up
        cases of ``dv/tb/top`` start both ends from reset with the loops closed
        through the channel model. At the shortened size ``top/thp_exchange``,
        ``top/thp_exchange_mdio``, ``top/apart_4``, ``top/apart_8``,
-       ``top/fallback_snr``, ``top/fallback_channel``,
-       ``top/abandon_fallback``, ``top/silence_b_to_a``, ``top_axis/apart_4``
-       and ``top_axis/fallback_snr`` pass, and so do the other ``+auto`` cases
-       except those listed below. The timing loop gains reset to the values of the block size, so
+       ``top/fallback_snr``, ``top/abandon_fallback``, ``top/silence_b_to_a``,
+       ``top_axis/apart_4`` and ``top_axis/fallback_snr`` pass, and so do the
+       other ``+auto`` cases except those listed below. The timing loop gains reset to the values of the block size, so
        the ``+auto`` runs write no register of the startup path except in
        ``top/abandon_fallback``, which sets the fallback up by its registers.
    * - Acquisition and tracking targets at the top level
@@ -373,14 +372,14 @@ the last run of ``make test`` and ``make test-long``.
        an end would need before it takes client frames, is the fix found by
        reasoning. It is not built.
    * - ``top/fallback_channel``
-     - A regression of the changed timing loop. After the channel change the
-       fallback completes only 24.64 blocks after it against 24, and frames
-       from A to B are lost after it. No relink happens now that the
+     - A regression of the changed timing loop. After the change from the
+       15 m to the 50 m channel no fallback completes within 24 blocks, and
+       frames from A to B are lost after that. No relink happens now that the
        failed-block run is held during a fallback. The decision-directed path
        stays on in the fallback and steers on decisions that are mostly wrong.
-       Switching it off in a fallback made this case pass but lost frames in
-       ``top/fallback_snr``, because the offset is cleared at once, so the
-       fix needs a hand-over that holds the offset. It is not built.
+       Switching it off in a fallback made this case pass in one run but lost
+       frames in ``top/fallback_snr``, because the offset is cleared at once,
+       so the fix needs a hand-over that holds the offset. It is not built.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
        its timing lock and neither end relinks, but one frame from B to A is
@@ -388,9 +387,8 @@ the last run of ``make test`` and ``make test-long``.
        to -0.0074 symbol.
    * - ``top_full/fallback_channel_full``
      - After the change from 15 m to 50 m no fallback completes within 24
-       blocks and A relinks on cause 6 (measured in ``make test-long`` before
-       the failed-block run was held during a fallback, which makes the
-       shortened ``top/fallback_channel`` pass again).
+       blocks and A relinks on lost S1 (cause 2), for the reason given for
+       ``top/fallback_channel``.
    * - ``top_full/ppm_step_20_hi_full``
      - The 20 ppm step from +100 to +80 ppm on 15 m is tracked without a
        relink, but one frame from A to B arrives marked bad at the step (401 of
