@@ -2344,6 +2344,15 @@ requirements aim at is not shown. Scaled by the two measurements above, the
 cases of ``make test`` would take about twice their CPU time and CI would
 take well over 30 minutes on two cores.
 
+The same command on a clean clone of commit 9c5e1de with an empty HOME,
+started as ``taskset -c 6,7 bash .ci/run`` while ``make test-long`` ran on
+the other six cores, took 1,623 s (27.1 minutes) and passed. Its parts were
+25 s for ``make lint elab``, 1,418 s and 2,805 s of CPU time for ``make test``
+(345 cases, 335 passed and the ten listed failures failed as listed), 28 s for
+``make formal`` (17 proofs and covers) and 150 s for ``make mutants`` (25
+killed, 3 proved equivalent, 2 waived). ``make coverage`` is not part of it
+(see *Coverage*).
+
 A mutant is built in a folder of its own under the paths of ``make test``,
 so ccache serves every file whose generated code has not changed. Most rows
 build in under 12 s, and the first row of a testbench is no slower than the

@@ -70,8 +70,9 @@ runs that measure the targets and the shortened cases that repeat a kind of
 SymbiYosys proofs of `dv/formal` (see `doc/verification.rst`, *Formal
 proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
 `make lint elab`, `make test`, `make formal` and `make mutants`.
-On two cores kept free of the machine's other jobs, `bash .ci/run` took
-25.1 minutes before `make formal` joined it (`doc/verification.rst`, *Run time*).
+On two cores, with `make test-long` running on the machine's other six
+cores, `bash .ci/run` took 27.1 minutes with `make formal` in it
+(`doc/verification.rst`, *Run time*).
 
 `make test COVERAGE=1` builds every model with counters of the lines and
 branches of the RTL and the cover points of the test plan, and each case
