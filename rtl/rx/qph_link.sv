@@ -292,7 +292,7 @@ module qph_link #(
 
   // Bring the link up after a run of good codewords from a partner in Data.
   // A failed codeword breaks only a run that is still counting, so a link that
-  // is up marks the frames of a failed codeword bad instead of dropping traffic.
+  // is up stays up and the client side ends the frame that the codeword cuts.
   assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost &&
       tx_up_i && !tx_moved_q;
 
