@@ -166,7 +166,10 @@ bit first unless the table says otherwise. The layout is ``qph_pkg::hdr_msg_t``.
    * - 275
      - ``fallback_req``
      - the sender asks the partner to precode with its next offer
-   * - 281:276
+   * - 276
+     - ``rx_up``
+     - the sender's receive path is up (see Link up)
+   * - 281:277
      - reserved
      - sent as 0, ignored
    * - 409:282
@@ -343,7 +346,7 @@ ends with ``rx_er`` on its last byte (variant A) or with ``tlast`` and
 ``tuser`` on its last beat (variant B), and from then on the port delivers
 nothing: ``rx_dv`` and ``rx_er`` stay low in variant A and
 ``m_axis_tvalid_o`` stays low in variant B. If header failures then take the
-link down, the rules of Link up keep the port silent. A frame cut before its
+receive path down, the rules of Link up keep the port silent. A frame cut before its
 first byte after the SFD carries no packet byte, so variant B delivers no beat
 for it.
 
@@ -1124,66 +1127,93 @@ offered, so a lost load would end in the offer timeout.
 Link up
 ~~~~~~~
 
-The link is up while every one of these conditions holds:
+Each end keeps two states. The receive path is up (``rx_up``) while the end
+delivers the partner's codewords to its client, and the link is up while the
+end also sends client frames to the partner. Every header carries the sender's
+receive state in its ``rx_up`` bit, so an end sends frames only to a partner
+that reports that it receives them.
+
+The receive path is up while every one of these conditions holds:
 
 * the local state is Data and block timing is locked;
 * the partner's last good header reports Data;
 * the header failure run (see below) is below ``RELINK.HDR_FAIL``;
-* the own transmitter is out of reset, and the partner has left Data since
-  the last tx reset that came while block timing was locked;
+* the failed-block run (see below) is below ``RELINK.FAIL_BLOCKS``;
 * no silent codeword is waiting in the decoder;
-* the link is already up, or at least ``LINK_UP_RUN`` codewords in a row have
-  been released by the decoder without failure while the first four conditions
-  held.
+* the receive path is already up, or at least ``LINK_UP_RUN`` codewords in a
+  row have been released by the decoder without failure while the first three
+  conditions held.
 
 A codeword breaks the run when the decoder fails it or when it was silent. A
-failed codeword does not take a link that is up down. Its 65-bit blocks are
-lost instead, so the frame that it cuts ends at once with ``rx_er`` and
-nothing is delivered until the next start in a codeword that decoded (see
-Failed codewords). The link goes
-down in the cycle after any of the first five conditions stops holding, and it
-comes back only with a new run. While the link is down the transmitter discards
-client frames and counts them, before the first link up as after a link drop.
-A frame that is open at the client transmit port when the link goes down ends
-with an error code on the line and is counted once, as cut.
+failed codeword does not take a receive path that is up down. Its 65-bit
+blocks are lost instead, so the frame that it cuts ends at once with ``rx_er``
+and nothing is delivered until the next start in a codeword that decoded (see
+Failed codewords). The receive path goes down in the cycle after any of the
+first five conditions stops holding, and it comes back only with a new run.
+
+The link is up while every one of these conditions holds:
+
+* the receive path is up;
+* the partner's last good header reports ``rx_up``;
+* the own transmitter is out of reset, and a good partner header has reported
+  ``rx_up`` clear since the last tx reset.
+
+The link goes down in the cycle after any of these stops holding. While the
+link is down the transmitter discards client frames and counts them, before
+the first link up as after a link drop. A frame that is open at the client
+transmit port when the link goes down ends with an error code on the line and
+is counted once, as cut. ``LINK_STATUS.LINK_UP`` shows the link and
+``LINK_STATUS.RX_UP`` the receive path.
+
+An end's link comes up a little after its receive path, once the partner's
+header reports the partner's own receive path up. The header fields are taken
+at the block start of the sender, and the message is decoded after its last PHS
+arrives, so the report reaches the end between one and two blocks after the
+partner's receive path came up. Before that report the end keeps discarding
+and counting client frames, and none of them reaches a partner that does not
+yet deliver them. When the partner's receive path goes down again, frames that
+the end sends until the next header reports it are lost at the partner with
+their blocks, which the partner counts in ``BLK_ERR``. That happens only when
+the partner has lost the line (lost block timing, failed headers, silence or a
+failed-block run) or left Data, and then the partner's header is late or
+already reports an earlier state.
 
 The link of an end is up only while its transmitter runs the block schedule
-that the partner last locked to and the partner reports that it receives it. A
-tx reset moves the schedule, so the link goes down within three rx cycles of
-the reset (the tx reset reaches the rx domain through a two-stage
-synchronizer), and so does a good partner header that reports a state below
-Data. The partner keeps reporting Data until it notices the move, and frames
-sent in that time would be lost. The link therefore stays down after the reset
-until the partner has been seen out of Data, which is a good header that reports
-an earlier state or a failed header (a partner in S1-only sends none). The
-partner loses block timing after ``RELINK.S1_MISS`` blocks without S1 and
-relinks (or, with ``LINK_CTRL.AUTO_START`` clear, sends S1-only blocks until it
-has found the new schedule). The link then comes back once the partner
-reports Data again and a new run of ``LINK_UP_RUN`` clean codewords has
-arrived. A tx reset while block timing is lost does not hold the link, so that
-two ends that start together from power-up do not wait for a report that
-neither of them sends.
+that the partner last locked to. A tx reset moves the schedule, so the link
+goes down within three rx cycles of the reset (the tx reset reaches the rx
+domain through a two-stage synchronizer). The partner keeps reporting
+``rx_up`` until it notices the move, and frames sent in that time would be
+lost. The link therefore stays down after the reset until a good partner
+header reports ``rx_up`` clear. The partner's receive path goes down when it
+finds the line silent or its header failure run reaches its limit, and it
+comes back only after the partner has found the new schedule. This holds
+whether or not the own block timing was locked at the reset, and it needs no
+report that the partner would not send: at power-up every header reports
+``rx_up`` clear until its sender's receive path is up. A tx reset leaves the
+own receive path up, so frames that the partner sent before it noticed the
+move are still delivered.
 
-While the link is down every released codeword is decoded as failed and
-delivers nothing to the client. A bit is taken as released while the link is
-down when the link was down at the first point of its codeword, or at its own
-point or any earlier point of the same codeword. A 65-bit block that holds such a
-bit is lost, as a block of a failed codeword is (see Failed codewords). The
-first one ends a frame that is still open, with ``rx_er`` on its last byte, and
-this block and every later one leave the client port as idle bytes, never as
-data or false carrier, until a start block arrives among the blocks of the
-codewords released with the link up. The blocks are counted in ``BLK_ERR``. Because block timing is a
-condition of the link, a break in block timing ends the open frame by this rule
+While the receive path is down every released codeword is decoded as failed
+and delivers nothing to the client. A bit is taken as released while the
+receive path is down when the receive path was down at the first point of its
+codeword, or at its own point or any earlier point of the same codeword. A
+65-bit block that holds such a bit is lost, as a block of a failed codeword is
+(see Failed codewords). The first one ends a frame that is still open, with
+``rx_er`` on its last byte, and this block and every later one leave the
+client port as idle bytes, never as data or false carrier, until a start block
+arrives among the blocks of the codewords released with the receive path up.
+The blocks are counted in ``BLK_ERR``. Because block timing is a condition of
+the receive path, a break in block timing ends the open frame by this rule
 before its mark arrives (see Breaks in block timing).
 
 At the client ports this gives the following rule, which holds in both
-variants. A frame that is open when the link goes down ends within 10 µs of the
-rx cycle in which the link goes down, with ``rx_er`` on its last byte in
-variant A and with ``tlast`` and ``tuser`` on its last beat in variant B (with
-``m_axis_tready_i`` held high). From then until the link is up again the port
-delivers nothing: ``rx_dv`` and ``rx_er`` stay low in variant A, and
-``m_axis_tvalid_o`` stays low in variant B. The frame counts once in
-``STAT_RX_FRAMES`` and ``STAT_RX_BAD_FRAMES``.
+variants. A frame that is open when the receive path goes down ends within
+10 µs of the rx cycle in which the receive path goes down, with ``rx_er`` on
+its last byte in variant A and with ``tlast`` and ``tuser`` on its last beat in
+variant B (with ``m_axis_tready_i`` held high). From then until the receive
+path is up again the port delivers nothing: ``rx_dv`` and ``rx_er`` stay low in
+variant A, and ``m_axis_tvalid_o`` stays low in variant B. The frame counts
+once in ``STAT_RX_FRAMES`` and ``STAT_RX_BAD_FRAMES``.
 
 A codeword is silent when fewer than 256 of its 988 symbols leave the equalizer
 with a magnitude of 2 symbol units or more (``|Z| >= 256`` in the FFE output
@@ -1192,9 +1222,9 @@ mostly 3 or more, while a partner in S1-only or Train, or one that has stopped
 sending, leaves only noise. This check is needed because the all-zero word belongs to
 the level-1 code. Zero data sub-blocks therefore decode without failure, and
 after the descrambler they carry the scrambler sequence, which can look like
-frames. Silence is decided at the last symbol of the codeword, and the link
-goes down within three cycles. The decoder releases the codeword at least 600
-cycles later, so no codeword of a silent partner reaches the client. A
+frames. Silence is decided at the last symbol of the codeword, and the receive
+path goes down within three cycles. The decoder releases the codeword at least
+600 cycles later, so no codeword of a silent partner reaches the client. A
 codeword cut by the loss of block timing is dropped (see Breaks in block
 timing).
 
@@ -1202,21 +1232,24 @@ The header failure run counts failed header messages in a row. It is held at
 zero while block timing is lost and, when the machine runs on its own, while it
 is in S1-only. It counts only after the first good header since it was last
 held, and it returns to zero with every good header. A run at
-``RELINK.HDR_FAIL`` (0 is taken as 1) holds the link down until the next good
-header.
+``RELINK.HDR_FAIL`` (0 is taken as 1) holds the receive path down until the
+next good header.
 
 The failed-block run counts receive blocks, from one block start tag at the
 equalizer output to the cycle before the next, in which the decoder released
 at least one codeword and every released codeword failed or was silent. It
-counts only while the link is up and no fallback is in progress
+counts only while the receive path is up and no fallback is in progress
 (``LINK_MONITOR.FALLBACK``), and is held at zero otherwise, because a fallback
 retrains while every codeword may fail and ends on its own timeouts. A block
 with a good codeword returns it to zero, and a block without a released
 codeword leaves it unchanged. A run at ``RELINK.FAIL_BLOCKS`` (0 is taken as 1,
-reset value 2) relinks when the machine runs on its own (see Relink). With the
-link up a direction in which every codeword fails would otherwise stay up for
-good, and the fallback cannot help it, because a fallback needs the
-link-quality monitor and a working header path.
+reset value 2) takes the receive path down, which returns the run to zero, and
+relinks when the machine runs on its own (see Relink). With
+``LINK_CTRL.AUTO_START`` clear the receive path then comes back with the next
+run of ``LINK_UP_RUN`` clean codewords. With the receive path up a direction in
+which every codeword fails would otherwise stay up for good, and the fallback
+cannot help it, because a fallback needs the link-quality monitor and a working
+header path.
 
 Header failures and partner resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
