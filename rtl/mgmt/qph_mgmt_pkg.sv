@@ -203,10 +203,12 @@ package qph_mgmt_pkg;
   typedef struct packed {
     link_state_e             link_state;
     logic                    link_up;
+    logic                    rx_up;
     logic [LINK_DROPS_W-1:0] link_drops;
     logic                    locked;
     logic                    phase_locked;
     link_state_e             partner_state;
+    logic                    partner_rx_up;
     thp_set_num_t            partner_tx_set;
     thp_set_num_t            partner_next_set;
     logic                    partner_switch_pending;

@@ -269,6 +269,8 @@ module qph_regfile
         status_rdata[3]    = rx_status_i.link_up;
         status_rdata[4]    = rx_status_i.locked;
         status_rdata[5]    = rx_status_i.phase_locked;
+        status_rdata[6]    = rx_status_i.rx_up;
+        status_rdata[7]    = rx_status_i.partner_rx_up;
         status_rdata[10:8] = rx_status_i.partner_state;
       end
       EXT_PARTNER_SETS: begin

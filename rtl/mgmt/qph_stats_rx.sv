@@ -15,9 +15,11 @@ module qph_stats_rx
     // Status
     input link_state_e          link_state_i,
     input logic                 link_up_i,
+    input logic                 rx_up_i,
     input logic                 locked_i,
     input logic                 phase_locked_i,
     input link_state_e          partner_state_i,
+    input logic                 partner_rx_up_i,
     input logic          [ 3:0] partner_tx_set_i,
     input logic          [ 3:0] partner_next_set_i,
     input logic                 partner_switch_pending_i,
@@ -115,9 +117,11 @@ module qph_stats_rx
       prbs_locked_q                   <= prbs_locked_i;
       status_q.link_state             <= link_state_i;
       status_q.link_up                <= link_up_i;
+      status_q.rx_up                  <= rx_up_i;
       status_q.locked                 <= locked_i;
       status_q.phase_locked           <= phase_locked_i;
       status_q.partner_state          <= partner_state_i;
+      status_q.partner_rx_up          <= partner_rx_up_i;
       status_q.partner_tx_set         <= partner_tx_set_i;
       status_q.partner_next_set       <= partner_next_set_i;
       status_q.partner_switch_pending <= partner_switch_pending_i;

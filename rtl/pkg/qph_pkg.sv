@@ -395,6 +395,7 @@ package qph_pkg;
     thp_set_t      offer_taps;
     link_quality_t link_quality;
     logic          fallback_req;
+    logic          rx_up;
     logic          load_valid;
     thp_set_num_t  load_seq;
     thp_set_num_t  load_set;
@@ -445,6 +446,9 @@ package qph_pkg;
   } hdr_msg_t;
 
   localparam int unsigned HDR_CRC_LSB = HDR_MSG_BITS - 16;
+
+  // Message bits 0 to HDR_FIELD_BITS - 1 carry fields, the rest up to the CRC are zero
+  localparam int unsigned HDR_FIELD_BITS = 277;
 
   // Outcome of a header message at the receiver
   typedef struct packed {

@@ -19,7 +19,7 @@ module qph_hdr_receiver (
   import qph_pkg::*;
 
   // Message bits from here up to the CRC are reserved and not kept
-  localparam int unsigned FIELD_BITS = 276;
+  localparam int unsigned FIELD_BITS = HDR_FIELD_BITS;
   localparam int unsigned CODE_BIT_W = $clog2(HDR_CW_BITS);
   localparam int unsigned MSG_BIT_W = $clog2(HDR_MSG_BITS + 1);
   localparam int unsigned SYM_W = $bits(eq_tag_i.sym);

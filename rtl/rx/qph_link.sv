@@ -58,10 +58,12 @@ module qph_link #(
     output logic                  phase_valid_o,
     output qph_pkg::phase65_t     phase65_o,
     output qph_pkg::link_state_e  partner_state_o,
+    output logic                  partner_rx_up_o,
     output qph_pkg::thp_set_num_t partner_tx_set_o,
 
     // Local state
     output qph_pkg::link_state_e   state_o,
+    output logic                   rx_up_o,
     output logic                   link_up_o,
     output logic                   fallback_o,
     output qph_pkg::link_quality_t link_quality_o,
@@ -104,8 +106,11 @@ module qph_link #(
   thp_set_num_t psw_set_base;
   logic psw_pending;
   link_state_e partner_state_q;
+  logic partner_rx_up_q;
   thp_set_num_t partner_tx_set_q;
   link_state_e state;
+  logic rx_up_d;
+  logic rx_up_q;
   logic link_up_q;
   link_count_t fail_count_q;
   logic seen_good_q;
@@ -137,16 +142,13 @@ module qph_link #(
   logic pilots_q;
   logic pilots_return;
 
-  // Link up
+  // Receive path and link
   link_limit_t hdr_run_q;
   link_limit_t hdr_limit;
   logic hdr_lost;
   logic data_ok;
   link_run_t cw_run_q;
-
-  // Own transmitter schedule
-  logic tx_moved_q;
-  logic partner_left;
+  logic tx_hold_q;
 
   // Blocks in which every codeword failed
   logic blk_released_q;
@@ -188,6 +190,7 @@ module qph_link #(
       psw_count_q      <= '0;
       psw_set_q        <= '0;
       partner_state_q  <= LS_S1_ONLY;
+      partner_rx_up_q  <= 1'b0;
       partner_tx_set_q <= '0;
     end else begin
       psw_set_q <= psw_set_base;
@@ -200,6 +203,7 @@ module qph_link #(
       end
       if (hdr_valid) begin
         partner_state_q <= hdr_msg.state;
+        partner_rx_up_q <= hdr_msg.rx_up;
       end
       if (locked_i && blk_start && psw_count_base == 4'd1) begin
         partner_tx_set_q <= psw_set_base;
@@ -239,7 +243,7 @@ module qph_link #(
     end
   end
 
-  // A silent codeword holds the link down until the decoder has released it,
+  // A silent codeword holds the receive path down until the decoder has released it,
   // because the decoder passes an all-zero codeword as valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,11 +294,11 @@ module qph_link #(
     end
   end
 
-  // Bring the link up after a run of good codewords from a partner in Data.
-  // A failed codeword breaks only a run that is still counting, so a link that
-  // is up stays up and the client side ends the frame that the codeword cuts.
-  assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost &&
-      tx_up_i && !tx_moved_q;
+  // Bring the receive path up after a run of good codewords from a partner in
+  // Data. A failed codeword breaks only a run that is still counting, so a
+  // receive path that is up stays up and the client side ends the frame that
+  // the codeword cuts.
+  assign data_ok = state == LS_DATA && locked_i && partner_state_q == LS_DATA && !hdr_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,44 +310,47 @@ module qph_link #(
     end
   end
 
+  assign rx_up_d = data_ok && fail_run_q < fail_limit && silent_q == '0 &&
+      (rx_up_q || cw_run_q >= link_up_run_i);
+
+  // Hold the link down after a tx reset until a good partner header reports
+  // its receive path down. The reset moved the block schedule, and a partner
+  // that still reports rx_up has not yet lost the old one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tx_hold_q <= 1'b0;
+    end else if (!tx_up_i) begin
+      tx_hold_q <= 1'b1;
+    end else if (hdr_valid && !hdr_msg.rx_up) begin
+      tx_hold_q <= 1'b0;
+    end
+  end
+
+  // Take the link with the receive path, so that it is never up alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_up_q   <= 1'b0;
       link_up_q <= 1'b0;
     end else begin
-      link_up_q <= data_ok && silent_q == '0 && (link_up_q || cw_run_q >= link_up_run_i);
+      rx_up_q   <= rx_up_d;
+      link_up_q <= rx_up_d && partner_rx_up_q && tx_up_i && !tx_hold_q;
     end
   end
 
-  // Hold the link down after a tx reset until the partner has left Data.
-  // The reset moved the block schedule, and a partner that still reports Data
-  // has not yet lost the old one, so frames sent to it now would be lost. A
-  // failed header is taken as the partner leaving Data, because a partner in
-  // S1-only sends none.
-  assign partner_left = hdr_fail || (hdr_valid && hdr_msg.state != LS_DATA);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_moved_q <= 1'b0;
-    end else if (!tx_up_i && locked_i) begin
-      tx_moved_q <= 1'b1;
-    end else if (partner_left) begin
-      tx_moved_q <= 1'b0;
-    end
-  end
-
-  // Count receive blocks with the link up in which codewords were released
-  // and every one of them failed or was silent. Hold the count during a
-  // fallback, which retrains while every codeword may fail and ends on its own
-  // timeouts.
+  // Count receive blocks with the receive path up in which codewords were
+  // released and every one of them failed or was silent. Hold the count during
+  // a fallback, which retrains while every codeword may fail and ends on its
+  // own timeouts. A run at the limit takes the receive path down, which
+  // returns the run to zero.
   assign fail_limit = (fail_blocks_i == '0) ? link_limit_t'(1) : fail_blocks_i;
-  assign blocks_failed = link_up_q && fail_run_q >= fail_limit;
+  assign blocks_failed = rx_up_q && fail_run_q >= fail_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_released_q <= 1'b0;
       blk_good_q     <= 1'b0;
       fail_run_q     <= '0;
-    end else if (!link_up_q || fallback_o) begin
+    end else if (!rx_up_q || fallback_o) begin
       blk_released_q <= 1'b0;
       blk_good_q     <= 1'b0;
       fail_run_q     <= '0;
@@ -483,6 +490,7 @@ module qph_link #(
   );
 
   assign tx_o.link_quality = quality_q;
+  assign tx_o.rx_up = rx_up_q;
 
   // Count header outcomes and corrections
   // A partner still in S1-only sends no header, so failures and corrections
@@ -515,9 +523,11 @@ module qph_link #(
   assign phase_valid_o = hdr_valid && hdr_msg.phase65 < PHASE_LIMIT;
   assign phase65_o = hdr_msg.phase65;
   assign partner_state_o = partner_state_q;
+  assign partner_rx_up_o = partner_rx_up_q;
   assign partner_tx_set_o = partner_tx_set_q;
   assign state_o = state;
   assign link_quality_o = quality_q;
+  assign rx_up_o = rx_up_q;
   assign link_up_o = link_up_q;
   assign hdr_fail_count_o = fail_count_q;
   assign hdr_good_count_o = good_count_q;
@@ -525,6 +535,9 @@ module qph_link #(
 
   `QPH_ASSERT_KNOWN(a_tag_known, clk_i, rst_ni, eq_valid_i ? eq_tag_i : '0)
   `QPH_ASSERT_KNOWN(a_countdown_known, clk_i, rst_ni, psw_count_q)
+  `QPH_ASSERT(a_link_needs_rx_up, clk_i, rst_ni, link_up_q |-> rx_up_q)
   `QPH_ASSERT(a_down_after_tx_reset, clk_i, rst_ni, !tx_up_i |=> !link_up_q)
+  `QPH_ASSERT(a_link_needs_partner_rx_up, clk_i, rst_ni, link_up_q |-> $past(partner_rx_up_q))
+  `QPH_ASSERT(a_rx_down_at_fail_run, clk_i, rst_ni, blocks_failed |=> !rx_up_q)
 
 endmodule

@@ -169,9 +169,11 @@ module qph_core
   logic phase_valid;
   phase65_t phase65;
   link_state_e partner_state;
+  logic partner_rx_up;
   logic partner_valid;
   thp_set_num_t partner_tx_set;
   link_state_e link_state;
+  logic rx_up;
   logic link_up;
   logic phase_locked;
   eq_mode_e eq_mode;
@@ -371,6 +373,7 @@ module qph_core
       .offer_taps_i        (link_tx_tx.offer_taps),
       .link_quality_i      (link_tx_tx.link_quality),
       .fallback_req_i      (link_tx_tx.fallback_req),
+      .rx_up_i             (link_tx_tx.rx_up),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
@@ -555,7 +558,7 @@ module qph_core
       .dec_first_i           (dec_first),
       .dec_last_i            (dec_last),
       .dec_fail_i            (dec_fail),
-      .dec_ignore_i          (!link_up),
+      .dec_ignore_i          (!rx_up),
       .dec_count_i           (dec_count),
       .dec_tag_i             (dec_tag),
       .dec_slot_i            (dec_slot),
@@ -598,8 +601,12 @@ module qph_core
   // Link controller
   assign cw_released = dec_valid && dec_first;
 
-  // Take the link down within three rx cycles of a tx reset
-  qph_sync u_tx_up_to_rx (
+  // Take the link down within three rx cycles of a tx reset. The synchronizer
+  // resets to high because an rx reset alone must not start the hold that
+  // follows a tx reset.
+  qph_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_tx_up_to_rx (
       .clk_i (clk_rx_i),
       .rst_ni(rst_rx_n),
       .d_i   (rst_tx_n),
@@ -648,8 +655,10 @@ module qph_core
       .phase_valid_o        (phase_valid),
       .phase65_o            (phase65),
       .partner_state_o      (partner_state),
+      .partner_rx_up_o      (partner_rx_up),
       .partner_tx_set_o     (partner_tx_set),
       .state_o              (link_state),
+      .rx_up_o              (rx_up),
       .link_up_o            (link_up),
       .fallback_o           (link_fallback),
       .link_quality_o       (link_quality),
@@ -765,9 +774,11 @@ module qph_core
       .eq_active_seq_i         (eq_active_seq),
       .link_state_i            (link_state),
       .link_up_i               (link_up),
+      .rx_up_i                 (rx_up),
       .locked_i                (locked),
       .phase_locked_i          (phase_locked),
       .partner_state_i         (partner_state),
+      .partner_rx_up_i         (partner_rx_up),
       .partner_tx_set_i        (partner_tx_set),
       .partner_next_set_i      (psw_set),
       .partner_switch_pending_i(psw_pending),

@@ -4,7 +4,7 @@
 
 module qph_hdr_builder #(
     // Message bits from here up to the CRC are always zero
-    localparam int unsigned FIELD_BITS = 276
+    localparam int unsigned FIELD_BITS = qph_pkg::HDR_FIELD_BITS
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,

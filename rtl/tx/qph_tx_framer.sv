@@ -18,6 +18,7 @@ module qph_tx_framer #(
     input qph_pkg::thp_set_t      offer_taps_i,
     input qph_pkg::link_quality_t link_quality_i,
     input logic                   fallback_req_i,
+    input logic                   rx_up_i,
 
     // THP set switch
     input logic                  thp_commit_i,
@@ -52,7 +53,7 @@ module qph_tx_framer #(
   localparam int unsigned CW_W = CW_INDEX_W;
   localparam int unsigned REQ_START = SMALL_LEN - TX_DATA_LEAD;
   localparam int unsigned PHASE_STEP = phase65_step(CW_PER_SB);
-  localparam int unsigned FIELD_BITS = 276;
+  localparam int unsigned FIELD_BITS = HDR_FIELD_BITS;
 
   if (CW_PER_SB < 1 || CW_PER_SB > (1 << CW_W)) begin : g_cw_check
     $error("CW_PER_SB must be 1 to 8");
@@ -297,6 +298,7 @@ module qph_tx_framer #(
     hdr_fields.link_quality = link_quality_i;
     hdr_fields.offer_valid  = offer_valid_i;
     hdr_fields.fallback_req = fallback_req_i;
+    hdr_fields.rx_up        = rx_up_i;
   end
 
   qph_hdr_builder u_hdr_builder (
