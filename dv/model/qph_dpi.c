@@ -46,6 +46,7 @@ static void fields_from_ints(const int *in, qph_hdr_fields_t *fields) {
   fields->link_quality = in[23];
   fields->offer_valid = in[24];
   fields->fallback_req = in[25];
+  fields->rx_up = in[26];
 }
 
 static void fields_to_ints(const qph_hdr_fields_t *fields, int *out) {
@@ -61,6 +62,7 @@ static void fields_to_ints(const qph_hdr_fields_t *fields, int *out) {
   out[23] = fields->link_quality;
   out[24] = fields->offer_valid;
   out[25] = fields->fallback_req;
+  out[26] = fields->rx_up;
 }
 
 static void blk_from_ints(const int *in, qph_blk65_t *blk) {

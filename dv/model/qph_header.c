@@ -15,6 +15,7 @@
 #define FIELD_LINK_QUALITY 266
 #define FIELD_OFFER_VALID 274
 #define FIELD_FALLBACK_REQ 275
+#define FIELD_RX_UP 276
 
 static uint8_t hscr_bits[QPH_HDR_SYMS];
 static int hscr_ready;
@@ -72,6 +73,7 @@ void qph_hdr_pack(const qph_hdr_fields_t *fields, uint8_t msg[QPH_HDR_MSG_BITS])
   put_field(msg, FIELD_LINK_QUALITY, 8, fields->link_quality);
   put_field(msg, FIELD_OFFER_VALID, 1, fields->offer_valid);
   put_field(msg, FIELD_FALLBACK_REQ, 1, fields->fallback_req);
+  put_field(msg, FIELD_RX_UP, 1, fields->rx_up);
 
   /* Append the CRC, register MSB first */
   crc = qph_crc16(msg, QPH_HDR_CRC_LSB);
@@ -95,6 +97,7 @@ int qph_hdr_unpack(const uint8_t msg[QPH_HDR_MSG_BITS], qph_hdr_fields_t *fields
   fields->link_quality = get_field(msg, FIELD_LINK_QUALITY, 8);
   fields->offer_valid = get_field(msg, FIELD_OFFER_VALID, 1);
   fields->fallback_req = get_field(msg, FIELD_FALLBACK_REQ, 1);
+  fields->rx_up = get_field(msg, FIELD_RX_UP, 1);
   return qph_crc16(msg, QPH_HDR_MSG_BITS) == 0;
 }
 

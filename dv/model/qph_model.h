@@ -208,6 +208,7 @@ typedef struct {
   int link_quality;
   int offer_valid;
   int fallback_req;
+  int rx_up;
 } qph_hdr_fields_t;
 
 typedef struct {

@@ -2,7 +2,7 @@
 
 package qph_model_dpi;
 
-  localparam int HDR_FIELDS = 26;
+  localparam int HDR_FIELDS = 27;
   localparam int TX_INFO = 8;
   localparam int RX_SYM_REC = 6;
   localparam int RX_POINT_REC = 7;

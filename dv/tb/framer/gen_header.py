@@ -11,7 +11,7 @@ galois for the code, so it shares nothing with the RTL.
 One line per block, all values hexadecimal:
 
     rst state mode pilot_amp hdr_amp offer_valid offer_set link_quality
-    fallback_req commit commit_at_start commit_set commit_len clear
+    fallback_req rx_up commit commit_at_start commit_set commit_len clear
     restart_set exp_tx_set exp_switch exp_countdown exp_pending exp_refused
     offer_taps header
 
@@ -93,6 +93,7 @@ def build_message(fields):
     put_field(bits, 266, 8, fields["link_quality"])
     bits[274] = fields["offer_valid"]
     bits[275] = fields["fallback_req"]
+    bits[276] = fields["rx_up"]
     crc = crc16(bits[:CRC_LSB])
     for i in range(16):
         bits[CRC_LSB + i] = (crc >> (15 - i)) & 1
@@ -174,6 +175,7 @@ def random_inputs(rng, state=None):
         "offer_set": rng.randrange(16),
         "link_quality": rng.randrange(256),
         "fallback_req": rng.randrange(2),
+        "rx_up": rng.randrange(2),
         "offer_taps": [rng.randrange(1 << TAP_BITS) for _ in range(NUM_TAPS)],
         "commit": 0,
         "commit_at_start": 0,
@@ -198,7 +200,7 @@ def render(blocks, cw_per_sb):
         fields, switch = model.start_block()
         fields.update({k: inputs[k] for k in ("state", "offer_set", "offer_taps",
                                               "link_quality", "offer_valid",
-                                              "fallback_req")})
+                                              "fallback_req", "rx_up")})
         header = header_symbols(build_message(fields))
         if inputs["commit"]:
             model.commit(inputs["commit_set"], inputs["commit_len"])
@@ -208,7 +210,7 @@ def render(blocks, cw_per_sb):
         header_value = int("".join(map(str, header)), 2)
         columns = [inputs[k] for k in ("rst", "state", "mode", "pilot_amp", "hdr_amp",
                                        "offer_valid", "offer_set", "link_quality",
-                                       "fallback_req", "commit", "commit_at_start",
+                                       "fallback_req", "rx_up", "commit", "commit_at_start",
                                        "commit_set", "commit_len", "clear")]
         columns += [restart_set, fields["tx_set"], switch, fields["countdown"], model.pending(),
                     model.refused]
@@ -223,9 +225,9 @@ def scenario_header(rng):
         inputs = random_inputs(rng)
         blocks.append(inputs)
     blocks[0]["offer_taps"] = [0] * NUM_TAPS
-    blocks[0]["link_quality"] = 0
+    blocks[0].update(link_quality=0, rx_up=0)
     blocks[1]["offer_taps"] = [(1 << TAP_BITS) - 1] * NUM_TAPS
-    blocks[1].update(offer_valid=1, fallback_req=1, offer_set=15, link_quality=255)
+    blocks[1].update(offer_valid=1, fallback_req=1, rx_up=1, offer_set=15, link_quality=255)
     blocks[2]["state"] = 0
     blocks[3].update(pilot_amp=300, hdr_amp=511)
     blocks[4].update(pilot_amp=256, hdr_amp=255)

@@ -29,6 +29,7 @@ module tb_framer_bench #(
   thp_set_t offer_taps;
   logic [7:0] link_quality;
   logic fallback_req;
+  logic rx_up;
   logic thp_commit;
   logic [3:0] thp_commit_set;
   logic [3:0] countdown_len;
@@ -60,6 +61,7 @@ module tb_framer_bench #(
       .offer_taps_i        (offer_taps),
       .link_quality_i      (link_quality),
       .fallback_req_i      (fallback_req),
+      .rx_up_i             (rx_up),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
@@ -89,6 +91,7 @@ module tb_framer_bench #(
   int v_offer_set[MaxBlocks];
   int v_link_quality[MaxBlocks];
   int v_fallback_req[MaxBlocks];
+  int v_rx_up[MaxBlocks];
   int v_commit[MaxBlocks];
   int v_commit_at_start[MaxBlocks];
   int v_commit_set[MaxBlocks];
@@ -155,7 +158,7 @@ module tb_framer_bench #(
   task automatic load_vectors(string path);
     int fd;
     int count;
-    int f[20];
+    int f[21];
     logic [NUM_TAPS*THP_TAP_W-1:0] taps;
     logic [HdrSyms-1:0] header;
     string title;
@@ -174,7 +177,7 @@ module tb_framer_bench #(
     ) && num_blocks < MaxBlocks) begin
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           f[0],
           f[1],
           f[2],
@@ -195,10 +198,11 @@ module tb_framer_bench #(
           f[17],
           f[18],
           f[19],
+          f[20],
           taps,
           header
       );
-      if (count != 22) break;
+      if (count != 23) break;
       v_rst[num_blocks] = f[0];
       v_state[num_blocks] = f[1];
       v_mode[num_blocks] = f[2];
@@ -208,17 +212,18 @@ module tb_framer_bench #(
       v_offer_set[num_blocks] = f[6];
       v_link_quality[num_blocks] = f[7];
       v_fallback_req[num_blocks] = f[8];
-      v_commit[num_blocks] = f[9];
-      v_commit_at_start[num_blocks] = f[10];
-      v_commit_set[num_blocks] = f[11];
-      v_commit_len[num_blocks] = f[12];
-      v_clear[num_blocks] = f[13];
-      v_restart_set[num_blocks] = f[14];
-      v_tx_set[num_blocks] = f[15];
-      v_switch[num_blocks] = f[16];
-      v_countdown[num_blocks] = f[17];
-      v_pending[num_blocks] = f[18];
-      v_refused[num_blocks] = f[19];
+      v_rx_up[num_blocks] = f[9];
+      v_commit[num_blocks] = f[10];
+      v_commit_at_start[num_blocks] = f[11];
+      v_commit_set[num_blocks] = f[12];
+      v_commit_len[num_blocks] = f[13];
+      v_clear[num_blocks] = f[14];
+      v_restart_set[num_blocks] = f[15];
+      v_tx_set[num_blocks] = f[16];
+      v_switch[num_blocks] = f[17];
+      v_countdown[num_blocks] = f[18];
+      v_pending[num_blocks] = f[19];
+      v_refused[num_blocks] = f[20];
       v_taps[num_blocks] = taps;
       v_header[num_blocks] = header;
       num_blocks++;
@@ -243,6 +248,7 @@ module tb_framer_bench #(
     offer_taps = v_taps[b];
     link_quality = v_link_quality[b][7:0];
     fallback_req = v_fallback_req[b][0];
+    rx_up = v_rx_up[b][0];
     restart_set = v_restart_set[b][3:0];
   endtask
 
@@ -374,6 +380,7 @@ module tb_framer_bench #(
     offer_taps = '0;
     link_quality = '0;
     fallback_req = 1'b0;
+    rx_up = 1'b0;
     thp_commit = 1'b0;
     thp_commit_set = '0;
     countdown_len = '0;

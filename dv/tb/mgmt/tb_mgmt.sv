@@ -167,9 +167,11 @@ module tb_mgmt;
   commit_seq_t eqm_active_seq;
   link_state_e link_state = LS_S1_ONLY;
   logic link_up = 1'b0;
+  logic rx_up = 1'b0;
   logic locked = 1'b0;
   logic phase_locked = 1'b0;
   link_state_e partner_state = LS_S1_ONLY;
+  logic partner_rx_up = 1'b0;
   logic [3:0] partner_tx_set = '0;
   logic [3:0] partner_next_set = '0;
   logic partner_switch_pending = 1'b0;
@@ -251,9 +253,11 @@ module tb_mgmt;
       .eq_active_seq_i         (eqm_active_seq),
       .link_state_i            (link_state),
       .link_up_i               (link_up),
+      .rx_up_i                 (rx_up),
       .locked_i                (locked),
       .phase_locked_i          (phase_locked),
       .partner_state_i         (partner_state),
+      .partner_rx_up_i         (partner_rx_up),
       .partner_tx_set_i        (partner_tx_set),
       .partner_next_set_i      (partner_next_set),
       .partner_switch_pending_i(partner_switch_pending),
@@ -303,6 +307,7 @@ module tb_mgmt;
       .offer_taps_i        ('0),
       .link_quality_i      ('0),
       .fallback_req_i      (1'b0),
+      .rx_up_i             (1'b0),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),

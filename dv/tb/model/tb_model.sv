@@ -231,6 +231,7 @@ module tb_model;
       fields[23] = rand_range(0, 255);
       fields[24] = rand_range(0, 1);
       fields[25] = rand_range(0, 1);
+      fields[26] = rand_range(0, 1);
       qph_dpi_hdr_encode(fields, int'(HDR_AMP_DEFAULT), msg, sym);
 
       // Field layout from the package struct
@@ -246,6 +247,7 @@ module tb_model;
       packed_msg.link_quality = 8'(fields[23]);
       packed_msg.offer_valid = 1'(fields[24]);
       packed_msg.fallback_req = 1'(fields[25]);
+      packed_msg.rx_up = 1'(fields[26]);
       for (int i = 0; i < int'(HDR_CRC_LSB); i++) check(msg[i] == int'(packed_msg[i]), $sformatf("message bit %0d", i));
 
       crc = spec_crc(msg, int'(HDR_CRC_LSB));

@@ -185,8 +185,10 @@ module tb_rxchain_bench #(
       .phase_valid_o        (phase_valid),
       .phase65_o            (phase65),
       .partner_state_o      (partner_state),
+      .partner_rx_up_o      (),
       .partner_tx_set_o     (partner_tx_set),
       .state_o              (link_state),
+      .rx_up_o              (),
       .link_up_o            (link_up),
       .fallback_o           (),
       .link_quality_o       (),
@@ -519,6 +521,7 @@ module tb_rxchain_bench #(
     fields[23] = int'($urandom_range(255));
     fields[24] = int'($urandom_range(1));
     fields[25] = int'($urandom_range(1));
+    fields[26] = int'($urandom_range(1));
     qph_dpi_tx_header(model_tx, fields);
   endfunction
 
@@ -801,6 +804,7 @@ module tb_rxchain_bench #(
     observed[23] = int'(hdr_msg.link_quality);
     observed[24] = int'(hdr_msg.offer_valid);
     observed[25] = int'(hdr_msg.fallback_req);
+    observed[26] = int'(hdr_msg.rx_up);
     for (int i = 0; i < HDR_FIELDS; i++)
       if (observed[i] != (rec.fields[i] & (i >= 7 && i < 23 ? 16'h3FFF : 32'hFFFF)))
         mismatch("header receiver", $sformatf("field %0d of the header of block %0d", i, rec.block), cycle,

@@ -92,6 +92,7 @@ module tb_txchain_bench #(
   thp_set_t offer_taps = '0;
   logic [7:0] link_quality = '0;
   logic fallback_req = 1'b0;
+  logic rx_up = 1'b0;
   logic thp_commit;
   logic [3:0] thp_commit_set;
   logic [3:0] countdown_len;
@@ -188,6 +189,7 @@ module tb_txchain_bench #(
       .offer_taps_i        (offer_taps),
       .link_quality_i      (link_quality),
       .fallback_req_i      (fallback_req),
+      .rx_up_i             (rx_up),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
@@ -392,6 +394,7 @@ module tb_txchain_bench #(
       fields[23] = int'($urandom_range(255));
       fields[24] = int'($urandom_range(1));
       fields[25] = int'($urandom_range(1));
+      fields[26] = int'($urandom_range(1));
     end else begin
       taps = '0;
     end
@@ -400,6 +403,7 @@ module tb_txchain_bench #(
     link_quality <= 8'(fields[23]);
     offer_valid <= fields[24][0];
     fallback_req <= fields[25][0];
+    rx_up <= fields[26][0];
     fields_for[block%4] = fields;
     fields_block[block%4] = block;
   endfunction
