@@ -376,13 +376,30 @@ Link state and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The startup machine sits in ``qph_link_fsm`` inside ``qph_link``. Its states,
-the link-up rule with the silent-codeword check, the THP exchange, fallback and
-relink follow the specification (Link controller and startup). While
-``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when ``force_data_i`` and
-``locked_i`` are high and ``LS_S1_ONLY`` otherwise. ``tx_up_i`` is the tx
-datapath reset of the own end, synchronized to the rx clock in ``qph_core``,
-and holds the link down after a tx reset as the specification (Link up)
-requires. ``qph_link`` takes the first point of every
+the receive path and link-up rules with the silent-codeword check, the THP
+exchange, fallback and relink follow the specification (Link controller and
+startup). While ``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when
+``force_data_i`` and ``locked_i`` are high and ``LS_S1_ONLY`` otherwise.
+
+``rx_up_o`` is the receive path, which gates the decoder and ends open frames
+on the client side. ``link_up_o`` is the link, which gates the transmit side.
+Both are registered from the same next value of the receive path, so the link
+is never up without it. The receive path goes into the header through
+``tx_o.rx_up``, and ``partner_rx_up_o`` holds the ``rx_up`` bit of the
+partner's last good header. ``tx_up_i`` is the tx datapath reset of the own
+end, synchronized to the rx clock in ``qph_core``. While it is low the link is
+held down, and the hold stays until a good header reports the partner's
+receive path down after the reset ended. The synchronizer resets high, so an
+rx reset alone does not start the hold.
+
+``qph_core`` carries ``tx_o`` to the framer through a handshake that sends the
+word whenever it changes. A change of ``rx_up`` reaches the framer within
+about ten cycles, even when a word with a new link-quality figure is still in
+flight, because each word crosses two synchronizer stages each way. That is
+far inside a block, and the header of a block carries the value that the
+framer holds at its block start.
+
+``qph_link`` takes the first point of every
 codeword that the decoder releases (``cw_valid_i`` with its failure flag,
 corrected-bit count and the two low bits of its number), and it sends the header
 offer, the link-quality figure and THP loads to its own transmitter as one word
@@ -534,7 +551,8 @@ the other receive units and only range-checked.
    * - ``tx_o``
      - out
      - ``qph_pkg::link_tx_t``
-     - header offer, link quality, fallback request and THP load for the own transmitter
+     - header offer, link quality, fallback request, receive path and THP load
+       for the own transmitter
    * - ``hdr_valid_o``
      - out
      - ``logic``
@@ -571,6 +589,10 @@ the other receive units and only range-checked.
      - out
      - ``qph_pkg::link_state_e``
      - partner state from the last good header
+   * - ``partner_rx_up_o``
+     - out
+     - ``logic``
+     - ``rx_up`` from the partner's last good header
    * - ``partner_tx_set_o``
      - out
      - ``qph_pkg::thp_set_num_t``
@@ -579,6 +601,10 @@ the other receive units and only range-checked.
      - out
      - ``qph_pkg::link_state_e``
      - local startup state
+   * - ``rx_up_o``
+     - out
+     - ``logic``
+     - receive path up
    * - ``link_up_o``
      - out
      - ``logic``
@@ -653,7 +679,8 @@ the testbench.
    * - ``framer/full_size``
      - three blocks at ``CW_PER_SB`` = 8 with a switch
    * - ``link/roundtrip``
-     - random messages are accepted intact, phase and partner status follow
+     - random messages, ``rx_up`` included, are accepted intact, phase and
+       partner status follow
    * - ``link/correct``
      - one or two errors in every PHS are corrected and counted
    * - ``link/detect``
@@ -714,13 +741,32 @@ the testbench.
        and the live bank holds the partner's set at both
    * - ``link/tx_reset``
      - a tx reset of the own end with the link up takes the link down within
-       three cycles. The link stays down while the partner reports Data for
-       two more blocks, and comes back after the partner was silent for a
-       block, trained again and reported Data
+       three cycles. The link stays down while the partner reports Data and
+       ``rx_up`` for two more blocks, and comes back after the partner was
+       silent for a block, trained again and reported its receive path up
    * - ``link/fail_run``
      - every codeword of three blocks fails with the link up, and the second
        block without a good codeword relinks with cause 6 (``RELINK.FAIL_BLOCKS``
        at 2). The link comes up again once codewords decode
+   * - ``link/rx_report``
+     - the partner reaches Data but reports ``rx_up`` only from block 14, so
+       the receive path is up for several blocks before the link. A report of
+       ``rx_up`` clear in Data takes the link down while the receive path
+       stays up, and the link returns without a relink
+   * - ``link/tx_hold``
+     - forced Data: a tx reset with block timing holds the link down while the
+       partner stays in Data and reports ``rx_up`` for two more blocks, until
+       its headers report ``rx_up`` clear. The link returns with the next
+       report of ``rx_up``, and the receive path stays up throughout
+   * - ``link/tx_hold_unlock``
+     - as ``link/tx_hold`` with block timing lost for 400 cycles around the tx
+       reset. The receive path returns at once, and the link waits for the
+       report of ``rx_up`` clear
+   * - ``link/fail_forced``
+     - forced Data: every codeword of three blocks fails, the second block
+       without a good codeword takes the receive path and the link down
+       without a relink, and both return with the next run of
+       ``LINK_UP_RUN`` clean codewords
 
 In the machine cases the testbench stands in for the timing loop (lock level
 and loss pulse), the equalizer (a report that the link's restart pulse clears
@@ -729,10 +775,13 @@ restart, and a pilot flag set at the end of every header sub-block with at
 least 64 of its 128 symbols at 2 units or more) and the
 decoder (every codeword released 700 cycles after its last symbol, with
 scripted failures and corrections), and it plays the partner through the
-framer's state and offer inputs and its THP commits. It also keeps the set
+framer's state, offer and ``rx_up`` inputs and its THP commits. The partner
+reports ``rx_up`` from its second block in Data once it has seen this end in
+Data for two blocks, except where a case scripts it otherwise. It also keeps the set
 number of each equalizer bank as the equalizer's rules (restart, offer and
 bank switch) move them, and fails a case when the partner switches to a set
 that the live bank does not hold, since every codeword would fail there. A model written from the
-specification's rules follows the same inputs, and the state, link up,
-equalizer mode, offer, load, relink count and cause, fallback and link-quality
-figure are compared with it twice a block.
+specification's rules follows the same inputs, and the state, receive path,
+the partner's ``rx_up``, link up, equalizer mode, offer, load, relink count
+and cause, fallback and link-quality figure are compared with it twice a
+block.

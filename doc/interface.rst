@@ -521,15 +521,15 @@ reserved.
      - ``FAIL_BLOCKS``
      - rw
      - 2
-     - Run of receive blocks with the link up in which every codeword failed
-       before a relink (0 acts as 1)
+     - Run of receive blocks with the receive path up in which every codeword
+       failed that takes the receive path down and relinks (0 acts as 1)
    * - 0x0009
      - ``LINK_UP_RUN``
      - 7:0
      - ``VALUE``
      - rw
      - 0x40
-     - Run of codewords without failure that brings the link up
+     - Run of codewords without failure that brings the receive path up
    * - 0x000A
      - ``QUALITY_THRESHOLD``
      - 7:0
@@ -834,6 +834,20 @@ sample that the rate adaptation took.
      - ro
      - 0
      - 65-bit phase taken from a header
+   * -
+     -
+     - 6
+     - ``RX_UP``
+     - ro
+     - 0
+     - Receive path up
+   * -
+     -
+     - 7
+     - ``PARTNER_RX_UP``
+     - ro
+     - 0
+     - Receive path up in the partner's last good header
    * -
      -
      - 10:8

@@ -43,6 +43,7 @@ module tb_link;
   thp_set_t offer_taps;
   logic [7:0] link_quality;
   logic fallback_req;
+  logic partner_rx_report;
   logic thp_commit;
   logic [3:0] thp_commit_set;
   logic [3:0] countdown_len;
@@ -71,6 +72,7 @@ module tb_link;
       .offer_taps_i        (offer_taps),
       .link_quality_i      (link_quality),
       .fallback_req_i      (fallback_req),
+      .rx_up_i             (partner_rx_report),
       .thp_commit_i        (thp_commit),
       .thp_commit_set_i    (thp_commit_set),
       .countdown_len_i     (countdown_len),
@@ -105,8 +107,10 @@ module tb_link;
   logic phase_valid;
   logic [6:0] phase65;
   link_state_e partner_state;
+  logic partner_rx_up;
   logic [3:0] partner_tx_set;
   link_state_e state;
+  logic rx_up;
   logic link_up;
   logic [31:0] fail_count;
   logic [31:0] good_count;
@@ -186,8 +190,10 @@ module tb_link;
       .phase_valid_o        (phase_valid),
       .phase65_o            (phase65),
       .partner_state_o      (partner_state),
+      .partner_rx_up_o      (partner_rx_up),
       .partner_tx_set_o     (partner_tx_set),
       .state_o              (state),
+      .rx_up_o              (rx_up),
       .link_up_o            (link_up),
       .fallback_o           (dut_fallback),
       .link_quality_o       (dut_quality),
@@ -230,6 +236,7 @@ module tb_link;
   int k_switch_set;
   int k_tx_set;
   link_state_e k_state;
+  logic k_rx_up;
   longint k_good;
   longint k_fail;
   longint k_corrected;
@@ -376,6 +383,7 @@ module tb_link;
     msg.link_quality = 8'($urandom_range(255));
     msg.offer_valid = 1'($urandom_range(1));
     msg.fallback_req = 1'($urandom_range(1));
+    msg.rx_up = 1'($urandom_range(1));
     p_commit[b] = 0;
     if (machine_case()) plan_machine(b, msg);
     msg.crc = {<<{crc16(msg)}};
@@ -461,7 +469,8 @@ module tb_link;
         end
       end
       "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback",
-          "abandon", "partner_train", "silent_return", "tx_reset", "fail_run": begin
+          "abandon", "partner_train", "silent_return", "tx_reset", "fail_run", "rx_report",
+          "tx_hold", "fail_forced": begin
         // A partner in S1-only sends no header, and a scripted run of headers fails
         if (p_state[b] == 0) p_outcome[b] = OutFail;
         if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from &&
@@ -497,6 +506,7 @@ module tb_link;
     offer_taps = p_msg[b].offer_taps;
     link_quality = p_msg[b].link_quality;
     fallback_req = p_msg[b].fallback_req;
+    partner_rx_report = p_msg[b].rx_up;
   endtask
 
   // Update what the receiver should know once block b's header has been decoded
@@ -511,6 +521,7 @@ module tb_link;
       k_seen_good = 1;
       k_good++;
       k_state  = p_msg[b].state;
+      k_rx_up  = p_msg[b].rx_up;
       k_tx_set = int'(p_msg[b].tx_set);
       if (p_msg[b].countdown != 0) begin
         k_switch_block = b + int'(p_msg[b].countdown);
@@ -525,6 +536,7 @@ module tb_link;
     k_switch_block = -1;
     k_tx_set = 0;
     k_state = LS_S1_ONLY;
+    k_rx_up = 1'b0;
     k_good = 0;
     k_fail = 0;
     k_corrected = 0;
@@ -580,21 +592,25 @@ module tb_link;
            k_corrected
            ));
     end
-    if (int'(partner_tx_set) != k_tx_set || partner_state != k_state) begin
+    if (int'(partner_tx_set) != k_tx_set || partner_state != k_state ||
+        partner_rx_up != k_rx_up) begin
       fail($sformatf(
-           "block %0d: partner set %0d state %0d, expected %0d %0d",
+           "block %0d: partner set %0d state %0d rx_up %0d, expected %0d %0d %0d",
            b,
            partner_tx_set,
            partner_state,
+           partner_rx_up,
            k_tx_set,
-           k_state
+           k_state,
+           k_rx_up
            ));
     end
-    // No codeword is released here, so the run that brings the link up never starts
+    // No codeword is released here, so the run that brings the receive path up never starts
     expect_state = force_data && locked ? LS_DATA : LS_S1_ONLY;
-    if (!machine_case() && (state != expect_state || link_up)) begin
+    if (!machine_case() && (state != expect_state || rx_up || link_up)) begin
       fail($sformatf(
-           "block %0d: state %0d link_up %0d with force %0d", b, state, link_up, force_data));
+           "block %0d: state %0d rx_up %0d link_up %0d with force %0d", b, state, rx_up, link_up,
+           force_data));
     end
     $display(
         "block %0d: %0s, good %0d failed %0d corrected %0d, partner state %0d set %0d", b,

@@ -62,8 +62,9 @@ link_state_e x_prev_state;
 link_state_e x_partner_state;
 int x_silent[4];
 int x_run;
-bit x_up;
-bit x_tx_moved;
+bit x_rx_up;
+bit x_partner_rx_up;
+bit x_tx_hold;
 bit x_blk_released;
 bit x_blk_good;
 int x_fail_run;
@@ -96,6 +97,8 @@ int x_count_blocks;
 int x_state_restarted;
 int x_fallback_restarted;
 int machine_checks;
+int x_fail_drops;
+int rx_only_seen;
 int relinks_seen;
 int loads_seen;
 int link_ups_seen;
@@ -103,7 +106,7 @@ int link_ups_seen;
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
                            "fallback", "abandon", "partner_train", "silent_return", "tx_reset",
-                           "fail_run"};
+                           "fail_run", "rx_report", "tx_hold", "fail_forced"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -127,13 +130,18 @@ function automatic int fail_limit();
 endfunction
 
 function automatic bit data_ok();
-  return x_state == LS_DATA && locked && x_partner_state == LS_DATA && x_hdr_run < hdr_limit() &&
-      own_tx_up && !x_tx_moved;
+  return x_state == LS_DATA && locked && x_partner_state == LS_DATA && x_hdr_run < hdr_limit();
 endfunction
 
+function automatic bit expect_rx_up();
+  return data_ok() && x_fail_run < fail_limit() && (x_rx_up || x_run >= int'(link_up_run)) &&
+      x_silent[0] + x_silent[1] + x_silent[2] + x_silent[3] == 0;
+endfunction
+
+// The link also needs the partner's report of its receive path and, after a
+// tx reset, a report of the partner's receive path down
 function automatic bit expect_link_up();
-  return data_ok() && (x_up || x_run >= int'(link_up_run)) && x_silent[0] + x_silent[1] +
-      x_silent[2] + x_silent[3] == 0;
+  return expect_rx_up() && x_partner_rx_up && own_tx_up && !x_tx_hold;
 endfunction
 
 // Equalizer stand-in: the restart pulse of the link clears the report two
@@ -174,11 +182,13 @@ task automatic model_reset();
   x_pilots_before = 1'b0;
   x_silent_returns = 0;
   x_blind_returns = 0;
-  x_tx_moved = 0;
+  x_tx_hold = 0;
+  x_partner_rx_up = 0;
   x_blk_released = 0;
   x_blk_good = 0;
   x_fail_run = 0;
   x_late_switches = 0;
+  x_fail_drops = 0;
   bank_live_valid = 0;
   bank_train_valid = 0;
   bank_offer = 0;
@@ -198,7 +208,7 @@ task automatic model_reset();
   x_partner_state = LS_S1_ONLY;
   for (int i = 0; i < 4; i++) x_silent[i] = 0;
   x_run = 0;
-  x_up = 0;
+  x_rx_up = 0;
   x_error_sum = 0;
   x_quality = 255;
   x_quality_low = 0;
@@ -235,7 +245,7 @@ task automatic enter(link_state_e next);
   end
   if (x_state != LS_DATA) begin
     x_run = 0;
-    x_up = 0;
+    x_rx_up = 0;
   end
 endtask
 
@@ -263,50 +273,58 @@ endtask
 
 // Relink triggers that are levels, and the forward steps that they allow
 task automatic model_levels();
-  // A tx reset with block timing marks the schedule as moved
-  if (!own_tx_up && locked) x_tx_moved = 1;
+  // A tx reset holds the link down until the partner reports its receive path down
+  if (!own_tx_up) x_tx_hold = 1;
   if (!auto_start) begin
     enter(force_data && locked ? LS_DATA : LS_S1_ONLY);
-    return;
-  end
-  // Train is entered on block timing alone, so timing lock low counts there only as a loss
-  if ((!timing_lock && x_state != LS_TRAIN) || lock_lost) relink(RELINK_TIMING);
-  else if (!locked) relink(RELINK_S1);
-  else if (x_hdr_run >= hdr_limit()) relink(RELINK_HEADER);
+  end else begin
+    // Train is entered on block timing alone, so timing lock low counts there only as a loss
+    if ((!timing_lock && x_state != LS_TRAIN) || lock_lost) relink(RELINK_TIMING);
+    else if (!locked) relink(RELINK_S1);
+    else if (x_hdr_run >= hdr_limit()) relink(RELINK_HEADER);
 
-  // A relink holds the machine in S1-only for the cycle
-  if (x_state == LS_S1_ONLY && locked && !x_relinked) begin
-    enter(LS_TRAIN);
-  end else if (x_state == LS_TRAIN && offer_ready() && x_hdr_good && timing_lock && x_lock_before) begin
-    x_offer_set = (int'(partner_tx_set) + 1) % 16;
-    x_offer_taps = eq_report.offer_taps;
-    enter(LS_OFFER);
-  end else if (x_state == LS_TRAIN && timing_lock && !x_lock_before) begin
-    restart_equalizer();
+    // A relink holds the machine in S1-only for the cycle
+    if (x_state == LS_S1_ONLY && locked && !x_relinked) begin
+      enter(LS_TRAIN);
+    end else if (x_state == LS_TRAIN && offer_ready() && x_hdr_good && timing_lock && x_lock_before) begin
+      x_offer_set = (int'(partner_tx_set) + 1) % 16;
+      x_offer_taps = eq_report.offer_taps;
+      enter(LS_OFFER);
+    end else if (x_state == LS_TRAIN && timing_lock && !x_lock_before) begin
+      restart_equalizer();
+    end
+    if (x_fallback == FB_TRAIN && offer_ready()) begin
+      x_live_set = x_offer_set;
+      x_live_taps = x_offer_taps;
+      x_offer_set = (int'(partner_tx_set) + 1) % 16;
+      x_offer_taps = eq_report.offer_taps;
+      x_fallback = FB_OFFER;
+      x_fallback_blocks = 0;
+      x_fallback_restarted = 1;
+    end
+    if (x_fallback == FB_OFFER && int'(partner_tx_set) == x_offer_set) begin
+      x_fallback = FB_IDLE;
+      x_fallbacks++;
+    end
+    if (x_fallback == FB_HOLD && x_fallback_blocks >= HoldBlocks && int'(partner_tx_set) == x_offer_set &&
+        !psw_pending) begin
+      $display("model: withdrawn set released");
+      x_fallback = FB_IDLE;
+    end
+    model_timeouts();
+    if (x_fail_run >= fail_limit() && !x_relinked) relink(RELINK_FAILED);
   end
-  if (x_fallback == FB_TRAIN && offer_ready()) begin
-    x_live_set = x_offer_set;
-    x_live_taps = x_offer_taps;
-    x_offer_set = (int'(partner_tx_set) + 1) % 16;
-    x_offer_taps = eq_report.offer_taps;
-    x_fallback = FB_OFFER;
-    x_fallback_blocks = 0;
-    x_fallback_restarted = 1;
+
+  // A failed-block run at its limit takes the receive path down, which ends the run
+  if (x_fail_run >= fail_limit()) begin
+    $display("model: receive path down on the failed-block run");
+    x_fail_drops++;
+    x_rx_up = 0;
+    x_fail_run = 0;
   end
-  if (x_fallback == FB_OFFER && int'(partner_tx_set) == x_offer_set) begin
-    x_fallback = FB_IDLE;
-    x_fallbacks++;
-  end
-  if (x_fallback == FB_HOLD && x_fallback_blocks >= HoldBlocks && int'(partner_tx_set) == x_offer_set &&
-      !psw_pending) begin
-    $display("model: withdrawn set released");
-    x_fallback = FB_IDLE;
-  end
-  model_timeouts();
-  if (x_fail_run >= fail_limit() && !x_relinked) relink(RELINK_FAILED);
   if (!data_ok()) begin
     x_run = 0;
-    x_up = 0;
+    x_rx_up = 0;
   end
   if (!locked) begin
     x_error_sum = 0;
@@ -330,9 +348,9 @@ task automatic model_block_start();
   // the offered set
   x_count_abreast = x_hdr_good && x_partner_state >= x_state;
 
-  // A block with the link up in which codewords were released and all failed
-  // extends the run of failed blocks
-  if (!link_up) begin
+  // A block with the receive path up in which codewords were released and all
+  // failed extends the run of failed blocks
+  if (!rx_up) begin
     x_fail_run = 0;
   end else if (x_blk_good) begin
     x_fail_run = 0;
@@ -398,10 +416,8 @@ endtask
 
 // Rules applied at a header outcome
 task automatic model_header(bit good, hdr_msg_t msg);
-  // A partner seen out of Data has left the old schedule of this end
-  if (own_tx_up || !locked) begin
-    if (!good || msg.state != LS_DATA) x_tx_moved = 0;
-  end
+  // A partner that reports its receive path down has lost the old schedule of this end
+  if (own_tx_up && good && !msg.rx_up) x_tx_hold = 0;
   if (!locked) return;
   if (!good) begin
     x_hdr_good = 0;
@@ -409,6 +425,7 @@ task automatic model_header(bit good, hdr_msg_t msg);
     return;
   end
   x_partner_state = msg.state;
+  x_partner_rx_up = msg.rx_up;
   if (auto_start && (x_state == LS_OFFER || x_state == LS_DATA) && x_prev_valid && msg.state < x_prev_state) begin
     relink(RELINK_PARTNER);
   end else if (auto_start && x_state == LS_TRAIN && x_prev_valid && msg.state < x_prev_state) begin
@@ -438,20 +455,20 @@ endtask
 task automatic model_cw_end(int num, int loud);
   if (!locked) return;
   x_silent[num%4] = loud < LoudLimit;
-  x_up = expect_link_up();
+  x_rx_up = expect_rx_up();
 endtask
 
 task automatic model_release(int num, int fail, int corrected);
   bit bad;
   bad = fail != 0 || x_silent[num%4] != 0;
   if (locked) x_silent[num%4] = 0;
-  if (link_up) begin
+  if (rx_up) begin
     x_blk_released = 1;
     if (!bad) x_blk_good = 1;
   end
   if (!data_ok() || bad) x_run = 0;
   else if (x_run < 255) x_run++;
-  x_up = expect_link_up();
+  x_rx_up = expect_rx_up();
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
 endtask
 
@@ -478,9 +495,15 @@ task automatic check_machine(int b, string where);
   machine_checks++;
   offering = auto_start && (x_state == LS_OFFER || x_state == LS_DATA);
   if (state != x_state) fail($sformatf("block %0d %0s: state %0d, expected %0d", b, where, state, x_state));
+  if (rx_up != expect_rx_up() || link_tx.rx_up != expect_rx_up())
+    fail($sformatf("block %0d %0s: rx_up %0d to the header %0d, expected %0d (run %0d, failed blocks %0d)",
+                   b, where, rx_up, link_tx.rx_up, expect_rx_up(), x_run, x_fail_run));
+  if (partner_rx_up != x_partner_rx_up)
+    fail($sformatf("block %0d %0s: partner rx_up %0d, expected %0d", b, where, partner_rx_up,
+                   x_partner_rx_up));
   if (link_up != expect_link_up())
-    fail($sformatf("block %0d %0s: link_up %0d, expected %0d (run %0d)", b, where, link_up,
-                   expect_link_up(), x_run));
+    fail($sformatf("block %0d %0s: link_up %0d, expected %0d (rx_up %0d, partner %0d, tx hold %0d)", b,
+                   where, link_up, expect_link_up(), expect_rx_up(), x_partner_rx_up, x_tx_hold));
   if (eq_mode != expect_mode())
     fail($sformatf("block %0d %0s: equalizer mode %0d, expected %0d", b, where, eq_mode, expect_mode()));
   if (dd_enable != expect_dd_enable())
@@ -508,6 +531,7 @@ task automatic check_machine(int b, string where);
   if (link_tx.fallback_req != (x_fallback inside {FB_TRAIN, FB_OFFER}))
     fail($sformatf("block %0d %0s: fallback_req %0d", b, where, link_tx.fallback_req));
   if (link_up) link_ups_seen++;
+  if (rx_up && !link_up) rx_only_seen++;
 endtask
 
 // Set the banks up at a restart as the equalizer does, in the mode of the
@@ -582,13 +606,19 @@ int ps_gap_at;
 int ps_gap2_at;
 int ps_ignore_to;
 bit ps_no_offer;
+int ps_own_data;
+int ps_rx_from;
+int ps_rx_clear_from;
+int ps_rx_clear_to;
 int tx_reset_block;
 bit tx_reset_up;
+bit tx_reset_rx_up;
+bit tx_reset_rx_drop;
 
 task automatic machine_setup();
   int value;
-  auto_start = case_name != "linkup";
-  force_data = case_name == "linkup";
+  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced"});
+  force_data = !auto_start;
   fallback_enable = 1'b1;
   hdr_fail_limit = 4'd3;
   link_up_run = 8'd6;
@@ -614,8 +644,14 @@ task automatic machine_setup();
   ps_gap_at = -1;
   ps_gap2_at = -1;
   ps_no_offer = 1'b0;
+  ps_own_data = 0;
+  ps_rx_from = 0;
+  ps_rx_clear_from = -1;
+  ps_rx_clear_to = -1;
   tx_reset_block = -1;
   tx_reset_up = 1'b0;
+  tx_reset_rx_up = 1'b0;
+  tx_reset_rx_drop = 1'b0;
   fail_blocks = 4'd2;
   for (int b = 0; b < MaxBlocks; b++) begin
     s_lock[b] = 1;
@@ -733,6 +769,30 @@ task automatic machine_setup();
         for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) s_fail[b][k] = 1;
       end
     end
+    "rx_report": begin
+      // The partner reaches Data but reports its receive path up only from
+      // block 14, and down again for blocks 20 and 21
+      s_report_block = 2;
+      ps_rx_from = 14;
+      ps_rx_clear_from = 20;
+      ps_rx_clear_to = 22;
+    end
+    "tx_hold": begin
+      // Forced Data. The own transmitter is reset in block 10, with block
+      // timing or, with +unlock, while block timing is lost. The partner stays
+      // in Data, reports its receive path up for two more blocks, down for two
+      // and up again.
+      tx_reset_block = 10;
+      ps_rx_clear_from = 13;
+      ps_rx_clear_to = 15;
+      if ($test$plusargs("unlock")) s_block_lock[10] = 0;
+    end
+    "fail_forced": begin
+      // Forced Data: every codeword of three blocks fails
+      for (int b = 12; b < 15; b++) begin
+        for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) s_fail[b][k] = 1;
+      end
+    end
     default: ;
   endcase
   if ($value$plusargs("offer_timeout=%d", value)) offer_timeout = 8'(value);
@@ -745,6 +805,8 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
   int state_now;
   if (case_name == "linkup") begin
     state_now = (b >= 2 && b % 7 == 5) ? 0 : (b >= 2 && b % 7 == 6) ? 1 : 3;
+  end else if (!auto_start) begin
+    state_now = 3;
   end else begin
     if (b == ps_reset_at) begin
       $display("partner: reset before block %0d", b);
@@ -763,11 +825,17 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
   end
   p_state[b] = state_now;
   msg.state = link_state_e'(state_now);
-  msg.offer_valid = case_name != "linkup" && state_now >= 2 && !ps_no_offer;
+
+  // The partner's receive path comes up in its second block in Data once it
+  // has seen this end in Data for two blocks
+  ps_own_data = state == LS_DATA ? ps_own_data + 1 : 0;
+  msg.rx_up = state_now == 3 && b > 0 && p_state[b-1] == 3 && ps_own_data >= 2 && b >= ps_rx_from &&
+      !(b >= ps_rx_clear_from && b < ps_rx_clear_to);
+  msg.offer_valid = auto_start && state_now >= 2 && !ps_no_offer;
   msg.offer_set = 4'(ps_offer_set);
   msg.offer_taps = ps_offer_taps;
   msg.fallback_req = 1'b0;
-  if (case_name != "linkup" && state_now == 3 && link_tx.offer_valid &&
+  if (auto_start && state_now == 3 && link_tx.offer_valid &&
       ps_committed != int'(link_tx.offer_set) && m_armed == 0 && m_countdown == 0 &&
       !(b >= ps_ignore_from && b < ps_ignore_to)) begin
     p_commit[b] = 1;
@@ -806,8 +874,10 @@ task automatic machine_cycle(int lb, int lp);
   own_tx_up = !(lb == tx_reset_block && lp >= MidPos && lp < MidPos + 60);
   if (lb == tx_reset_block && lp == MidPos) begin
     tx_reset_up = link_up;
-    $display("own transmitter: reset in block %0d with link up %0d", lb, link_up);
+    tx_reset_rx_up = rx_up;
+    $display("own transmitter: reset in block %0d with link up %0d and rx_up %0d", lb, link_up, rx_up);
   end
+  if (lb >= tx_reset_block && tx_reset_rx_up && !rx_up && tx_reset_block >= 0) tx_reset_rx_drop = 1'b1;
   tx_down_cycles = own_tx_up ? -1 : tx_down_cycles + 1;
   if (tx_down_cycles >= TxDownLimit && link_up)
     fail($sformatf("block %0d: link still up %0d cycles into a tx reset", lb, tx_down_cycles));
@@ -897,9 +967,9 @@ endtask
 
 // The case must have walked the path it is named after
 task automatic machine_final();
-  $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d bank switches after an offer was taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
-           machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks, x_withdrawn,
-           x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
+  $display("machine: %0d checks, %0d checks with link up, %0d with only the receive path up, %0d link drops, %0d receive path drops on failed blocks, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d bank switches after an offer was taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
+           machine_checks, link_ups_seen, rx_only_seen, link_drops, x_fail_drops, x_relinks, causes_seen,
+           x_fallbacks, x_withdrawn, x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
   if (machine_checks == 0) fail("no machine check ran");
   case (case_name)
     "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
@@ -928,6 +998,16 @@ task automatic machine_final();
       fail("no tx reset with the link up and no return to link up after the partner relinked");
     "fail_run": if (!causes_seen[RELINK_FAILED] || !link_up)
       fail("no relink on a run of failed blocks with a return to link up");
+    "rx_report": if (rx_only_seen == 0 || link_drops == 0 || x_relinks != 0 || !link_up)
+      fail("the link did not wait for the partner's report, drop with it and return without a relink");
+    "tx_hold": begin
+      if (!tx_reset_up || link_drops != 1 || !link_up)
+        fail("no tx reset with the link up, or no single return to link up after the partner's report");
+      if (!$test$plusargs("unlock") && (!tx_reset_rx_up || tx_reset_rx_drop))
+        fail("the receive path did not stay up across the tx reset");
+    end
+    "fail_forced": if (x_fail_drops == 0 || x_relinks != 0 || !link_up || !rx_up)
+      fail("no receive path drop on failed blocks in forced Data with a return to link up");
     default: ;
   endcase
 endtask
