@@ -170,33 +170,26 @@ Limits of the design as built
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
    * - Frames in flight toward an end whose transmitter resets
-     - A tx reset takes the own link down within three rx cycles, and the link
-       stays down until the partner has left Data and found the new schedule,
-       so the frames taken at the reset end are discarded and counted. The
-       partner's link goes down when it finds the reset end's line silent,
-       within one codeword. Frames that the partner had sent before that and
-       that reach the reset end after its link went down are lost without a
-       count. Found by reasoning, and not yet measured at the top level, where
-       the reset cases still compare the dropped-frame count only for the
-       frames taken up to the end of the reset (see :doc:`verification`).
-   * - Tx reset without block timing
-     - A tx reset while the own receiver has no block timing does not hold the
-       link down, because the rule must let two ends start together from
-       power-up. If the partner was still locked to the old schedule, the link
-       can come up before the partner has lost it, and frames sent then are
-       lost until the partner relinks. Found by reasoning.
-   * - Failed-block relink in forced Data
-     - The run of receive blocks in which every codeword failed relinks only
-       when ``LINK_CTRL.AUTO_START`` is set. In forced Data such a direction
-       keeps its link up and marks every frame bad.
+     - A tx reset leaves the own receive path up, so the frames that the
+       partner sent before it noticed the reset are delivered
+       (``link/tx_hold``). The top-level reset cases do not check this yet,
+       because they still take every frame inside a reset window as lost or
+       cut (see :doc:`verification`).
+   * - Frames sent before the partner's report
+     - An end sends until a header reports that the partner's receive path
+       went down, which takes one to two blocks. Frames sent in that time are
+       lost at the partner and counted there only in ``BLK_ERR``. This is the
+       specified behavior, and it happens only after the partner lost the line
+       or left Data.
    * - Variant B line drop inside a packet
      - When the link goes down or the transmitter is reset, the transmit
        adapter ends an open packet at once with an error byte and drops the
        rest of it (``axis/line_cut``). ``top_axis/reset_rx`` and
        ``top_axis/reset_rx_a`` take the link down inside a packet.
    * - Unit tests of the receive gating
-     - Codewords received while the link is not up are decoded as failed and
-       not counted. This is checked only by the top-level cases.
+     - Codewords received while the receive path is down are decoded as
+       failed and not counted. This is checked only by the top-level cases.
+       ``link/*`` checks ``rx_up_o`` itself against the specification's rules.
    * - Mutation table
      - The table was drawn before any run but first committed after the first
        runs of six units, and both waivers are used (M01 and M02, proved equal
@@ -361,16 +354,26 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``top/reset_mgmt``, ``top_axis/reset_mgmt``
-     - After the management reset B restarts from S1-only, A's link goes down
-       on the missing headers, and once B's sets are loaded again B's link is
-       up 0.16 ms before A's, so frames that B takes then are lost without a
-       count. Taken and lost against counted as dropped or cut: 150 and 130,
-       24 and 1. An end cannot tell from the partner's header whether the
-       partner receives, because the header carries the startup state but not
-       the link status. A header bit with the sender's receive status, which
-       an end would need before it takes client frames, is the fix found by
-       reasoning. It is not built.
+   * - ``top_axis/reset_mgmt``
+     - No packet is lost any more (0 lost both ways), but B's
+       ``STAT_TX_BYTES`` reads 35,552 against 34,446 to 34,967. B's transmit
+       adapter cuts an open packet when the management reset takes B's link
+       down. The probable cause, not traced, is a packet that the adapter took
+       before the reset and sent after the link returned. The core counts it
+       after the counters were cleared, and the testbench leaves out every
+       record that ended before the clear.
+   * - ``top/reset_sw``, ``top_axis/reset_sw``
+     - The line monitor of B reports block 14 as carrying S2 or data without
+       a header. The link now comes up about 1.8 blocks later than before,
+       because each end waits for the partner's report of ``rx_up``, so B's
+       software reset falls about 0.9 µs after one of B's block starts. The
+       monitor searches S1 again from the end of the block before, finds the
+       S1 of the block that the reset cuts, and then sees the first S1 after
+       the reset in that block's data positions. Every frame is accounted
+       for. In ``top_axis/reset_sw`` A's ``STAT_TX_BYTES`` also reads 52,002
+       against 52,006 to 52,038, because A's transmit adapter cut a frame
+       after four preamble bytes (five bytes with the error byte), which the
+       testbench counts as at least nine.
    * - ``top/fallback_channel``
      - A regression of the changed timing loop. After the change from the
        15 m to the 50 m channel no fallback completes within 24 blocks, and

@@ -1270,9 +1270,9 @@ link must not be up before the partner receives its schedule again. In
 or within four client cycles of its release, is left out, because no port
 takes it. After ``reset_mgmt`` both counts start from the management reset,
 while the link is still up. The scoreboard still accepts loss in the
-direction into the reset end inside the loss window, because frames that the
-partner sent before it learnt of the reset are lost at the reset end without a
-count.
+direction into the reset end inside the loss window. A tx reset now leaves the
+receive path of the reset end up, so the frames that the partner sent before
+it learnt of the reset should arrive, but this check has not been tightened.
 
 Results
 ~~~~~~~
