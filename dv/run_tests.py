@@ -237,6 +237,11 @@ def main():
     cases = [c for tb in opts.tbs for c in load_cases(tb)
              if (not opts.only or opts.only in c[0])
              and opts.suite in ("all", c[3])]
+    # Fail a selection that holds no case, which would otherwise pass unseen
+    if not cases:
+        print(f"no case of {' '.join(opts.tbs)} matches the selection"
+              + (f" --only {opts.only}" if opts.only else "") + f" --suite {opts.suite}")
+        return 1
     # Start the longest cases first, so that short ones fill the gaps
     cases.sort(key=lambda c: -c[2])
     builds = [tb for tb in opts.tbs if any(c[0].startswith(tb + "/") for c in cases)] \
