@@ -1155,10 +1155,12 @@ The link is up while every one of these conditions holds:
 
 * the receive path is up;
 * the partner's last good header reports ``rx_up``;
-* the own transmitter is out of reset, and a good partner header has reported
-  ``rx_up`` clear since the last tx reset.
+* the own transmitter is out of reset, and a good partner header that arrived
+  after the last tx reset ended has reported ``rx_up`` clear.
 
-The link goes down in the cycle after any of these stops holding. While the
+The link goes down in the same cycle as the receive path, and in the cycle
+after either of the other two conditions stops holding. An rx reset alone
+does not start the wait that follows a tx reset. While the
 link is down the transmitter discards client frames and counts them, before
 the first link up as after a link drop. A frame that is open at the client
 transmit port when the link goes down ends with an error code on the line and
@@ -1191,7 +1193,9 @@ whether or not the own block timing was locked at the reset, and it needs no
 report that the partner would not send: at power-up every header reports
 ``rx_up`` clear until its sender's receive path is up. A tx reset leaves the
 own receive path up, so frames that the partner sent before it noticed the
-move are still delivered.
+move are still delivered. The wait ends only with a good header. If every
+partner header fails between the partner finding the new schedule and its
+receive path coming up, the link stays down until ``DATA_TIMEOUT`` relinks.
 
 While the receive path is down every released codeword is decoded as failed
 and delivers nothing to the client. A bit is taken as released while the
