@@ -362,6 +362,15 @@ the last run of ``make test`` and ``make test-long``.
        before the reset and sent after the link returned. The core counts it
        after the counters were cleared, and the testbench leaves out every
        record that ended before the clear.
+   * - ``rxchain/m15_weak_headers``
+     - The receive chain delivers frame 255 marked bad with 181 bytes where
+       the model delivers it intact with 169. With a header amplitude of 18
+       some headers fail, and on some bench seeds the chain and the model
+       disagree on a frame: on the design before the ``rx_up`` bit at
+       ``+seed=61`` of 18 seeds tried, and now at ``+seed=39`` (the case's
+       own), 43 and 55 of 21. The random ``rx_up`` bit of the headers changed
+       the bench's random stream and moved the case's own seed onto such a
+       run. Not traced.
    * - ``top/reset_sw``, ``top_axis/reset_sw``
      - The line monitor of B reports block 14 as carrying S2 or data without
        a header. The link now comes up about 1.8 blocks later than before,
