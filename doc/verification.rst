@@ -1319,6 +1319,17 @@ asynchronous clear also acts when every reset falls under traffic. That clear
 was therefore taken out again. The top-level cases have not been run on the
 design with the later testbench wait.
 
+With the receive path and the link of the specification (Link up), where each
+end sends only once the partner's header reports ``rx_up``, every case of
+``make test`` of ``tb_top`` and ``tb_top_axis`` was run with two jobs (48
+cases). 43 passed, ``top/reset_mgmt`` and ``top/bad_pilot_15m`` passed while
+listed as known failures, ``top_axis/reset_mgmt`` still failed, now on a
+statistic and without a lost packet, and ``top/reset_sw`` and
+``top_axis/reset_sw`` failed on the line monitor (see :doc:`known_issues`).
+The link now comes up one to two blocks later than before in the cases that
+force Data, so their traffic and resets fall later in the block schedule.
+The ``suite=long`` cases were not run on this design.
+
 Once the scenario steps had become class methods, every case of ``top`` and
 ``top_axis`` was run under ``dv/run_tests.py`` with four jobs. The 38 cases
 that passed before passed, the five listed failures failed as before, and the
