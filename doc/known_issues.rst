@@ -357,11 +357,11 @@ the last run of ``make test`` and ``make test-long``.
    * - ``top_axis/reset_mgmt``
      - No packet is lost any more (0 lost both ways), but B's
        ``STAT_TX_BYTES`` reads 35,552 against 34,446 to 34,967. B's transmit
-       adapter cuts an open packet when the management reset takes B's link
-       down. The probable cause, not traced, is a packet that the adapter took
-       before the reset and sent after the link returned. The core counts it
-       after the counters were cleared, and the testbench leaves out every
-       record that ended before the clear.
+       adapter was still sending a packet whose last beat it had taken before
+       the management reset when B's link went down, 0.07 µs after the reset
+       ended, and it cut that packet. The core counts the cut frame after the
+       counters were cleared, while the testbench leaves out every record whose
+       last beat came before the clear.
    * - ``rxchain/m15_weak_headers``
      - The receive chain delivers frame 255 marked bad with 181 bytes where
        the model delivers it intact with 169. With a header amplitude of 18
