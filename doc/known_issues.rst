@@ -371,6 +371,13 @@ the last run of ``make test`` and ``make test-long``.
        own), 43 and 55 of 21. The random ``rx_up`` bit of the headers changed
        the bench's random stream and moved the case's own seed onto such a
        run. Not traced.
+   * - ``top/thp_reset_tx``
+     - Only 95 frames from B to A arrive intact against at least 100, and
+       none is lost outside the loss window. After A's tx reset B loses block
+       timing and sends S1-only blocks, so both receive paths must come up
+       again, and each link then waits for the partner's report of ``rx_up``.
+       The link returns 10.1 blocks after the reset against 8.3 before, so the
+       18 blocks of traffic hold fewer frames (``make test-long``).
    * - ``top/reset_sw``, ``top_axis/reset_sw``
      - The line monitor of B reports block 14 as carrying S2 or data without
        a header. The link now comes up about 1.8 blocks later than before,

@@ -1328,7 +1328,10 @@ statistic and without a lost packet, and ``top/reset_sw`` and
 ``top_axis/reset_sw`` failed on the line monitor (see :doc:`known_issues`).
 The link now comes up one to two blocks later than before in the cases that
 force Data, so their traffic and resets fall later in the block schedule.
-The ``suite=long`` cases were not run on this design.
+Of the ``suite=long`` cases only those with resets were run: ``reset_rx_a``
+of both variants and ``top/auto_partner_reset`` passed, and
+``top/thp_reset_tx`` failed on the count of intact frames (see
+:doc:`known_issues`).
 
 Once the scenario steps had become class methods, every case of ``top`` and
 ``top_axis`` was run under ``dv/run_tests.py`` with four jobs. The 38 cases
