@@ -603,6 +603,7 @@ module tb_top;
   `include "tb_top_timing.svh"
   `include "tb_top_regs.svh"
   `include "tb_top_drop.svh"
+  `include "tb_top_rxup.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
   // functions of their own instead of inlining them into one process
@@ -1045,6 +1046,8 @@ module tb_top;
           end
         join
       end else begin
+        // Keep the status reads off an end whose management interface is in reset
+        if (rx_watch && (reset_kind == "mgmt" || reset_kind == "all")) ext_lock[inst].get();
         set_reset(inst, reset_kind, 1'b0);
         $display("[tb] %0t: %s reset of %s asserted", $realtime, reset_kind, inst_name(inst));
         if (reset_kind == "client" || reset_kind == "all") begin
@@ -1083,6 +1086,7 @@ module tb_top;
             else u_gmii_tx_b.hold = 1'b0;
           end
         join
+        if (rx_watch && (reset_kind == "mgmt" || reset_kind == "all")) ext_lock[inst].put();
       end
       if (id1 != (inst == 0 ? PHY_ID_A[31:16] : PHY_ID_B[31:16]))
         fail($sformatf("PHY_ID1 of %s reads 0x%04h right after the reset", inst_name(inst), id1));
@@ -1397,6 +1401,7 @@ module tb_top;
     `include "tb_top_decoder_steps.svh"
     `include "tb_top_regs_steps.svh"
     `include "tb_top_drop_steps.svh"
+    `include "tb_top_rxup_steps.svh"
 
     // Case
     static task automatic run();
@@ -1558,6 +1563,7 @@ module tb_top;
       join
 
       run_test_case();
+      if (rx_checks) start_status_watch();
 
       // Traffic in both directions
       traffic_on = 1'b1;
@@ -1601,12 +1607,20 @@ module tb_top;
           end
           #(traffic_blocks * block_time);
         join
+      end else if (reset_kind == "rx_tx") begin
+        rx_tx_reset_under_traffic();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
       end else if (reset_kind != "none") begin
         reset_under_traffic();
         event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else if (link_event != "none") begin
         link_event_under_traffic();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
+      end else if (drop_snr > 0.0 && rx_drop) begin
+        rx_drop_under_traffic();
         event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else if (drop_snr > 0.0) begin
@@ -1650,6 +1664,7 @@ module tb_top;
         read_counters(1);
       join
       check_stats();
+      if (rx_checks) check_rx_rules();
 `ifdef QPH_VARIANT_B
       if (reset_beat != "") check_cut(reset_inst, cut_frame);
 `endif

@@ -26,15 +26,19 @@
 
     // Restore the SNR, then judge the end of the cut frame and the port while every codeword failed
     static task automatic end_drop(int inst);
-      realtime taken;
       drop_watch[inst] = 1'b0;
       end_armed[inst] = 1'b0;
       qph_chan_set_noise(chan[1-inst], qph_chan_noise_sigma(profile, snr_db));
       $display("[tb] %0t: line into %s back at %s after %0.2f blocks", $realtime, inst_name(inst),
                snr_db >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr_db), ($realtime - event_time) / block_time);
+      judge_drop_port(inst, "while every codeword failed");
+    endtask
 
+    // Judge the end of the cut frame and what the port delivered while it was watched
+    static task automatic judge_drop_port(int inst, string during);
+      realtime taken;
       if (frame_end_time[inst] < 0.0) begin
-        fail($sformatf("the frame open at %s did not end while every codeword failed", inst_name(inst)));
+        fail($sformatf("the frame open at %s did not end %s", inst_name(inst), during));
       end else begin
         taken = frame_end_time[inst] - event_time;
         $display("[tb] RESULT %s: open frame ended %0.3f us after the drop (limit %0.3f us), marked %0d",
@@ -44,12 +48,10 @@
                          drop_limit / 1.0e6));
         if (!end_marked[inst]) fail($sformatf("the frame cut at %s ended without %s", inst_name(inst), END_MARK));
       end
-      $display("[tb] RESULT %s: %0d client cycles with a byte or an error on the port while every codeword failed%s",
-               inst_name(inst), drop_busy[inst],
-               drop_busy[inst] == 0 ? "" : $sformatf(", the first at %0t", drop_busy_first[inst]));
+      $display("[tb] RESULT %s: %0d client cycles with a byte or an error on the port %s%s", inst_name(inst),
+               drop_busy[inst], during, drop_busy[inst] == 0 ? "" : $sformatf(", the first at %0t", drop_busy_first[inst]));
       if (drop_busy[inst] != 0)
-        fail($sformatf("receive port of %s delivered in %0d client cycles while every codeword failed", inst_name(inst),
-                       drop_busy[inst]));
+        fail($sformatf("receive port of %s delivered in %0d client cycles %s", inst_name(inst), drop_busy[inst], during));
     endtask
 
     // Compare the codewords failed over the drop with those sent, which must all fail

@@ -11,6 +11,7 @@ package tb_top_pkg;
   localparam int SMALL = int'(SMALL_LEN);
   localparam int PILOT = int'(PILOT_LEN);
   localparam int SUBBLOCKS = int'(NUM_SUBBLOCKS);
+  localparam int HDR_RX_UP_BIT = 276;
 
   // Register form of the specification's generators, written from its text
   function automatic void spec_lfsr(int len, int tap, int seed, ref bit bits[], input int count);
@@ -119,6 +120,10 @@ package tb_top_pkg;
     int restart_set = -1;
     bit restart_header;
 
+    // Receive state reported in each header, and when a header reported it clear
+    int sent_rx_up = -1;
+    realtime rx_up_clear_times[$];
+
     // Payload PRBS31 decoded from the DAC words, checked as the specification defines it
     bit prbs_check;
     bit prbs_hist[31];
@@ -157,6 +162,12 @@ package tb_top_pkg;
     function void set_thp(int set, int taps[16]);
       thp_taps[set] = taps;
       thp_known[set] = 1'b1;
+    endfunction
+
+    // Whether a header with rx_up clear left this end within a time span
+    function bit reported_clear(realtime from, realtime to);
+      foreach (rx_up_clear_times[k]) if (rx_up_clear_times[k] > from && rx_up_clear_times[k] <= to) return 1'b1;
+      return 1'b0;
     endfunction
 
     function int pilot_level(int bit_value);
@@ -337,6 +348,12 @@ package tb_top_pkg;
       if (differ != 0)
         error($sformatf("header of block %0d differs from the model's encoding of its fields in %0d symbols",
                         block_seq, differ));
+
+      // Record the rx_up bit, taken from the message bits because the fields leave it out
+      if (msg[HDR_RX_UP_BIT] != sent_rx_up)
+        $display("%0t: line %s: block %0d reports rx_up %0d", $realtime, name, block_seq, msg[HDR_RX_UP_BIT]);
+      sent_rx_up = msg[HDR_RX_UP_BIT];
+      if (sent_rx_up == 0) rx_up_clear_times.push_back($realtime);
 
       // Check S2
       differ = 0;

@@ -18,6 +18,7 @@
         read_start = $realtime;
         ext_read(inst, EXT_LINK_STATUS, value);
         link_status[inst] = value;
+        note_status(inst, read_start, $realtime, value);
 `ifdef QPH_VARIANT_B
         check_ready_at_read(inst, read_start, value);
 `endif
@@ -849,6 +850,7 @@
         "ppm_step": scenario_ppm_step();
         "ppm_sweep": scenario_ppm_sweep();
         "abandon": scenario_abandon();
+        "rx_power_up": scenario_rx_power_up();
         default: begin
           fail($sformatf("unknown scenario %s", scenario));
           finish_scenario(1'b0);
