@@ -894,6 +894,82 @@ block holds 28 codewords, so its link-quality figure can never fall below 199.
 The fallback cases at that size therefore write ``QUALITY_THRESHOLD`` 250
 (``+quality_threshold``).
 
+Receive path and link up
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases named ``link_rx_*`` check the rules of the specification's Link up
+section at the client ports and through ``LINK_STATUS``. With ``+rx_checks``
+the testbench reads ``LINK_STATUS`` of both ends over MDIO about every 1/32
+block, from the link up in the forced cases and from the reset release in the
+``+auto`` cases, where the startup watcher takes the reads. A read takes about
+10 µs, so each end is read about nine times a block. The line checker takes
+bit 276 (``rx_up``) of every header that it decodes from the DAC words, so
+the testbench knows when each end reported its receive path clear.
+
+.. list-table:: Checks of ``+rx_checks``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Failure
+   * - every read
+     - ``LINK_UP`` set with ``RX_UP`` clear
+   * - ``LINK_UP`` of an end read set after a read without it
+     - every read of the partner that began in the two blocks before shows
+       ``RX_UP`` clear, or no header of the partner with ``rx_up`` clear left
+       the partner's DAC between the last tx reset of the end and the read
+   * - tx reset of an end (``link_rx_tx_reset``, ``link_rx_blind_reset``)
+     - ``LINK_UP`` of the end is never read clear after the reset, or the
+       partner's ``RX_UP`` is not read clear before the end's ``LINK_UP``
+       returns. After a tx reset alone, ``RX_UP`` of the end reads clear in
+       any read up to the end of the traffic
+   * - frames of the partner of a reset end, and of both ends in
+       ``link_rx_power_up``
+     - more frames taken at the client port and never received, intact or
+       marked bad, than the sender's ``FRAME_DROP``, ``CLIENT_FRAME_CUT`` and
+       ``TX_FRAME_CUT`` together, or more counted as dropped than never
+       arrived
+
+``link_rx_snr_drop`` also times the drop from the reads. ``RX_UP`` of B must
+fall no earlier than ``RELINK.FAIL_BLOCKS`` less a quarter block after the
+drop, and must read clear in a read that begins no later than
+``FAIL_BLOCKS`` and a quarter blocks after it. The link of A must read down
+in a read that begins at most two blocks after the read that first showed
+``RX_UP`` of B clear, because B's next header reports it within that time.
+Frames of A that start from 60,000 cycles before the drop to the end of the
+read that first showed A's link down may be lost without a count. Every later
+frame that never arrives must be counted at A, and every frame of B must be
+received or counted at B. ``RX_UP`` of A must stay set, and B's receive port
+must stay quiet from the end of the cut frame until ``RX_UP`` of B reads set
+again.
+
+``link_rx_blind_reset`` writes ``RELINK`` of B to 0x0FFF before the resets,
+so that B notices A's moved schedule only after 15 blocks of failures. A then
+has B's schedule again long before B has A's, which is where a link that comes
+up without the partner's report loses frames. The case fails when
+``LINK_STATUS.LOCKED`` of A reads set just before the tx reset, because the
+reset must land while block timing is lost.
+
+.. list-table:: Plusargs of the receive path cases
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+rx_checks``
+     - status reads and the checks above
+   * - ``+rx_up_bit=N``
+     - position of ``LINK_STATUS.RX_UP``, 6 unless given
+   * - ``+reset=rx_tx``, ``+tx_after=N``
+     - rx reset of the reset end, then its tx reset ``N`` blocks after the
+       rx reset ends
+   * - ``+partner_relink=HEX``
+     - ``RELINK`` of the partner of the reset end, written before the resets
+   * - ``+rx_drop``
+     - with ``+drop_snr`` and Data forced, hold the drop for ``+drop_blocks``
+       and check the receive path as above instead of a link that stays up
+   * - ``+scenario=rx_power_up``
+     - traffic from the reset release while both ends start on their own
+
 Cases
 ~~~~~
 
@@ -1068,6 +1144,40 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        as in ``snr_drop``, and once the SNR is back both ends must return to
        Data with the link up within 24 blocks, relink no more, and deliver at
        least 10 frames intact each way
+   * - ``link_rx_tx_reset``
+     - 1
+     - 15 m, no noise
+     - tx reset of A under traffic both ways with ``+rx_checks``. ``RX_UP``
+       of A stays set, the link of A returns only after B's ``RX_UP`` has read
+       clear and B's header has reported it, and every frame that B took is
+       received at A or counted at B
+   * - ``link_rx_blind_reset``
+     - 1
+     - 15 m, no noise
+     - rx reset of A, then its tx reset a quarter block later while A has no
+       block timing, with B slow to notice (``RELINK`` 0x0FFF). The checks of
+       ``link_rx_tx_reset`` less the one on ``RX_UP`` of A, and the
+       dropped-frame check of the reset cases at A
+   * - ``link_rx_snr_drop``
+     - 1
+     - 15 m, no noise
+     - with Data forced the line from A to B drops to 21 dB for 6 blocks under
+       frames of 1,500 to 1,522 bytes. ``RX_UP`` of B falls on the
+       failed-block run and the link of A within two blocks of it, frames of A
+       are lost without a count only until A's link reads down, B's port is
+       quiet until ``RX_UP`` of B returns, and both links return within 16
+       blocks of the SNR
+   * - ``link_rx_power_up``
+     - 1
+     - 15 m, 25.01 dB
+     - both ends start on their own with traffic from the reset release. No
+       ``LINK_UP`` rises before the partner's ``RX_UP``, and every frame taken
+       before the link is up is counted at its sender
+   * - ``link_rx_mgmt_reset``
+     - 1
+     - 15 m, no noise
+     - ``reset_mgmt`` with ``+rx_checks``, so the frames of A, the partner of
+       the reset end, are checked against A's counts as well
    * - ``reset_tx_short``
      - 1
      - 15 m, no noise

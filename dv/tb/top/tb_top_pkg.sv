@@ -123,6 +123,7 @@ package tb_top_pkg;
     // Receive state reported in each header, and when a header reported it clear
     int sent_rx_up = -1;
     realtime rx_up_clear_times[$];
+    realtime left_data_times[$];
 
     // Payload PRBS31 decoded from the DAC words, checked as the specification defines it
     bit prbs_check;
@@ -162,6 +163,12 @@ package tb_top_pkg;
     function void set_thp(int set, int taps[16]);
       thp_taps[set] = taps;
       thp_known[set] = 1'b1;
+    endfunction
+
+    // Start of the first block after a time that is S1-only or reports a state below Data
+    function realtime left_data_after(realtime from);
+      foreach (left_data_times[k]) if (left_data_times[k] > from) return left_data_times[k];
+      return 1.0e30;
     endfunction
 
     // Whether a header with rx_up clear left this end within a time span
@@ -324,6 +331,7 @@ package tb_top_pkg;
           has_data |= word[base_of[sb]+SMALL+i] != 0;
 
       if (!has_header) begin
+        left_data_times.push_back(time0);
         blocks_s1_only++;
         if (has_s2 || has_data) error($sformatf("block %0d carries S2 or data without a header", block_seq));
         if (last_state != 0) $display("%0t: line %s: S1-only blocks from block %0d", $realtime, name, block_seq);
@@ -406,6 +414,7 @@ package tb_top_pkg;
       last_tx_set = fields[3];
 
       if (fields[0] != int'(LS_DATA)) begin
+        left_data_times.push_back(time0);
         if (has_data) error($sformatf("block %0d in state %0d carries data", block_seq, fields[0]));
         data_started = 1'b0;
         prev_fields = fields;

@@ -32,6 +32,13 @@
   realtime drop_from = -1.0;
   realtime drop_restored = -1.0;
   realtime drop_free_to = -1.0;
+  realtime rx_fall[2] = '{-1.0, -1.0};
+  realtime mgmt_fall[2] = '{-1.0, -1.0};
+
+  for (genvar i = 0; i < 2; i++) begin : g_rx_resets
+    always @(negedge rst_rx_n[i]) rx_fall[i] = $realtime;
+    always @(negedge rst_mgmt_n[i]) mgmt_fall[i] = $realtime;
+  end
 
   // First read of an end that began at or after a time with one bit at a value, -1 if none
   function automatic int first_read(int inst, realtime after, int bit_index, bit value);

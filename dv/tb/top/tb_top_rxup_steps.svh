@@ -89,10 +89,13 @@
                  status_reads[other][partner_clear].to, (status_reads[other][partner_clear].to - tx_fall[inst]) /
                  block_time, inst_name(inst));
 
+      // The own receive path stays up until the partner sends a block out of Data
       if (reset_kind == "tx") begin
-        count_reads(inst, tx_fall[inst], last, rx_up_bit, reads, set);
-        $display("[rx] RESULT %s: RX_UP set in %0d of %0d reads from its tx reset until the link returned",
-                 inst_name(inst), set, reads);
+        realtime left = line[other].left_data_after(tx_fall[inst]);
+        if (left > last) left = last;
+        count_reads(inst, tx_fall[inst], left - block_time / 8, rx_up_bit, reads, set);
+        $display("[rx] RESULT %s: RX_UP set in %0d of %0d reads from its tx reset until %s left Data at %0t",
+                 inst_name(inst), set, reads, inst_name(other), left);
         if (reads == 0) fail($sformatf("%s not read across its tx reset", inst_name(inst)));
         else if (set != reads)
           fail($sformatf("RX_UP of %s read clear in %0d of %0d reads across its own tx reset", inst_name(inst),
@@ -251,6 +254,43 @@
                        reads - set, inst_name(inst)));
     endtask
 
+    // Frames of the partner of a reset end. A reset that takes the receive path
+    // of the end down loses the partner's frames without a count until the
+    // partner's link goes down, which must be within two blocks.
+    static task automatic check_partner_of_reset(int inst);
+      int other = 1 - inst;
+      realtime lead_time = 60_000.0 * TX_PERIOD_PS;
+      realtime loss_at = -1.0;
+      int down;
+
+      case (reset_kind)
+        "rx", "rx_tx": loss_at = rx_fall[inst];
+        "mgmt", "all": loss_at = mgmt_fall[inst];
+        "sw": loss_at = tx_fall[inst];
+        default: ;
+      endcase
+      if (loss_at < 0.0) begin
+        check_counted(other, 1.0, 0.0, "without a count");
+        return;
+      end
+
+      down = first_read(other, loss_at, 3, 1'b0);
+      if (down < 0) begin
+        fail($sformatf("LINK_UP of %s never read clear after the %s reset of %s", inst_name(other), reset_kind,
+                       inst_name(inst)));
+        check_counted(other, loss_at - lead_time, traffic_stop, "after the reset");
+        return;
+      end
+      $display("[rx] RESULT %s: LINK_UP read clear %0.2f blocks after the %s reset of %s, last read set %0.2f blocks after it",
+               inst_name(other), (status_reads[other][down].to - loss_at) / block_time, reset_kind, inst_name(inst),
+               down > 0 ? (status_reads[other][down-1].from - loss_at) / block_time : -1.0);
+      if (down > 0 && status_reads[other][down-1].from - loss_at > 2.0 * block_time)
+        fail($sformatf("LINK_UP of %s still read set %0.2f blocks after the %s reset of %s, two allowed",
+                       inst_name(other), (status_reads[other][down-1].from - loss_at) / block_time, reset_kind,
+                       inst_name(inst)));
+      check_counted(other, loss_at - lead_time, status_reads[other][down].to, "before its link was read down");
+    endtask
+
     // Checks after the counters have been read
     static task automatic check_rx_rules();
       realtime lead_time = 60_000.0 * TX_PERIOD_PS;
@@ -269,7 +309,7 @@
         int inst = reset_inst;
         if (link_rises[inst] == 0) fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
         if (resets_tx(reset_kind) || reset_kind == "rx_tx") check_tx_reset_states(inst, traffic_stop);
-        check_counted(1 - inst, 1.0, 0.0, "without a count");
+        check_partner_of_reset(inst);
       end
     endtask
 
