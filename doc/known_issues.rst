@@ -371,6 +371,34 @@ the last run of ``make test`` and ``make test-long``.
        the link status. A header bit with the sender's receive status, which
        an end would need before it takes client frames, is the fix found by
        reasoning. It is not built.
+   * - ``top/link_rx_tx_reset``, ``top_axis/link_rx_tx_reset``
+     - The design on main has no ``LINK_STATUS.RX_UP``, so ``LINK_UP`` reads
+       set with bit 6 clear and ``RX_UP`` of A never reads set across its tx
+       reset. A also delivers nothing while its link is down after its own tx
+       reset, so frames that B sent before it noticed the reset are lost
+       without a count: 102 against 100 in variant A, 2 against 1 in
+       variant B. The case passes with the receive path of the link-rx
+       branch.
+   * - ``top/link_rx_blind_reset``
+     - A tx reset taken while block timing is lost does not hold the link on
+       main, so A's link is back 5 blocks after the reset, before B has found
+       A's schedule. Frames taken and lost against counted: 238 and 113 at A,
+       238 and 233 at B. The case passes with the receive path of the link-rx
+       branch.
+   * - ``top/link_rx_snr_drop``, ``top_axis/link_rx_snr_drop``
+     - With Data forced the failed-block run takes nothing down on main. The
+       link of A stays up through the 6 blocks at 21 dB and 41 frames of A
+       (42 packets in variant B) are lost without a count. The case passes
+       with the receive path of the link-rx branch.
+   * - ``top/link_rx_power_up``
+     - The design on main has no ``LINK_STATUS.RX_UP``. Every frame taken
+       before the link was up is counted at its sender (207 at A, 195 at B).
+       The case passes with the receive path of the link-rx branch.
+   * - ``top/link_rx_mgmt_reset``
+     - The fault of ``top/reset_mgmt``: B's link is up 0.14 ms before A's, so
+       168 frames of B are taken and lost against 149 counted. The design on
+       main has no ``LINK_STATUS.RX_UP``. The case passes with the receive
+       path of the link-rx branch.
    * - ``top/fallback_channel``
      - A regression of the changed timing loop. After the change from the
        15 m to the 50 m channel no fallback completes within 24 blocks, and

@@ -1823,6 +1823,64 @@ of the testbench and no change of the design, ``top/dd_bias_15m``,
 ``top_full/bad_pilot_15m`` were run once more with the same results. The
 other timing cases were not run on that merge.
 
+The receive path cases were run with ``dv/run_tests.py``, one or two jobs on
+a shared 8-core machine, on main at 082d4b9 with the changed testbench and on
+the design of the link-rx branch at f8ce638, merged with the testbench. The
+table gives the CPU time of the link-rx runs.
+
+.. list-table:: Receive path cases
+   :header-rows: 1
+   :widths: 25 10 10 10 45
+
+   * - Case
+     - Main
+     - link-rx
+     - CPU (s)
+     - Figures on link-rx
+   * - ``top/link_rx_tx_reset``
+     - fail
+     - pass
+     - 31
+     - ``RX_UP`` of A set in 31 of 31 reads until B left Data, ``RX_UP`` of
+       B read clear 0.13 blocks after the reset, 119 frames of B lost and 119
+       counted as dropped
+   * - ``top/link_rx_blind_reset``
+     - fail
+     - pass
+     - 47
+     - the link of B read down 0.26 blocks after the rx reset of A, 4 frames
+       of B lost before it and every later one counted, 250 frames of A lost
+       against 251 counted
+   * - ``top/link_rx_snr_drop``
+     - fail
+     - pass
+     - 35
+     - ``RX_UP`` of B fell 1.98 to 2.21 blocks after the drop, the link of A
+       1.78 to 2.26 blocks after that, 29 frames of A lost before its link
+       read down and every later one counted, ``RX_UP`` back 2.41 blocks
+       after the SNR, no byte at B's port in between
+   * - ``top/link_rx_power_up``
+     - fail
+     - pass
+     - 30
+     - every frame taken before the link was up counted at its sender
+   * - ``top/link_rx_mgmt_reset``
+     - fail
+     - pass
+     - 44
+     - the link of A read down 0.40 blocks after the reset, 8 frames of A lost
+       before it and every later one counted
+   * - ``top_axis/link_rx_tx_reset``
+     - fail
+     - pass
+     - 38
+     - as in variant A
+   * - ``top_axis/link_rx_snr_drop``
+     - fail
+     - pass
+     - 38
+     - as in variant A
+
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
 ``top_full`` timeouts allow about three times the wall-clock time that the
