@@ -944,9 +944,10 @@ must stay quiet from the end of the cut frame until ``RX_UP`` of B reads set
 again.
 
 ``link_rx_blind_reset`` writes ``RELINK`` of B to 0x0FFF before the resets,
-so that B notices A's moved schedule only after 15 blocks of failures. A then
-has B's schedule again long before B has A's, which is where a link that comes
-up without the partner's report loses frames. The case fails when
+so that B keeps its old block timing for 15 blocks without S1 before it
+searches A's moved schedule. A then has B's schedule again long before B has
+A's, which is where a link that comes up without the partner's report loses
+frames. The case fails when
 ``LINK_STATUS.LOCKED`` of A reads set just before the tx reset, because the
 reset must land while block timing is lost.
 
@@ -1155,7 +1156,7 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 1
      - 15 m, no noise
      - rx reset of A, then its tx reset a quarter block later while A has no
-       block timing, with B slow to notice (``RELINK`` 0x0FFF). The checks of
+       block timing, with B slow to search again (``RELINK`` 0x0FFF). The checks of
        ``link_rx_tx_reset`` less the one on ``RX_UP`` of A, and the
        dropped-frame check of the reset cases at A
    * - ``link_rx_snr_drop``

@@ -75,10 +75,10 @@
       rise = first_read(inst, tx_rise[inst], 3, 1'b1);
       rise_at = rise < 0 ? last : status_reads[inst][rise].from;
       count_reads(inst, tx_fall[inst], rise_at, 3, reads, set);
-      $display("[rx] RESULT %s: %0d reads from the tx reset to the first with LINK_UP set (%0t), %0d of them with LINK_UP set",
-               inst_name(inst), reads, rise_at, set);
+      $display("[rx] RESULT %s: LINK_UP clear in %0d reads from the tx reset until it read set at %0t", inst_name(inst),
+               reads - set, rise_at);
       if (rise < 0) fail($sformatf("LINK_UP of %s never read set after its tx reset", inst_name(inst)));
-      if (reads == 0) fail($sformatf("LINK_UP of %s never read clear after its tx reset", inst_name(inst)));
+      if (reads == set) fail($sformatf("LINK_UP of %s never read clear after its tx reset", inst_name(inst)));
 
       partner_clear = first_read(other, tx_fall[inst], rx_up_bit, 1'b0);
       if (partner_clear < 0 || status_reads[other][partner_clear].from > rise_at)
@@ -104,8 +104,9 @@
     endtask
 
     // A rx reset of one end, then a tx reset while its block timing is still
-    // lost. The partner is made slow to notice the moved schedule, so the own
-    // end finds the partner's schedule well before that.
+    // lost. The partner is made to keep its old block timing for long, so the
+    // own end finds the partner's schedule well before the partner finds the
+    // moved one.
     static task automatic rx_tx_reset_under_traffic();
       int inst = reset_inst;
       realtime lead_time = 60_000.0 * TX_PERIOD_PS;
