@@ -1346,6 +1346,9 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
      - as in variant A with ``m_axis_tready`` held high: the open packet must
        end with ``tlast`` and ``tuser`` within the limit and
        ``m_axis_tvalid`` must stay low until the SNR returns
+   * - ``link_rx_tx_reset``, ``link_rx_snr_drop``
+     - the receive path cases of variant A, with ``m_axis_tready`` held high
+       in the drop
    * - ``reset_tx_first``, ``reset_tx_last``
      - a tx reset of B in the client cycle after the first or the last beat
        of a packet is taken. ``s_axis_tready`` must be low at every client
