@@ -922,13 +922,19 @@ the testbench knows when each end reported its receive path clear.
      - ``LINK_UP`` of the end is never read clear after the reset, or the
        partner's ``RX_UP`` is not read clear before the end's ``LINK_UP``
        returns. After a tx reset alone, ``RX_UP`` of the end reads clear in
-       any read up to the end of the traffic
+       a read that begins before the partner's first block out of Data (an
+       S1-only block or a header below Data) less 1/8 block, as the line
+       checker sees it
    * - frames of the partner of a reset end, and of both ends in
        ``link_rx_power_up``
      - more frames taken at the client port and never received, intact or
        marked bad, than the sender's ``FRAME_DROP``, ``CLIENT_FRAME_CUT`` and
        ``TX_FRAME_CUT`` together, or more counted as dropped than never
-       arrived
+       arrived. A rx, management or software reset takes the receive path of
+       the reset end down, so the partner's frames that start from 60,000
+       cycles before it to the read that shows the partner's link down may be
+       lost without a count, and that read must begin within two blocks of
+       the reset
 
 ``link_rx_snr_drop`` also times the drop from the reads. ``RX_UP`` of B must
 fall no earlier than ``RELINK.FAIL_BLOCKS`` less a quarter block after the
