@@ -933,8 +933,8 @@ the testbench knows when each end reported its receive path clear.
        arrived. A rx, management or software reset takes the receive path of
        the reset end down, so the partner's frames that start from 60,000
        cycles before it to the read that shows the partner's link down may be
-       lost without a count, and that read must begin within two blocks of
-       the reset
+       lost without a count, and no read of the partner that begins more
+       than two blocks after the reset may show its link still up
 
 ``link_rx_snr_drop`` also times the drop from the reads. ``RX_UP`` of B must
 fall no earlier than ``RELINK.FAIL_BLOCKS`` less a quarter block after the
