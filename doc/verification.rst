@@ -917,7 +917,8 @@ the testbench knows when each end reported its receive path clear.
    * - ``LINK_UP`` of an end read set after a read without it
      - every read of the partner that began in the two blocks before shows
        ``RX_UP`` clear, or no header of the partner with ``rx_up`` clear left
-       the partner's DAC between the last tx reset of the end and the read
+       the partner's DAC between the end of the last tx reset of the end and
+       the read
    * - tx reset of an end (``link_rx_tx_reset``, ``link_rx_blind_reset``)
      - ``LINK_UP`` of the end is never read clear after the reset, or the
        partner's ``RX_UP`` is not read clear before the end's ``LINK_UP``

@@ -97,8 +97,8 @@
       fail($sformatf("LINK_UP of %s rose with RX_UP of %s clear in all %0d reads of the two blocks before",
                      inst_name(inst), inst_name(other), reads));
 
-    // A partner header with rx_up clear must have arrived since the last tx reset
-    if (tx_fall[inst] >= 0.0 && tx_fall[inst] < from && !line[other].reported_clear(tx_fall[inst], to))
-      fail($sformatf("LINK_UP of %s rose with no header of %s reporting rx_up clear since the tx reset at %0t",
-                     inst_name(inst), inst_name(other), tx_fall[inst]));
+    // A partner header with rx_up clear must have arrived after the last tx reset ended
+    if (tx_rise[inst] >= 0.0 && tx_rise[inst] < from && !line[other].reported_clear(tx_rise[inst], to))
+      fail($sformatf("LINK_UP of %s rose with no header of %s reporting rx_up clear since the tx reset ended at %0t",
+                     inst_name(inst), inst_name(other), tx_rise[inst]));
   endfunction
