@@ -383,6 +383,14 @@ the last run of ``make test`` and ``make test-long``.
        against 52,006 to 52,038, because A's transmit adapter cut a frame
        after four preamble bytes (five bytes with the error byte), which the
        testbench counts as at least nine.
+   * - ``top/thp_reset_tx``
+     - With the receive path of the link-rx branch only 95 frames from B to A
+       arrive intact against the case's 100. The link comes up 1.6 blocks
+       later at the start and returns 10.1 blocks after A's tx reset against
+       8.3 blocks on main, because A waits for B's report of ``rx_up``, so
+       the 18 blocks of traffic hold fewer frames. No frame is lost outside
+       the loss window, and A's dropped-frame check holds (111 lost, 112
+       counted). The case passes on main.
    * - ``top/link_rx_tx_reset``, ``top_axis/link_rx_tx_reset``
      - The design on main has no ``LINK_STATUS.RX_UP``, so ``LINK_UP`` reads
        set with bit 6 clear and ``RX_UP`` of A never reads set across its tx
