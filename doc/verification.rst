@@ -1903,6 +1903,14 @@ table gives the CPU time of the link-rx runs.
      - 38
      - as in variant A
 
+The clear report was later required to follow the end of the tx reset, as the
+specification now words it. The seven cases were run again on the same design
+and passed, and were not run on main after that change. On the same design
+the ``make test`` cases of ``top`` and ``top_axis`` passed except
+``top/reset_sw`` and ``top_axis/reset_sw`` (see :doc:`known_issues`), and of
+the ``suite=long`` cases ``auto_partner_reset`` passed and ``thp_reset_tx``
+failed (it passes on main).
+
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
 ``top_full`` timeouts allow about three times the wall-clock time that the
