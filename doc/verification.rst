@@ -1907,7 +1907,8 @@ The clear report was later required to follow the end of the tx reset, as the
 specification now words it. The seven cases were run again on the same design
 and passed, and were not run on main after that change. On the same design
 the ``make test`` cases of ``top`` and ``top_axis`` passed except
-``top/reset_sw`` and ``top_axis/reset_sw`` (see :doc:`known_issues`), and of
+``top/reset_sw``, ``top_axis/reset_sw`` and ``top_axis/reset_mgmt`` (see
+:doc:`known_issues`), and of
 the ``suite=long`` cases ``auto_partner_reset`` passed and ``thp_reset_tx``
 failed (it passes on main).
 
