@@ -172,9 +172,9 @@ Limits of the design as built
    * - Frames in flight toward an end whose transmitter resets
      - A tx reset leaves the own receive path up, so the frames that the
        partner sent before it noticed the reset are delivered
-       (``link/tx_hold``). The top-level reset cases do not check this yet,
-       because they still take every frame inside a reset window as lost or
-       cut (see :doc:`verification`).
+       (``link/tx_hold``). At the top level ``link_rx_tx_reset`` of both
+       variants checks it, with every frame of the partner received or
+       counted (see :doc:`verification`).
    * - Frames sent before the partner's report
      - An end sends until a header reports that the partner's receive path
        went down, which takes one to two blocks. Frames sent in that time are

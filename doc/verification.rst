@@ -894,6 +894,90 @@ block holds 28 codewords, so its link-quality figure can never fall below 199.
 The fallback cases at that size therefore write ``QUALITY_THRESHOLD`` 250
 (``+quality_threshold``).
 
+Receive path and link up
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases named ``link_rx_*`` check the rules of the specification's Link up
+section at the client ports and through ``LINK_STATUS``. With ``+rx_checks``
+the testbench reads ``LINK_STATUS`` of both ends over MDIO about every 1/32
+block, from the link up in the forced cases and from the reset release in the
+``+auto`` cases, where the startup watcher takes the reads. A read takes about
+10 µs, so each end is read about nine times a block. The line checker takes
+bit 276 (``rx_up``) of every header that it decodes from the DAC words, so
+the testbench knows when each end reported its receive path clear.
+
+.. list-table:: Checks of ``+rx_checks``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Failure
+   * - every read
+     - ``LINK_UP`` set with ``RX_UP`` clear
+   * - ``LINK_UP`` of an end read set after a read without it
+     - every read of the partner that began in the two blocks before shows
+       ``RX_UP`` clear, or no header of the partner with ``rx_up`` clear left
+       the partner's DAC between the end of the last tx reset of the end and
+       the read
+   * - tx reset of an end (``link_rx_tx_reset``, ``link_rx_blind_reset``)
+     - ``LINK_UP`` of the end is never read clear after the reset, or the
+       partner's ``RX_UP`` is not read clear before the end's ``LINK_UP``
+       returns. After a tx reset alone, ``RX_UP`` of the end reads clear in
+       a read that begins before the partner's first block out of Data (an
+       S1-only block or a header below Data) less 1/8 block, as the line
+       checker sees it
+   * - frames of the partner of a reset end, and of both ends in
+       ``link_rx_power_up``
+     - more frames taken at the client port and never received, intact or
+       marked bad, than the sender's ``FRAME_DROP``, ``CLIENT_FRAME_CUT`` and
+       ``TX_FRAME_CUT`` together, or more counted as dropped than never
+       arrived. A rx, management or software reset takes the receive path of
+       the reset end down, so the partner's frames that start from 60,000
+       cycles before it to the read that shows the partner's link down may be
+       lost without a count, and no read of the partner that begins more
+       than two blocks after the reset may show its link still up
+
+``link_rx_snr_drop`` also times the drop from the reads. ``RX_UP`` of B must
+fall no earlier than ``RELINK.FAIL_BLOCKS`` less a quarter block after the
+drop, and must read clear in a read that begins no later than
+``FAIL_BLOCKS`` and a quarter blocks after it. The link of A must read down
+in a read that begins at most two blocks after the read that first showed
+``RX_UP`` of B clear, because B's next header reports it within that time.
+Frames of A that start from 60,000 cycles before the drop to the end of the
+read that first showed A's link down may be lost without a count. Every later
+frame that never arrives must be counted at A, and every frame of B must be
+received or counted at B. ``RX_UP`` of A must stay set, and B's receive port
+must stay quiet from the end of the cut frame until ``RX_UP`` of B reads set
+again.
+
+``link_rx_blind_reset`` writes ``RELINK`` of B to 0x0FFF before the resets,
+so that B keeps its old block timing for 15 blocks without S1 before it
+searches A's moved schedule. A then has B's schedule again long before B has
+A's, which is where a link that comes up without the partner's report loses
+frames. The case fails when
+``LINK_STATUS.LOCKED`` of A reads set just before the tx reset, because the
+reset must land while block timing is lost.
+
+.. list-table:: Plusargs of the receive path cases
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+rx_checks``
+     - status reads and the checks above
+   * - ``+rx_up_bit=N``
+     - position of ``LINK_STATUS.RX_UP``, 6 unless given
+   * - ``+reset=rx_tx``, ``+tx_after=N``
+     - rx reset of the reset end, then its tx reset ``N`` blocks after the
+       rx reset ends
+   * - ``+partner_relink=HEX``
+     - ``RELINK`` of the partner of the reset end, written before the resets
+   * - ``+rx_drop``
+     - with ``+drop_snr`` and Data forced, hold the drop for ``+drop_blocks``
+       and check the receive path as above instead of a link that stays up
+   * - ``+scenario=rx_power_up``
+     - traffic from the reset release while both ends start on their own
+
 Cases
 ~~~~~
 
@@ -1068,6 +1152,40 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        as in ``snr_drop``, and once the SNR is back both ends must return to
        Data with the link up within 24 blocks, relink no more, and deliver at
        least 10 frames intact each way
+   * - ``link_rx_tx_reset``
+     - 1
+     - 15 m, no noise
+     - tx reset of A under traffic both ways with ``+rx_checks``. ``RX_UP``
+       of A stays set, the link of A returns only after B's ``RX_UP`` has read
+       clear and B's header has reported it, and every frame that B took is
+       received at A or counted at B
+   * - ``link_rx_blind_reset``
+     - 1
+     - 15 m, no noise
+     - rx reset of A, then its tx reset a quarter block later while A has no
+       block timing, with B slow to search again (``RELINK`` 0x0FFF). The checks of
+       ``link_rx_tx_reset`` less the one on ``RX_UP`` of A, and the
+       dropped-frame check of the reset cases at A
+   * - ``link_rx_snr_drop``
+     - 1
+     - 15 m, no noise
+     - with Data forced the line from A to B drops to 21 dB for 6 blocks under
+       frames of 1,500 to 1,522 bytes. ``RX_UP`` of B falls on the
+       failed-block run and the link of A within two blocks of it, frames of A
+       are lost without a count only until A's link reads down, B's port is
+       quiet until ``RX_UP`` of B returns, and both links return within 16
+       blocks of the SNR
+   * - ``link_rx_power_up``
+     - 1
+     - 15 m, 25.01 dB
+     - both ends start on their own with traffic from the reset release. No
+       ``LINK_UP`` rises before the partner's ``RX_UP``, and every frame taken
+       before the link is up is counted at its sender
+   * - ``link_rx_mgmt_reset``
+     - 1
+     - 15 m, no noise
+     - ``reset_mgmt`` with ``+rx_checks``, so the frames of A, the partner of
+       the reset end, are checked against A's counts as well
    * - ``reset_tx_short``
      - 1
      - 15 m, no noise
@@ -1235,6 +1353,9 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
      - as in variant A with ``m_axis_tready`` held high: the open packet must
        end with ``tlast`` and ``tuser`` within the limit and
        ``m_axis_tvalid`` must stay low until the SNR returns
+   * - ``link_rx_tx_reset``, ``link_rx_snr_drop``
+     - the receive path cases of variant A, with ``m_axis_tready`` held high
+       in the drop
    * - ``reset_tx_first``, ``reset_tx_last``
      - a tx reset of B in the client cycle after the first or the last beat
        of a packet is taken. ``s_axis_tready`` must be low at every client
@@ -1726,6 +1847,73 @@ of the testbench and no change of the design, ``top/dd_bias_15m``,
 ``top/bad_pilot_15m``, ``top_full/dd_bias_15m`` and
 ``top_full/bad_pilot_15m`` were run once more with the same results. The
 other timing cases were not run on that merge.
+
+The receive path cases were run with ``dv/run_tests.py``, one or two jobs on
+a shared 8-core machine, on the design before the receive path (082d4b9, with
+the changed testbench) and on the design with it (f8ce638, merged with the
+testbench). The table gives the CPU time of the runs with the receive path.
+
+.. list-table:: Receive path cases
+   :header-rows: 1
+   :widths: 25 10 10 10 45
+
+   * - Case
+     - Before
+     - With
+     - CPU (s)
+     - Figures with the receive path
+   * - ``top/link_rx_tx_reset``
+     - fail
+     - pass
+     - 31
+     - ``RX_UP`` of A set in 31 of 31 reads until B left Data, ``RX_UP`` of
+       B read clear 0.13 blocks after the reset, 119 frames of B lost and 119
+       counted as dropped
+   * - ``top/link_rx_blind_reset``
+     - fail
+     - pass
+     - 47
+     - the link of B read down 0.26 blocks after the rx reset of A, 4 frames
+       of B lost before it and every later one counted, 250 frames of A lost
+       against 251 counted
+   * - ``top/link_rx_snr_drop``
+     - fail
+     - pass
+     - 35
+     - ``RX_UP`` of B fell 1.98 to 2.21 blocks after the drop, the link of A
+       1.78 to 2.26 blocks after that, 29 frames of A lost before its link
+       read down and every later one counted, ``RX_UP`` back 2.41 blocks
+       after the SNR, no byte at B's port in between
+   * - ``top/link_rx_power_up``
+     - fail
+     - pass
+     - 30
+     - every frame taken before the link was up counted at its sender
+   * - ``top/link_rx_mgmt_reset``
+     - fail
+     - pass
+     - 44
+     - the link of A read down 0.40 blocks after the reset, 8 frames of A lost
+       before it and every later one counted
+   * - ``top_axis/link_rx_tx_reset``
+     - fail
+     - pass
+     - 38
+     - as in variant A
+   * - ``top_axis/link_rx_snr_drop``
+     - fail
+     - pass
+     - 38
+     - as in variant A
+
+The clear report was later required to follow the end of the tx reset, as the
+specification now words it. The seven cases were run again on the same design
+and passed, and were not run on the design before it after that change. On the same design
+the ``make test`` cases of ``top`` and ``top_axis`` passed except
+``top/reset_sw``, ``top_axis/reset_sw`` and ``top_axis/reset_mgmt`` (see
+:doc:`known_issues`), and of
+the ``suite=long`` cases ``auto_partner_reset`` passed and ``thp_reset_tx``
+failed (it passes on the design before the receive path).
 
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
