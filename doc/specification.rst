@@ -1195,7 +1195,9 @@ report that the partner would not send: at power-up every header reports
 own receive path up, so frames that the partner sent before it noticed the
 move are still delivered. The wait ends only with a good header. If every
 partner header fails between the partner finding the new schedule and its
-receive path coming up, the link stays down until ``DATA_TIMEOUT`` relinks.
+receive path coming up, the link stays down until ``DATA_TIMEOUT`` relinks,
+or, with ``LINK_CTRL.AUTO_START`` clear, until the partner's receive path goes
+down again.
 
 While the receive path is down every released codeword is decoded as failed
 and delivers nothing to the client. A bit is taken as released while the
