@@ -35,7 +35,7 @@ module link_fsm_prove
 );
 
   eq_mode_e eq_mode;
-  logic train_restart, dd_enable, acq_restart;
+  logic train_restart, dd_enable, dd_hold, acq_restart;
   logic         offer_valid;
   thp_set_num_t offer_set;
   thp_set_t     offer_taps;
@@ -80,6 +80,7 @@ module link_fsm_prove
       .eq_mode_o        (eq_mode),
       .train_restart_o  (train_restart),
       .dd_enable_o      (dd_enable),
+      .dd_hold_o        (dd_hold),
       .acq_restart_o    (acq_restart),
       .offer_valid_o    (offer_valid),
       .offer_set_o      (offer_set),

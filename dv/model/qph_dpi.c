@@ -719,6 +719,7 @@ int qph_dpi_timing_cycle(int handle, const int *in_ints, int *out_ints, double *
   in.coarse_phase = in_ints[16];
   in.loop_hold = in_ints[17];
   in.freq_hold = in_ints[18];
+  in.dd_hold = in_ints[19];
   qph_timing_cycle(t, &in, &out);
   out_ints[0] = out.freq_word;
   out_ints[1] = out.lock;

@@ -486,6 +486,7 @@ typedef struct {
   double ffe_float;
   qph_pos_t ffe_tag;
   int dd_enable;
+  int dd_hold;
   int locked;
   int coarse_valid;
   int coarse_freq;

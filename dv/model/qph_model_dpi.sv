@@ -8,7 +8,7 @@ package qph_model_dpi;
   localparam int RX_POINT_REC = 7;
   localparam int RX_STATS = 9;
   localparam int TIMING_CFG = 30;
-  localparam int TIMING_IN = 19;
+  localparam int TIMING_IN = 20;
   localparam int TIMING_OUT = 9;
   localparam int ACQ_IN = 9;
   localparam int ACQ_OUT = 18;

@@ -234,7 +234,7 @@ static void dd_sample(qph_timing_t *t, const qph_timing_in_t *in) {
              tag->sb_index == prev->sb_index && tag->sym == prev->sym + 1;
   double z = t->fixed ? (double)in->ffe : in->ffe_float;
 
-  if (!in->dd_enable) {
+  if (!in->dd_enable || in->dd_hold) {
     t->dd_sum = 0;
     t->dd_sum_float = 0.0;
     t->dd_pairs = 0;
@@ -363,12 +363,12 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     dd_corrected_float = dd_error_float;
   }
 
-  /* Mean of the decision-directed errors and the offset of the pilots from it */
+  /* Mean of the decision-directed errors and the offset of the pilots from it, kept as they are in a hold */
   if (!in->dd_enable) {
     t->dd_mean = t->dd_offset = 0;
     t->dd_mean_float = t->dd_offset_float = 0.0;
     t->dd_mean_primed = 0;
-  } else {
+  } else if (!in->dd_hold) {
     if (dd_valid) {
       int64_t target = 16 * (int64_t)dd_error;
       double target_float = 16.0 * dd_error_float;
@@ -394,8 +394,8 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   }
 
   /* Pick the error taken in this cycle, a pilot first and a held one next */
-  pilot_take = usable && ((ted_used && (!in->dd_enable || cfg->pilot_in_data)) || hold);
-  dd_ready = dd_valid || t->dd_wait;
+  pilot_take = usable && ((ted_used && (!in->dd_enable || in->dd_hold || cfg->pilot_in_data)) || hold);
+  dd_ready = (dd_valid || t->dd_wait) && !in->dd_hold;
   take = pilot_take || (usable && dd_ready);
   if (pilot_take) {
     take_value = pilot_error;

@@ -31,6 +31,7 @@ module qph_link #(
     output logic                train_restart_o,
     input  qph_pkg::eq_report_t eq_report_i,
     output logic                dd_enable_o,
+    output logic                dd_hold_o,
     output logic                acq_restart_o,
 
     // Management
@@ -466,6 +467,7 @@ module qph_link #(
       .eq_mode_o        (eq_mode_o),
       .train_restart_o  (train_restart_o),
       .dd_enable_o      (dd_enable_o),
+      .dd_hold_o        (dd_hold_o),
       .acq_restart_o    (acq_restart_o),
       .offer_valid_o    (tx_o.offer_valid),
       .offer_set_o      (tx_o.offer_set),

@@ -41,6 +41,7 @@ module qph_link_fsm (
     output qph_pkg::eq_mode_e eq_mode_o,
     output logic              train_restart_o,
     output logic              dd_enable_o,
+    output logic              dd_hold_o,
     output logic              acq_restart_o,
 
     // Header offer and THP load for the transmitter
@@ -377,6 +378,9 @@ module qph_link_fsm (
   assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
   // Start the decision-directed detector with the partner's precoded data
   assign dd_enable_o = state_q == LS_DATA && eq_mode_o != EQ_MODE_TRAIN;
+  // Hold the decision-directed path while a fallback retrains and offers,
+  // because the live bank may no longer suit the channel
+  assign dd_hold_o = eq_mode_o == EQ_MODE_FALLBACK;
   assign acq_restart_o = relink && !retrain;
 
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
@@ -403,6 +407,7 @@ module qph_link_fsm (
       !(auto_start_i && state_q == LS_S1_ONLY) || state_d == LS_S1_ONLY || state_d == LS_TRAIN)
   `QPH_ASSERT_NEVER(a_hold_keeps_training_bank, clk_i, rst_ni,
                     fallback_q == FB_HOLD && state_d == LS_DATA && train_restart_o)
+  `QPH_ASSERT_NEVER(a_hold_outside_data, clk_i, rst_ni, dd_hold_o && !dd_enable_o)
   `QPH_ASSERT_KNOWN(a_state_known, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
 
 endmodule

@@ -15,6 +15,7 @@ module qph_timing
     input  ffe_out_t                     ffe_i,
     input  rx_tag_t                      ffe_tag_i,
     input  logic                         dd_enable_i,
+    input  logic                         dd_hold_i,
     input  logic                         locked_i,
     input  logic                         coarse_freq_valid_i,
     input  freq_word_t                   coarse_freq_i,
@@ -93,6 +94,7 @@ module qph_timing
   ted_t pilot_error;
   logic dd_valid;
   ted_t dd;
+  logic dd_active;
 
   // Decision-directed error, mean and offset
   shifted_t dd_biased_sum;
@@ -249,13 +251,16 @@ module qph_timing
   assign pilot_error = shifted > clip_limit ? ted_t'(clip_limit) :
       (shifted < -clip_limit ? ted_t'(-clip_limit) : ted_t'(shifted));
 
+  // Stop the detector in a hold, so it restarts its sum on release
+  assign dd_active = dd_enable_i && !dd_hold_i;
+
   qph_timing_dd u_dd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .ffe_valid_i(ffe_valid_i),
       .ffe_i      (ffe_i),
       .ffe_tag_i  (ffe_tag_i),
-      .enable_i   (dd_enable_i),
+      .enable_i   (dd_active),
       .length_i   (cfg_i.dd_length),
       .shift_i    (cfg_i.dd_shift),
       .dd_valid_o (dd_valid),
@@ -295,7 +300,7 @@ module qph_timing
       mean_q        <= '0;
       mean_primed_q <= 1'b0;
       offset_q      <= '0;
-    end else begin
+    end else if (!dd_hold_i) begin
       if (dd_valid) begin
         mean_q        <= mean_next;
         mean_primed_q <= 1'b1;
@@ -340,13 +345,14 @@ module qph_timing
 
   // Take a pilot error first and hold a decision-directed one for a cycle.
   // Errors during the phase pulse are dropped, because they were measured
-  // before the phase moved.
+  // before the phase moved. In a hold the pilots steer with the gear gains and
+  // a decision-directed error still in flight is dropped.
   assign usable = closed && !load && pulse_q == '0;
 
-  assign pilot_take = usable && pilot_used && (!dd_enable_i || cfg_i.pilot_in_data);
+  assign pilot_take = usable && pilot_used && (!dd_enable_i || dd_hold_i || cfg_i.pilot_in_data);
   assign hold_take = usable && pilot_hold;
   assign first_take = pilot_take || hold_take;
-  assign dd_ready = dd_valid || dd_wait_q;
+  assign dd_ready = (dd_valid || dd_wait_q) && !dd_hold_i;
   assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd_error;
   assign take = first_take || (usable && dd_ready);
   assign take_value = first_take ? pilot_error : dd_ready_value;
@@ -543,6 +549,9 @@ module qph_timing
   `QPH_ASSERT(a_lock_tracking, clk_i, rst_ni, !(lock_q && !$past(lock_q)) || $past(gear_last))
   `QPH_ASSERT(a_offset_cleared, clk_i, rst_ni, $past(dd_enable_i)
               || (mean_q == '0 && offset_q == '0 && !mean_primed_q))
+  `QPH_ASSERT(a_offset_held, clk_i, rst_ni, dd_enable_i && dd_hold_i |=> $stable({mean_q, offset_q,
+                                                                                  mean_primed_q}))
+  `QPH_ASSERT_NEVER(a_hold_takes_pilots, clk_i, rst_ni, dd_hold_i && take && !first_take)
   `QPH_ASSERT(a_offset_range, clk_i, rst_ni, !$past(dd_enable_i && pilot_used && mean_primed_q)
               || (mean_sum_t'(offset_q) <= $past(offset_limit) && mean_sum_t'(offset_q) >= -$past
               (offset_limit)))

@@ -177,6 +177,7 @@ module qph_core
   eq_mode_e eq_mode;
   logic eq_train_restart;
   logic timing_dd_enable;
+  logic timing_dd_hold;
   logic acq_restart;
   link_tx_t link_tx;
   logic link_fallback;
@@ -436,6 +437,7 @@ module qph_core
       .ffe_i              (eq_out),
       .ffe_tag_i          (eq_tag),
       .dd_enable_i        (dd_enable),
+      .dd_hold_i          (timing_dd_hold),
       .locked_i           (locked),
       .coarse_freq_valid_i(coarse_freq_valid),
       .coarse_freq_i      (coarse_freq),
@@ -627,6 +629,7 @@ module qph_core
       .train_restart_o      (eq_train_restart),
       .eq_report_i          (eq_report),
       .dd_enable_o          (timing_dd_enable),
+      .dd_hold_o            (timing_dd_hold),
       .acq_restart_o        (acq_restart),
       .force_data_i         (rx_cfg.force_data),
       .auto_start_i         (rx_cfg.auto_start),

@@ -63,6 +63,7 @@ module tb_acq_bench
   freq_word_t        freq_hold;
   timing_cfg_t       cfg;
   logic              dd_enable;
+  logic              dd_hold;
   logic              ffe_valid;
   ffe_out_t          ffe_z;
   rx_tag_t           ffe_tag;
@@ -118,6 +119,7 @@ module tb_acq_bench
       .ffe_i              (ffe_z),
       .ffe_tag_i          (ffe_tag),
       .dd_enable_i        (dd_enable),
+      .dd_hold_i          (dd_hold),
       .locked_i           (tim_locked),
       .coarse_freq_valid_i(coarse_valid),
       .coarse_freq_i      (coarse_freq),
@@ -289,6 +291,11 @@ module tb_acq_bench
   bit          worst_watch;
   real         worst_from;
   real         worst_since;
+  bit          hold_watch;
+  int          hold_offset;
+  longint      hold_edges;
+  longint      hold_moves;
+  longint      hold_errors;
   longint      timing_lock_blocks  [$                 ];
   longint      timing_unlock_blocks[$                 ];
   bit          prev_lock;
@@ -1130,7 +1137,7 @@ module tb_acq_bench
       model_mean = 0;
       model_mean_primed = 1'b0;
       model_offset = 0;
-    end else begin
+    end else if (!dd_hold) begin
       if (pilot_used && model_mean_primed) begin
         int next;
         next = model_offset + ((16 * pilot_error - model_mean - model_offset) >>> cfg.dd_track);
@@ -1153,11 +1160,11 @@ module tb_acq_bench
     // the end of the pulse
     loading = closing && coarse_valid && cfg.phase_load_enable;
     usable = closed && !loading && model_pulse == 0;
-    pilot_take = usable && pilot_used && (!dd_enable || cfg.pilot_in_data);
+    pilot_take = usable && pilot_used && (!dd_enable || dd_hold || cfg.pilot_in_data);
     hold_take = usable && pilot_hold;
     first_take = pilot_take || hold_take;
     if (hold_take) hold_taken++;
-    dd_ready = dd_valid || model_wait;
+    dd_ready = (dd_valid || model_wait) && !dd_hold;
     dd_ready_value = model_wait ? model_wait_value : dd_error;
     take = first_take || (usable && dd_ready);
     take_value = first_take ? pilot_error : dd_ready_value;
@@ -1383,6 +1390,7 @@ module tb_acq_bench
     inputs[16] = int'(coarse_phase);
     inputs[17] = int'(loop_hold);
     inputs[18] = int'(freq_hold);
+    inputs[19] = int'(dd_hold);
     void'(qph_dpi_timing_cycle(cmodel, inputs, outputs, freq_float));
     cmodel_checks++;
 
@@ -1566,6 +1574,14 @@ module tb_acq_bench
           fail($sformatf("dd_offset_o %0d, reference %0d", dd_offset, model_offset >>> 4));
           model_offset = 16 * int'(dd_offset);
         end
+
+        // Count what moves while the decision-directed path is held. A few
+        // errors already in the detector's pipeline may still leave it.
+        if (hold_watch) begin
+          hold_edges++;
+          if (int'(dd_offset) != hold_offset) hold_moves++;
+          if (dd_valid && hold_edges > 8) hold_errors++;
+        end
         if (lock_lost) lost_pulses++;
         if (int'(gear) > gear_seen) gear_seen = int'(gear);
         if (model_pulse != 0) pulse_seen = 1'b1;
@@ -1620,7 +1636,7 @@ module tb_acq_bench
         check(!(lock && !model_closed), "lock_o while the loop is open");
         loop_reference();
         ted_reference(tim_valid, int'(tim_smp), tim_tag);
-        dd_reference(ffe_valid, int'(ffe_z), ffe_tag, dd_enable);
+        dd_reference(ffe_valid, int'(ffe_z), ffe_tag, dd_enable && !dd_hold);
         ffe_step(tim_valid, int'(tim_smp), tim_tag);
       end
     end
@@ -2078,8 +2094,9 @@ module tb_acq_bench
 
     // Loop in Data with the decision-directed detector, after a pilot-aided
     // pull-in. An event in Data (+data_event) is a detector bias switched on
-    // at Data entry, a bad pilot or a clock step, and the block means of the
-    // phase from then on are held against the block before it.
+    // at Data entry, a bad pilot, a clock step or a hold of the
+    // decision-directed path for +hold_blocks blocks, and the block means of
+    // the phase from then on are held against the block before it.
     static task automatic test_dd_loop();
       real ppm;
       real max_rms;
@@ -2102,6 +2119,10 @@ module tb_acq_bench
       real worst_block;
       real block_phase;
       int  bad_seen;
+      int  hold_blocks;
+      bit  bias_at_data;
+      int  release_offset;
+      longint updates_before;
       ppm = 100.0;
       max_rms = 0.02;
       blocks = 10;
@@ -2125,6 +2146,12 @@ module tb_acq_bench
       void'($value$plusargs("track_bound=%f", track_bound));
       event_block = data_event == "bias" ? data_block : data_block + 2;
       void'($value$plusargs("event_block=%d", event_block));
+      hold_blocks = 2;
+      void'($value$plusargs("hold_blocks=%d", hold_blocks));
+      bias_at_data = data_event == "bias" || $test$plusargs("bias_at_data");
+      release_offset = 0;
+      updates_before = 0;
+      hold_watch = 1'b0;
       measure_from = data_block + 2;
       check_tags = 1'b0;
       loop_hold = 1'b0;
@@ -2143,8 +2170,10 @@ module tb_acq_bench
       if (data_event != "")
         $display("  event %s in block %0d, block means within %0.3f symbol of the block before", data_event,
                  event_block, data_event == "ppm_step" ? track_bound : phase_bound);
-      check(data_event == "" || data_event == "bias" || data_event == "bad_pilot" || data_event == "ppm_step",
-            $sformatf("unknown event %s", data_event));
+      check(data_event == "" || data_event == "bias" || data_event == "bad_pilot" || data_event == "ppm_step" ||
+                data_event == "hold", $sformatf("unknown event %s", data_event));
+      if (data_event == "hold")
+        check(hold_blocks >= 1 && event_block + hold_blocks < blocks - 1, "hold does not end before the last block");
       load_sets(timing_target);
       bad_first = -1;
       bad_large = 0;
@@ -2168,7 +2197,7 @@ module tb_acq_bench
           if (timing_count > 0) timing_target += timing_sum / real'(timing_count);
           load_sets(timing_target);
           dd_enable = 1'b1;
-          if (data_event == "bias") begin
+          if (bias_at_data) begin
             cfg.dd_bias = TIM_TED_W'(bias);
             $display("  decision-directed bias of %0d switched on with Data", bias);
           end
@@ -2188,9 +2217,32 @@ module tb_acq_bench
             $display("  clock step from %0.1f to %0.1f ppm", ppm, ppm + step_ppm);
             ppm += step_ppm;
           end
+          if (data_event == "hold") begin
+            dd_hold = 1'b1;
+            hold_offset = int'(dd_offset);
+            hold_edges = 0;
+            hold_moves = 0;
+            hold_errors = 0;
+            hold_watch = 1'b1;
+            updates_before = offset_updates;
+            $display("  decision-directed path held for %0d blocks at offset %0d", hold_blocks, hold_offset);
+          end
           worst_from = before_phase;
           worst_since = 0.0;
           worst_watch = 1'b1;
+        end
+        // Release the hold and resume from the held offset
+        if (data_event == "hold" && b == event_block + hold_blocks) begin
+          hold_watch = 1'b0;
+          dd_hold = 1'b0;
+          release_offset = int'(dd_offset);
+          updates_before = offset_updates;
+          $display("  hold released at offset %0d: %0d cycles held, %0d with the offset moved, %0d errors left the detector",
+                   release_offset, hold_edges, hold_moves, hold_errors);
+          check(hold_moves == 0, $sformatf("offset moved in %0d cycles of the hold", hold_moves));
+          check(hold_errors == 0, $sformatf("%0d decision-directed errors in the hold", hold_errors));
+          check(release_offset == hold_offset, $sformatf("offset %0d at the release, %0d held", release_offset,
+                                                         hold_offset));
         end
         if (b == data_block - 1 || b == measure_from) begin
           timing_sum = 0.0;
@@ -2242,6 +2294,10 @@ module tb_acq_bench
         check(worst_since <= track_bound, $sformatf("phase %0.4f symbol from the block before the step",
                                                     worst_since));
       if (data_event == "bias") check(offset_updates > 0, "no offset update");
+      if (data_event == "hold") begin
+        check(hold_offset != 0, "offset 0 when the hold began, so the hand-over is not exercised");
+        check(offset_updates > updates_before, "no offset update after the release");
+      end
       $display("  timing lock in block%s, unlock in block%s, %0d decision-directed errors checked",
                blocks_text(timing_lock_blocks), blocks_text(timing_unlock_blocks), dd_checks);
       check(locked && lock, $sformatf("locked_o %0d lock_o %0d at the end", locked, lock));
@@ -2800,6 +2856,7 @@ module tb_acq_bench
       loop_hold = 1'b1;
       freq_hold = '0;
       dd_enable = 1'b0;
+      dd_hold = 1'b0;
       thp_on = 1'b0;
       ffe_valid = 1'b0;
       ffe_z = '0;

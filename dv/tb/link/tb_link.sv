@@ -132,6 +132,7 @@ module tb_link;
   eq_mode_e eq_mode;
   logic train_restart;
   logic dd_enable;
+  logic dd_hold;
   logic acq_restart;
   logic cw_valid;
   logic cw_fail;
@@ -165,6 +166,7 @@ module tb_link;
       .train_restart_o      (train_restart),
       .eq_report_i          (eq_report),
       .dd_enable_o          (dd_enable),
+      .dd_hold_o            (dd_hold),
       .acq_restart_o        (acq_restart),
       .force_data_i         (force_data),
       .auto_start_i         (auto_start),

@@ -472,6 +472,11 @@ function automatic bit expect_dd_enable();
   return x_state == LS_DATA && expect_mode() != EQ_MODE_TRAIN;
 endfunction
 
+// Hold the decision-directed path while the equalizer mode is Fallback
+function automatic bit expect_dd_hold();
+  return expect_mode() == EQ_MODE_FALLBACK;
+endfunction
+
 // Compare the link with the model
 task automatic check_machine(int b, string where);
   bit offering;
@@ -485,6 +490,8 @@ task automatic check_machine(int b, string where);
     fail($sformatf("block %0d %0s: equalizer mode %0d, expected %0d", b, where, eq_mode, expect_mode()));
   if (dd_enable != expect_dd_enable())
     fail($sformatf("block %0d %0s: dd_enable %0d, expected %0d", b, where, dd_enable, expect_dd_enable()));
+  if (dd_hold != expect_dd_hold())
+    fail($sformatf("block %0d %0s: dd_hold %0d, expected %0d", b, where, dd_hold, expect_dd_hold()));
   if (link_tx.offer_valid != offering ||
       (offering && (int'(link_tx.offer_set) != x_offer_set || link_tx.offer_taps != x_offer_taps)))
     fail($sformatf("block %0d %0s: offer %0d set %0d, expected %0d set %0d", b, where,

@@ -165,6 +165,7 @@ module tb_rxchain_bench #(
       .train_restart_o      (),
       .eq_report_i          ('0),
       .dd_enable_o          (),
+      .dd_hold_o            (),
       .acq_restart_o        (),
       .force_data_i         (1'b1),
       .auto_start_i         (1'b0),
