@@ -31,6 +31,7 @@ module link_fsm_prove
     input thp_set_num_t psw_set,
     input logic         link_up,
     input logic         quality_low,
+    input logic         cw_failed,
     input eq_report_t   eq_report
 );
 
@@ -76,6 +77,7 @@ module link_fsm_prove
       .psw_set_i        (psw_set),
       .link_up_i        (link_up),
       .quality_low_i    (quality_low),
+      .cw_failed_i      (cw_failed),
       .eq_report_i      (eq_report),
       .eq_mode_o        (eq_mode),
       .train_restart_o  (train_restart),
@@ -164,6 +166,9 @@ module link_fsm_prove
       if (state == LS_S1_ONLY && state_q != LS_S1_ONLY) assert (!auto_q || restart || relinked);
       if (state == LS_DATA && state_q != LS_DATA) assert (!auto_q || state_q == LS_OFFER);
       assert (state inside {LS_S1_ONLY, LS_TRAIN, LS_OFFER, LS_DATA});
+
+      // hold the decision-directed path only where it is enabled
+      if (dd_hold) assert (dd_enable && state == LS_DATA);
 
       // reach Data on its own, a relink to Train and one to S1-only
       cover (auto_q && state == LS_DATA && state_q == LS_OFFER);

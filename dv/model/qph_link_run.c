@@ -22,6 +22,12 @@
 #define SNR_DB 25.01
 #define PPM_WORD 4294.967296
 
+/* Decision-directed path around a fallback: held from a failed codeword, held in the whole fallback, on, or off */
+#define FALLBACK_DD_HOLD 0
+#define FALLBACK_DD_ON 1
+#define FALLBACK_DD_CLEAR 2
+#define FALLBACK_DD_WHOLE 3
+
 typedef struct {
   const char *name;
   int *field;
@@ -45,6 +51,10 @@ typedef struct {
   int step_block;
   int main_lag;
   int track_shift;
+  int change_profile;
+  int change_block;
+  int fallback_fails;
+  int fallback_dd;
   qph_timing_config_t tim;
   const char *sets[MAX_SETTINGS];
   int set_count;
@@ -74,6 +84,7 @@ typedef struct {
   int lock_falls;
   int dd_enable;
   int eq_mode;
+  int dd_hold;
   int offset;
 } block_stat_t;
 
@@ -131,6 +142,7 @@ typedef struct {
   qph_eq_state_t report;
   int want_data;
   int offer_set;
+  int switch_now;
   qph_fifo_t eq_delay;
 
   /* Header receiver on the equalizer output */
@@ -147,6 +159,7 @@ typedef struct {
   qph_lfsr_t sscr;
   int q[QPH_CW_SYMS];
   int cw_run;
+  int cw_failed;
 
   /* Blocks and events */
   int64_t acq_block;
@@ -156,6 +169,12 @@ typedef struct {
   int64_t timing_block;
   int64_t lock_block;
   int64_t step_at;
+  int64_t change_at;
+  int64_t fallback_start;
+  int64_t fallback_offer;
+  int64_t fallback_switch;
+  int64_t fallback_done;
+  int fallbacks;
   int lock_falls;
   int s1_lost;
   block_stat_t stats[MAX_BLOCKS];
@@ -170,6 +189,9 @@ typedef struct {
   int offer_taps[QPH_NUM_TAPS];
   int loaded;
   int loaded_set;
+  int fallback;
+  int dd_hold;
+  int64_t quality_block;
   int64_t state_block[4];
 } end_t;
 
@@ -185,12 +207,16 @@ typedef struct {
   int lock_falls;
   double freq_worst;
   double spread;
+  double fallback_mean;
+  double fallback_rms;
 } summary_t;
 
 static void usage(void) {
   printf("usage: qph_cli --link [--profile 15m|50m]... [--blocks N] [--seed N] [--freeze] [--dd-off]\n"
          "                      [--dd-off-from N] [--dd-with-state] [--bias-at-data N]\n"
          "                      [--agc-hold] [--step-ppm X] [--step-block N] [--main-lag N]\n"
+         "                      [--change-profile 15m|50m --change-block N] [--fallback-fails N]\n"
+         "                      [--fallback-dd hold|whole|on|clear]\n"
          "                      [--set NAME=VALUE]... [--label TEXT] [--quiet]\n");
 }
 
@@ -232,6 +258,10 @@ static int parse(int argc, char **argv, link_options_t *opt) {
   opt->step_block = -1;
   opt->dd_off_from = -1;
   opt->dd_with_mode = 1;
+  opt->change_profile = -1;
+  opt->change_block = -1;
+  opt->fallback_fails = 8;
+  opt->fallback_dd = FALLBACK_DD_HOLD;
   qph_timing_default_config(&opt->tim);
   opt->track_shift = -1;
   for (i = 1; i < argc; i++) {
@@ -274,6 +304,28 @@ static int parse(int argc, char **argv, link_options_t *opt) {
       i++;
     } else if (!strcmp(arg, "--step-block") && value) {
       opt->step_block = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--change-profile") && value) {
+      opt->change_profile = qph_channel_profile(value);
+      if (opt->change_profile < 0) return -1;
+      i++;
+    } else if (!strcmp(arg, "--change-block") && value) {
+      opt->change_block = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--fallback-fails") && value) {
+      opt->fallback_fails = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--fallback-dd") && value) {
+      if (!strcmp(value, "hold"))
+        opt->fallback_dd = FALLBACK_DD_HOLD;
+      else if (!strcmp(value, "on"))
+        opt->fallback_dd = FALLBACK_DD_ON;
+      else if (!strcmp(value, "clear"))
+        opt->fallback_dd = FALLBACK_DD_CLEAR;
+      else if (!strcmp(value, "whole"))
+        opt->fallback_dd = FALLBACK_DD_WHOLE;
+      else
+        return -1;
       i++;
     } else if (!strcmp(arg, "--main-lag") && value) {
       opt->main_lag = atoi(value);
@@ -378,6 +430,11 @@ static void direction_init(direction_t *dir, const char *name, const link_option
   dir->timing_block = -1;
   dir->lock_block = -1;
   dir->step_at = -1;
+  dir->change_at = -1;
+  dir->fallback_start = -1;
+  dir->fallback_offer = -1;
+  dir->fallback_switch = -1;
+  dir->fallback_done = -1;
 }
 
 static void direction_free(direction_t *dir) {
@@ -477,6 +534,7 @@ static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos
       st->cw++;
       st->cw_fail += dec.fail;
     }
+    if (dec.fail) dir->cw_failed = 1;
   }
 }
 
@@ -488,6 +546,7 @@ static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t
     dir->hdr_fail = 0;
     dir->hdr_seen = 0;
     dir->cw_run = 0;
+    dir->cw_failed = 0;
   }
   if (tag->kind == QPH_SB_PHS) header_symbol(dir, out, tag);
   if (tag->kind == QPH_SB_DATA) data_symbol(dir, out, tag);
@@ -497,6 +556,10 @@ static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t
 static void block_decision(direction_t *dir, const link_options_t *opt) {
   dir->decide_block++;
   dir->report_due = 1;
+  if (dir->eq_mode == QPH_EQ_MODE_FALLBACK && dir->rx_switch_block == dir->decide_block) {
+    dir->switch_now = 1;
+    dir->fallback_switch = dir->decide_block;
+  }
   if (dir->eq_mode != QPH_EQ_MODE_TRAIN || !dir->want_data) return;
   if (dir->partner.tx_set != dir->offer_set && (dir->rx_switch_block < 0 || dir->decide_block < dir->rx_switch_block))
     return;
@@ -514,7 +577,8 @@ static void block_decision(direction_t *dir, const link_options_t *opt) {
 }
 
 /* One receive cycle of one direction */
-static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t cycle, int dd_enable) {
+static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t cycle, int dd_enable,
+                            int dd_hold) {
   qph_acq_in_t acq_in;
   qph_acq_out_t aout;
   qph_timing_in_t tim_in;
@@ -576,6 +640,8 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
     memset(&in, 0, sizeof(in));
     in.mode = dir->eq_mode;
     in.restart = restart;
+    in.psw_next = dir->switch_now;
+    dir->switch_now = 0;
     in.lag = dir->main_lag;
     in.cfg = dir->eq_cfg;
     in.cfg.freeze = dir->eq_freeze;
@@ -613,6 +679,7 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
     tim_in.ffe_tag = rec.tag;
   }
   tim_in.dd_enable = dd_enable;
+  tim_in.dd_hold = dd_hold;
   tim_in.locked = aout.locked;
   tim_in.coarse_valid = aout.coarse_valid;
   tim_in.coarse_freq = aout.coarse_freq;
@@ -637,6 +704,7 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
   st->gain = aout.pga_gain;
   st->lock = tout.lock;
   st->dd_enable = dd_enable;
+  st->dd_hold = dd_hold;
   st->eq_mode = dir->eq_mode;
   st->freq_sum += tout.freq_word / PPM_WORD - dir->ppm;
   st->freq_n++;
@@ -670,8 +738,73 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
   }
 }
 
+/* Header fields of one end from the next block start */
+static void end_header(end_t *end, direction_t *rx, direction_t *tx) {
+  qph_hdr_fields_t fields;
+  memset(&fields, 0, sizeof(fields));
+  fields.state = end->state;
+  fields.link_quality = 255;
+  fields.fallback_req = end->fallback != 0;
+  if (end->state >= QPH_LS_OFFER) {
+    fields.offer_valid = 1;
+    fields.offer_set = rx->offer_set;
+    memcpy(fields.offer_taps, end->offer_taps, sizeof(fields.offer_taps));
+  }
+  qph_tx_set_header(tx->tx, &fields);
+}
+
+/* Fallback of one end: retrain on failed codewords, offer, and complete at the partner's switch */
+static void end_fallback(end_t *end, direction_t *rx, direction_t *tx, const link_options_t *opt) {
+  const qph_eq_state_t *report = &rx->report;
+
+  /* Hold the decision-directed path from a failed codeword while a fallback can follow */
+  if (end->state == QPH_LS_DATA && rx->eq_mode != QPH_EQ_MODE_TRAIN && opt->fallback_fails > 0 && rx->cw_failed)
+    end->dd_hold = 1;
+
+  switch (end->fallback) {
+    case 0:
+      if (rx->out_block > end->quality_block) {
+        block_stat_t *st = stat_at(rx, rx->out_block - 1);
+        end->quality_block = rx->out_block;
+        end->dd_hold = 0;
+        if (end->state == QPH_LS_DATA && rx->eq_mode == QPH_EQ_MODE_DATA && opt->fallback_fails > 0 && st &&
+            st->cw_fail >= opt->fallback_fails) {
+          end->fallback = 1;
+          end->report_clear = 0;
+          rx->eq_mode = QPH_EQ_MODE_FALLBACK;
+          rx->eq_restart = 1;
+          rx->fallback_start = rx->out_block;
+          rx->fallbacks++;
+          end->dd_hold = st->cw_fail > 0;
+          end_header(end, rx, tx);
+        }
+      }
+      break;
+    case 1:
+      if (!report->converged) end->report_clear = 1;
+      if (end->report_clear && report->converged && report->offer_valid && rx->partner_good) {
+        memcpy(end->offer_taps, report->offer_taps, sizeof(end->offer_taps));
+        rx->offer_set = (rx->partner.tx_set + 1) & 15;
+        end->fallback = 2;
+        rx->fallback_offer = rx->out_block;
+        end_header(end, rx, tx);
+      }
+      break;
+    default:
+      if (rx->partner_good && rx->partner.tx_set == rx->offer_set) {
+        end->fallback = 0;
+        rx->eq_mode = QPH_EQ_MODE_DATA;
+        rx->fallback_done = rx->out_block;
+        end->quality_block = rx->out_block;
+        end->dd_hold = 0;
+        end_header(end, rx, tx);
+      }
+      break;
+  }
+}
+
 /* Link controller of one end, after both directions have taken the cycle */
-static void end_cycle(end_t *end, direction_t *rx, direction_t *tx) {
+static void end_cycle(end_t *end, direction_t *rx, direction_t *tx, const link_options_t *opt) {
   int lock = rx->prev_lock && rx->lock_before;
   const qph_eq_state_t *report = &rx->report;
   int state = end->state;
@@ -705,7 +838,7 @@ static void end_cycle(end_t *end, direction_t *rx, direction_t *tx) {
         int countdown = 4;
         qph_tx_announce(tx->tx, rx->partner.offer_set, rx->partner.offer_taps, NULL, countdown);
         memcpy(tx->tx_taps, rx->partner.offer_taps, sizeof(tx->tx_taps));
-        tx->tx_data_from = tx->tx_last_block + 1 + countdown;
+        if (tx->tx_data_from < 0) tx->tx_data_from = tx->tx_last_block + 1 + countdown;
         end->loaded = 1;
         end->loaded_set = rx->partner.offer_set;
         end->state = QPH_LS_DATA;
@@ -716,18 +849,10 @@ static void end_cycle(end_t *end, direction_t *rx, direction_t *tx) {
 
   /* Header fields from the next block start */
   if (end->state != state) {
-    qph_hdr_fields_t fields;
-    memset(&fields, 0, sizeof(fields));
-    fields.state = end->state;
-    fields.link_quality = 255;
-    if (end->state >= QPH_LS_OFFER) {
-      fields.offer_valid = 1;
-      fields.offer_set = rx->offer_set;
-      memcpy(fields.offer_taps, end->offer_taps, sizeof(fields.offer_taps));
-    }
-    qph_tx_set_header(tx->tx, &fields);
+    end_header(end, rx, tx);
     end->state_block[end->state] = rx->acq_block;
   }
+  end_fallback(end, rx, tx, opt);
 }
 
 static double snr_of(const block_stat_t *st) {
@@ -764,8 +889,10 @@ static void print_direction(const direction_t *dir, const link_options_t *opt, s
     double rms = st->phase_n ? sqrt(st->phase_sq / st->phase_n) : NAN;
     double freq = st->freq_n ? st->freq_sum / st->freq_n : NAN;
     if (!opt->quiet)
-      printf("%4lld %2s %2d %8.4f %7.4f %7.4f %7.0f %7.1f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
-             (long long)(b - dir->data_block), st->eq_mode == QPH_EQ_MODE_DATA ? "D" : "T", st->dd_enable, mean,
+      printf("%4lld %2s %2s %8.4f %7.4f %7.4f %7.0f %7.1f %7.1f %7.4f %7.4f %7.4f %8.3f %3d/%-3d %4d %6.2f %4d %3d",
+             (long long)(b - dir->data_block),
+             st->eq_mode == QPH_EQ_MODE_DATA ? "D" : st->eq_mode == QPH_EQ_MODE_FALLBACK ? "F" : "T",
+             st->dd_enable ? (st->dd_hold ? "h" : "1") : "0", mean,
              rms, st->phase_peak, st->ted_n ? st->ted_sum / st->ted_n : NAN, st->dd_n ? st->dd_sum / st->dd_n : NAN,
              st->dd_n ? st->dd_offset_sum / st->dd_n : NAN,
              st->taps[0] / 8192.0, st->taps[1] / 8192.0, st->taps[2] / 8192.0, freq, st->cw_fail, st->cw,
@@ -809,6 +936,55 @@ static void print_ends(const end_t ends[2]) {
   }
 }
 
+/* Fallback events of one direction, and the phase from the change to two blocks after the fallback */
+static void print_fallback(const direction_t *dir) {
+  int64_t last = dir->fallback_done >= 0 ? dir->fallback_done + 2 : MAX_BLOCKS - 1, b;
+  double worst_mean = 0.0, worst_rms = 0.0;
+
+  for (b = dir->change_at; b >= 0 && b <= last && b < MAX_BLOCKS; b++) {
+    const block_stat_t *st = &dir->stats[b];
+    double mean, rms;
+    if (!st->phase_n) continue;
+    mean = st->phase_sum / st->phase_n;
+    rms = sqrt(st->phase_sq / st->phase_n);
+    if (fabs(mean) > fabs(worst_mean)) worst_mean = mean;
+    if (rms > worst_rms) worst_rms = rms;
+  }
+  printf("%s: %d fallbacks, receive blocks from data mode: change %lld, start %lld, offer %lld, switch %lld, "
+         "complete %lld\n",
+         dir->name, dir->fallbacks, (long long)(dir->change_at - dir->data_block),
+         (long long)(dir->fallback_start - dir->data_block), (long long)(dir->fallback_offer - dir->data_block),
+         (long long)(dir->fallback_switch - dir->data_block), (long long)(dir->fallback_done - dir->data_block));
+  printf("%s: from the change to two blocks after the fallback, largest block mean %.4f, largest block rms %.4f\n",
+         dir->name, worst_mean, worst_rms);
+}
+
+/* Main cursor of a channel in symbols */
+static int channel_cursor(int profile) {
+  double h[64];
+  int len = qph_channel_symbol_taps(profile, h, 64), k, best = 0;
+  for (k = 1; k < len; k++)
+    if (fabs(h[k]) > fabs(h[best])) best = k;
+  return best;
+}
+
+/* Channel change with the gain and noise of the new channel's design */
+static void change_channel(direction_t *dir, const link_options_t *opt) {
+  double h[64];
+  int len = qph_channel_symbol_taps(opt->change_profile, h, 64);
+  int shift = channel_cursor(opt->change_profile) - channel_cursor(dir->profile);
+  qph_coef_t coef;
+
+  qph_coef_design(h, len, SNR_DB, &coef);
+  qph_channel_set_profile(dir->chan, opt->change_profile);
+  qph_channel_set_gain(dir->chan, coef.adc_gain);
+  qph_channel_set_noise(dir->chan, qph_channel_noise_sigma(coef.ffe_adc, QPH_NUM_TAPS, coef.adc_gain, SNR_DB));
+  qph_channel_shift(dir->chan, (double)shift);
+  dir->profile = opt->change_profile;
+  dir->target = qph_timing_reference(dir->profile, opt->tim.ted_offset) - opt->main_lag;
+  dir->change_at = dir->acq_block;
+}
+
 /* Both directions of one link on one channel */
 static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
   direction_t *dirs = (direction_t *)calloc(2, sizeof(direction_t));
@@ -817,6 +993,7 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
   int block_len = qph_block_len(QPH_CW_PER_SB_FULL);
   int64_t cycle, limit = (int64_t)(opt->blocks + 40) * block_len;
   int stepped = 0;
+  int changed = 0;
   int d, e;
 
   if (!dirs) abort();
@@ -833,8 +1010,10 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
   ends[1].name = "B";
   ends[1].rx = &dirs[0];
   ends[1].tx = &dirs[1];
-  for (e = 0; e < 2; e++)
+  for (e = 0; e < 2; e++) {
     for (d = 0; d < 4; d++) ends[e].state_block[d] = d ? -1 : 0;
+    ends[e].quality_block = -1;
+  }
 
   for (cycle = 0; cycle < limit; cycle++) {
     int done = 1;
@@ -842,10 +1021,14 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
     for (e = 0; e < 2; e++) {
       direction_t *rx = ends[e].rx;
       int late = opt->dd_off_from >= 0 && rx->data_block >= 0 && rx->acq_block >= rx->data_block + opt->dd_off_from;
-      int waiting = opt->dd_with_mode && rx->eq_mode != QPH_EQ_MODE_DATA;
-      direction_cycle(rx, opt, cycle, ends[e].state == QPH_LS_DATA && !opt->dd_off && !late && !waiting);
+      int fallback = rx->eq_mode == QPH_EQ_MODE_FALLBACK;
+      int hold = opt->fallback_dd == FALLBACK_DD_WHOLE ? fallback : opt->fallback_dd == FALLBACK_DD_HOLD && ends[e].dd_hold;
+      int waiting = opt->dd_with_mode && rx->eq_mode == QPH_EQ_MODE_TRAIN;
+      int cleared = fallback && opt->fallback_dd == FALLBACK_DD_CLEAR;
+      direction_cycle(rx, opt, cycle, ends[e].state == QPH_LS_DATA && !opt->dd_off && !late && !waiting && !cleared,
+                      hold);
     }
-    for (e = 0; e < 2; e++) end_cycle(&ends[e], ends[e].rx, ends[e].tx);
+    for (e = 0; e < 2; e++) end_cycle(&ends[e], ends[e].rx, ends[e].tx, opt);
 
     for (d = 0; d < 2; d++) {
       direction_t *dir = &dirs[d];
@@ -869,6 +1052,14 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
       }
       stepped = 1;
     }
+
+    /* Change both channels, keeping the main cursor where it arrives */
+    if (!changed && opt->change_profile >= 0 && opt->change_block >= 0 && dirs[0].data_block >= 0 &&
+        dirs[1].data_block >= 0 && dirs[0].acq_block >= dirs[0].data_block + opt->change_block &&
+        dirs[1].acq_block >= dirs[1].data_block + opt->change_block) {
+      for (d = 0; d < 2; d++) change_channel(&dirs[d], opt);
+      changed = 1;
+    }
     if (done) break;
   }
 
@@ -877,6 +1068,11 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
   print_ends(ends);
   if (stepped) printf("partner clocks stepped by %+.0f ppm in receive block %lld (A to B)\n", opt->step_ppm,
                       (long long)dirs[0].step_at);
+  if (changed) {
+    printf("channels changed to %s in receive block %lld (A to B)\n", qph_channel_name(opt->change_profile),
+           (long long)dirs[0].change_at);
+    for (d = 1; d >= 0; d--) print_fallback(&dirs[d]);
+  }
   print_direction(&dirs[1], opt, &sum[1]);
   print_direction(&dirs[0], opt, &sum[0]);
   for (d = 0; d < 2; d++) direction_free(&dirs[d]);

@@ -35,6 +35,7 @@ module qph_link_fsm (
     input qph_pkg::thp_set_num_t psw_set_i,
     input logic                  link_up_i,
     input logic                  quality_low_i,
+    input logic                  cw_failed_i,
     input qph_pkg::eq_report_t   eq_report_i,
 
     // Equalizer and timing loop
@@ -118,6 +119,11 @@ module qph_link_fsm (
   relink_cause_e cause_q;
   link_events_t relink_count_q;
   link_events_t fallback_count_q;
+
+  // Decision-directed hold
+  logic hold_start;
+  logic hold_end;
+  logic dd_hold_q;
 
   // Restart from S1-only when the machine is switched on
   assign start = auto_start_i && !auto_q;
@@ -359,6 +365,26 @@ module qph_link_fsm (
     end
   end
 
+  // Hold the decision-directed path from a failed codeword to the next block
+  // start that starts no fallback, or to the end of the fallback. A live bank
+  // that no longer fits the channel gives mostly wrong decisions, and a single
+  // error taken from them can move the phase by a symbol.
+  assign hold_start = cw_failed_i && auto_start_i && fallback_enable_i && link_up_i;
+  assign hold_end = (blk_start_i && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
+      (fallback_q != FB_IDLE && fallback_d == FB_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dd_hold_q <= 1'b0;
+    end else if (state_q != LS_DATA || state_d != LS_DATA) begin
+      dd_hold_q <= 1'b0;
+    end else if (hold_start) begin
+      dd_hold_q <= 1'b1;
+    end else if (hold_end) begin
+      dd_hold_q <= 1'b0;
+    end
+  end
+
   // Drive the equalizer
   always_comb begin
     eq_mode_o = EQ_MODE_FIXED;
@@ -378,9 +404,7 @@ module qph_link_fsm (
   assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
   // Start the decision-directed detector with the partner's precoded data
   assign dd_enable_o = state_q == LS_DATA && eq_mode_o != EQ_MODE_TRAIN;
-  // Hold the decision-directed path while a fallback retrains and offers,
-  // because the live bank may no longer suit the channel
-  assign dd_hold_o = eq_mode_o == EQ_MODE_FALLBACK;
+  assign dd_hold_o = dd_hold_q && dd_enable_o;
   assign acq_restart_o = relink && !retrain;
 
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);

@@ -85,6 +85,8 @@ int x_quality;
 int x_quality_low;
 fallback_e x_fallback;
 int x_fallback_blocks;
+bit x_dd_hold;
+bit x_hold_set;
 int x_relinks;
 int x_acq_restarts;
 int x_fallbacks;
@@ -204,6 +206,7 @@ task automatic model_reset();
   x_quality_low = 0;
   x_fallback = FB_IDLE;
   x_fallback_blocks = 0;
+  x_dd_hold = 0;
   x_relinks = 0;
   x_acq_restarts = 0;
   x_fallbacks = 0;
@@ -354,6 +357,9 @@ task automatic model_block_start();
     x_fallback_restarted = 1;
     restart_equalizer();
   end
+
+  // The hold ends at a block start that starts no fallback
+  if (x_fallback == FB_IDLE) x_dd_hold = 0;
 endtask
 
 task automatic model_count_blocks();
@@ -453,6 +459,12 @@ task automatic model_release(int num, int fail, int corrected);
   else if (x_run < 255) x_run++;
   x_up = expect_link_up();
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
+
+  // A failed codeword holds the decision-directed path while a fallback can follow
+  if (bad && auto_start && fallback_enable && link_up) begin
+    x_dd_hold = 1;
+    x_hold_set = 1;
+  end
 endtask
 
 function automatic eq_mode_e expect_mode();
@@ -472,9 +484,9 @@ function automatic bit expect_dd_enable();
   return x_state == LS_DATA && expect_mode() != EQ_MODE_TRAIN;
 endfunction
 
-// Hold the decision-directed path while the equalizer mode is Fallback
+// Hold the decision-directed path from a failed codeword to the end of the fallback
 function automatic bit expect_dd_hold();
-  return expect_mode() == EQ_MODE_FALLBACK;
+  return x_dd_hold && expect_dd_enable();
 endfunction
 
 // Compare the link with the model
@@ -800,7 +812,12 @@ bit last_link_up;
 
 task automatic machine_cycle(int lb, int lp);
   int num;
+  link_state_e state_before;
+  fallback_e fallback_before;
   m_cycle++;
+  state_before = x_state;
+  fallback_before = x_fallback;
+  x_hold_set = 0;
   cur_block = lb;
   x_relinked = 1'b0;
   if (m_cycle == 1) begin
@@ -890,6 +907,10 @@ task automatic machine_cycle(int lb, int lp);
   end
   x_pilots_before = pilots;
   model_count_blocks();
+
+  // The hold ends with the fallback, and with Data
+  if (fallback_before != FB_IDLE && x_fallback == FB_IDLE && !x_hold_set) x_dd_hold = 0;
+  if (state_before != LS_DATA || x_state != LS_DATA) x_dd_hold = 0;
   x_lock_before = timing_lock;
   if (!eq_report.converged) x_report_stale = 1'b0;
 
