@@ -269,10 +269,11 @@ every ``N = 2^DD_LENGTH`` pairs::
    t = clip(floor(S / 2^DD_SHIFT), -8191, 8191)
 
 ``t`` has the format of the pilot-aided error. ``DD_LENGTH`` values below 4 act
-as 4. A pair counts only if ``dd_enable_i`` is high in the cycle in which its
-second output is at ``ffe_i``. The sum and its pair count are cleared in every
-such cycle in which ``dd_enable_i`` is low, and they continue across pilots,
-headers and gaps while it is high.
+as 4. A pair counts only if ``dd_enable_i`` is high and ``dd_hold_i`` low in
+the cycle in which its second output is at ``ffe_i``. The sum and its pair
+count are cleared in every such cycle in which ``dd_enable_i`` is low or
+``dd_hold_i`` high, and they continue across pilots, headers and gaps
+otherwise.
 
 With ``g`` the response at the FFE output, the mean of ``u`` per pair is
 ``128 * sigma_v^2 * (g(-1) - g(+1))``, where ``sigma_v^2`` is the power of the
@@ -369,13 +370,14 @@ The shifts ``KP`` and ``KI`` depend on the source of the error:
      - Taken while
      - ``KP``, ``KI``
    * - pilot-aided, in use
-     - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
+     - ``dd_enable_i`` low, ``dd_hold_i`` high, or ``PILOT_IN_DATA`` set
      - ``KP_g``, ``KI_g`` of the current gear ``g``
    * - pilot-aided, hold
      - always
      - ``S1_KP``, ``S1_KI``
    * - decision-directed
-     - always, corrected by the offset while ``dd_enable_i`` is high
+     - while ``dd_hold_i`` is low, corrected by the offset while
+       ``dd_enable_i`` is high
      - ``DD_KP``, ``DD_KI``
 
 A pilot-aided error in use that the loop does not take still reaches the lock
@@ -431,6 +433,20 @@ they stand at the start of that cycle::
 starting from ``O`` = 0. A ``DD_LIMIT`` of 0 holds ``O`` at 0. Hold errors
 never update ``O``. While ``dd_enable_i`` is low the decision-directed error
 is taken as ``clip(t + DD_BIAS, -8191, 8191)``.
+
+While ``dd_enable_i`` and ``dd_hold_i`` are both high, ``D``, ``O`` and their
+flags keep their values, no error updates them, and a decision-directed error
+that leaves the detector (at most the one still in its pipeline when the hold
+rose) is dropped, together with one deferred by a pilot error. In the first
+cycle of the hold the loop takes an error of 0 with the decision-directed
+gains (unless it takes a pilot error in that cycle), which ends the
+proportional step of the last decision-directed error. That step is meant to
+last one error interval (261 symbols at ``DD_LENGTH`` 8) and would otherwise
+last until the next pilot. The pilot errors in use steer the loop with the
+gear gains as in Train. When
+``dd_hold_i`` falls the path resumes from the held ``D`` and ``O``, and the
+detector starts a new sum. The startup machine drives ``dd_hold_i`` around a
+fallback (specification, section *Detectors in Data*).
 
 The loop settles where the mean of ``d'`` is zero, and ``O`` follows the mean
 of ``p - d`` there, so the mean pilot error is zero at the settle point
@@ -737,6 +753,10 @@ Ports
      - in
      - logic
      - decision-directed detector on (Data)
+   * - ``dd_hold_i``
+     - in
+     - logic
+     - decision-directed path held, ``D`` and ``O`` kept (around a fallback)
    * - ``locked_i``
      - in
      - logic
@@ -932,9 +952,15 @@ offset. With ``PILOT_CLIP`` at 1024 most loop cases have some.
 The ``dd_loop`` cases with ``+data_event`` change one thing in Data and hold
 the mean phase of every later block against the block before the change:
 ``bias`` sets ``DD_BIAS`` to ``+dd_bias`` in the cycle in which
-``dd_enable_i`` rises, and ``bad_pilot`` replaces S2 5 of one block by the
-bad pilot of ``lock_bad_pilot``. Each block mean must stay within 0.005
-symbol. ``ppm_step`` moves the partner's clock by ``+step_ppm`` at the start
+``dd_enable_i`` rises, ``bad_pilot`` replaces S2 5 of one block by the
+bad pilot of ``lock_bad_pilot``, and ``hold`` raises ``dd_hold_i`` for
+``+hold_blocks`` blocks. Each block mean must stay within 0.005 symbol. A
+``hold`` case also requires that ``dd_offset_o`` does not move and no
+decision-directed error leaves the detector after its pipeline has drained
+during the hold, that the offset at the release equals the held one and is
+not 0, and that the offset is updated again after the release. With
+``+bias_at_data`` the bias of ``bias`` is switched on at Data entry in any
+case, so that the held offset carries it. ``ppm_step`` moves the partner's clock by ``+step_ppm`` at the start
 of a block, and every sample from then on must stay within 0.02 symbol of the
 phase before the step. ``s1_hold`` runs a partner that sends S1 only with
 ``PILOT_S1`` clear and requires block timing to be kept without a missed S1
@@ -1214,6 +1240,18 @@ below.
      - ``AGC_HOLD`` from data mode at the gain word reached
    * - ``--step-ppm X``, ``--step-block N``
      - both partner clocks step by ``X`` ppm ``N`` blocks after data mode
+   * - ``--change-profile 15m|50m``, ``--change-block N``
+     - both channels change ``N`` blocks after data mode, with the main
+       cursor kept where it arrives and the gain and noise of the new
+       channel's design
+   * - ``--fallback-fails N``
+     - failed codewords in a block that start a fallback (8, 0 for none)
+   * - ``--fallback-dd MODE``
+     - decision-directed path around a fallback: ``hold`` from a failed
+       codeword as the startup machine holds it (default), ``whole`` held
+       for the whole equalizer mode Fallback, ``on``, ``clear`` with
+       ``dd_enable`` low in the fallback, ``restart`` with ``dd_enable`` low
+       where ``hold`` holds
    * - ``--set NAME=VALUE``
      - a timing loop register (``dd_kp``, ``dd_ki``, ``dd_mean``,
        ``dd_track``, ``dd_limit``, ``dd_bias``, ``pilot_clip``, ``s1_kp``,
@@ -1261,8 +1299,16 @@ as follows:
 * A load reaches the transmitter model in the cycle the header is decoded,
   without the configuration handshake.
 * Nothing relinks. A fall of timing lock or a lost S1 is counted and the run
-  goes on. There is no link-up run, no fallback and no client traffic (the
-  payload is idle blocks).
+  goes on. There is no link-up run and no client traffic (the payload is idle
+  blocks).
+* A fallback starts at the block start at the equalizer output that follows
+  a block with ``--fallback-fails`` failed codewords, in place of the
+  link-quality figure, and has no timeouts. The retrain step ends on the
+  equalizer's report as in Train, the partner loads the offer from the header
+  with ``COUNTDOWN_LEN`` = 4, the banks swap at the block start that the
+  countdown names, and the fallback is complete once the partner's ``tx_set``
+  is the offered set. A codeword failure is known at its last symbol, up to
+  700 cycles before ``qph_bch_dec`` would release it.
 * The training restart on a rise of the equalizer's ``pilots`` flag is left
   out, because the partner's S2 pilots always arrive before timing lock.
 * ``dd_enable`` and ``DD_BIAS`` change at the decision of the block start

@@ -491,6 +491,10 @@ the other receive units and only range-checked.
      - out
      - ``logic``
      - decision-directed timing allowed (state Data)
+   * - ``dd_hold_o``
+     - out
+     - ``logic``
+     - decision-directed timing held around a fallback
    * - ``force_data_i``
      - in
      - ``logic``

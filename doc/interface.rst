@@ -1644,7 +1644,7 @@ has arrived, so they always belong together and are at most about 1 µs old.
      - ``DD``
      - ro
      - 0x0
-     - Decision-directed timing detector on
+     - Decision-directed timing detector on (in Data and not held around a fallback)
    * - 0x050B
      - ``TIM_FREQ_LO``
      - 15:0

@@ -226,7 +226,7 @@ Timing loop
 
 ``qph_timing_cycle`` steps the loop of ``qph_timing`` by one ``clk_rx`` cycle.
 You give it the unit's inputs of that cycle (tagged samples, FFE outputs and
-their tags, ``dd_enable_i``, ``locked_i``, the coarse estimates of
+their tags, ``dd_enable_i``, ``dd_hold_i``, ``locked_i``, the coarse estimates of
 ``qph_acq``, ``LOOP_HOLD`` and the held word) and it returns the outputs of
 the same cycle: ``freq_word_o``, ``lock_o``, ``lock_lost_o``, ``gear_o`` and
 both detector outputs with their valid flags. The settings are the timing loop

@@ -779,6 +779,32 @@ Startup machine), so the mean
 and the offset are learnt on the partner's precoded data and never on the zero
 data sub-blocks before the announced block.
 
+Around a fallback the decision-directed path is held (``dd_hold``). While it
+is held, the detector forms no error and restarts its sum, an error that
+leaves it is dropped, every S2 error is taken with the gains of the current
+gear as in Train, and ``D`` and ``O`` keep their values. The loop takes an
+error of 0 as the hold begins, so the proportional step of the last
+decision-directed error does not last until the next pilot. When the hold ends
+the path resumes from the held ``D`` and ``O``. The startup machine holds the
+path from the first failed codeword that the decoder releases in Data while a
+fallback can follow (see Startup machine) until the next receive block start,
+or, if a fallback starts at that block start, until the fallback ends.
+
+The hold guards the loop against a live bank that no longer fits the channel.
+Its decisions are then mostly wrong, and at ``DD_KP`` 1 a single
+decision-directed error from them can move the phase by a symbol, so the hold
+must start well before the block start at which the fallback starts. A
+fallback with no failed codeword, for example after the SNR falls while the
+live sets still decode, keeps the path on, because its decisions are good and
+the pilots alone let the phase wander more. The held ``O`` stays valid for
+the bank that the fallback makes live. ``O`` absorbs the difference between
+the zero of the decision-directed detector and the settle point of the pilots
+(a detector bias or ``DD_BIAS``). The new bank is trained on S2 at the phase
+that the pilots hold during the hold, and at the phase where the FFE was
+trained the detector reads zero whatever the response, so that difference is
+the same for both banks. Restarting ``O`` from 0 instead would make the loop
+walk by the bias until ``O`` has taken it up again.
+
 The noise of ``O`` sets how much the settle point wanders. One S2 pilot error
 scatters by about 0.03 symbol at 25.01 dB, and the running mean with weight
 ``2^-k`` passes ``sqrt(2^-k / (2 - 2^-k))`` of that, so:
@@ -1044,6 +1070,15 @@ during a fallback). ``dd_enable`` is asserted for the timing loop in Data
 while the equalizer mode is not Train, so the decision-directed detector starts
 with the partner's first precoded codewords. Asserted from the start of Data,
 it would learn for several blocks on zero data sub-blocks.
+
+``dd_hold`` is asserted only with ``dd_enable``. It rises in the cycle after
+a failed or silent codeword is released while the machine runs on its own,
+``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. It falls in the
+cycle after a receive block start at which no fallback is in progress or
+starts, in the cycle after a fallback ends (complete, abandoned in the retrain
+step, or at the end of the hold that follows an abandoned offer step), and
+when the machine leaves Data. A failed codeword in the cycle of
+such a block start or fallback end keeps it asserted.
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in

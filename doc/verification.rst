@@ -1873,8 +1873,10 @@ clear the state must be Data exactly when ``MODE.FORCE_DATA`` was set and
 ``locked_i`` was high in the cycle before, and S1-only otherwise. The proof
 fails, as it should, on a copy of the machine that forces Data without block
 timing and on one that relinks on failed blocks without counting the relink.
-``dd_enable_o`` is not part of the proof. The ``link`` testbench checks it
-against its own model of the state and the equalizer mode.
+``dd_enable_o`` is not part of the proof, and of ``dd_hold_o`` the proof
+shows only that it is asserted with ``dd_enable_o`` and in Data. The ``link``
+testbench checks both against its own model of the state, the equalizer mode,
+the fallback and the failed codewords.
 
 Cover points
 ------------

@@ -22,11 +22,13 @@
 #define SNR_DB 25.01
 #define PPM_WORD 4294.967296
 
-/* Decision-directed path around a fallback: held from a failed codeword, held in the whole fallback, on, or off */
+/* Decision-directed path around a fallback: held from a failed codeword, held in the whole fallback, on, off in the
+   fallback, or off from a failed codeword */
 #define FALLBACK_DD_HOLD 0
 #define FALLBACK_DD_ON 1
 #define FALLBACK_DD_CLEAR 2
 #define FALLBACK_DD_WHOLE 3
+#define FALLBACK_DD_RESTART 4
 
 typedef struct {
   const char *name;
@@ -216,7 +218,7 @@ static void usage(void) {
          "                      [--dd-off-from N] [--dd-with-state] [--bias-at-data N]\n"
          "                      [--agc-hold] [--step-ppm X] [--step-block N] [--main-lag N]\n"
          "                      [--change-profile 15m|50m --change-block N] [--fallback-fails N]\n"
-         "                      [--fallback-dd hold|whole|on|clear]\n"
+         "                      [--fallback-dd hold|whole|on|clear|restart]\n"
          "                      [--set NAME=VALUE]... [--label TEXT] [--quiet]\n");
 }
 
@@ -324,6 +326,8 @@ static int parse(int argc, char **argv, link_options_t *opt) {
         opt->fallback_dd = FALLBACK_DD_CLEAR;
       else if (!strcmp(value, "whole"))
         opt->fallback_dd = FALLBACK_DD_WHOLE;
+      else if (!strcmp(value, "restart"))
+        opt->fallback_dd = FALLBACK_DD_RESTART;
       else
         return -1;
       i++;
@@ -1024,7 +1028,8 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
       int fallback = rx->eq_mode == QPH_EQ_MODE_FALLBACK;
       int hold = opt->fallback_dd == FALLBACK_DD_WHOLE ? fallback : opt->fallback_dd == FALLBACK_DD_HOLD && ends[e].dd_hold;
       int waiting = opt->dd_with_mode && rx->eq_mode == QPH_EQ_MODE_TRAIN;
-      int cleared = fallback && opt->fallback_dd == FALLBACK_DD_CLEAR;
+      int cleared = (fallback && opt->fallback_dd == FALLBACK_DD_CLEAR) ||
+                    (opt->fallback_dd == FALLBACK_DD_RESTART && ends[e].dd_hold);
       direction_cycle(rx, opt, cycle, ends[e].state == QPH_LS_DATA && !opt->dd_off && !late && !waiting && !cleared,
                       hold);
     }

@@ -50,6 +50,7 @@ struct qph_timing {
   int64_t dd_mean, dd_offset;
   double dd_mean_float, dd_offset_float;
   int dd_mean_primed;
+  int dd_held;
   int s2_seen;
 
   /* Loop */
@@ -287,7 +288,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   int64_t mean_before = t->dd_mean, offset_before = t->dd_offset;
   double mean_before_float = t->dd_mean_float, offset_before_float = t->dd_offset_float;
   int mean_primed_before = t->dd_mean_primed;
-  int pilot_take, dd_ready, take;
+  int pilot_take, dd_ready, take, held, zero_take;
   int take_value = 0;
   double take_float = 0.0;
   int gear_now, count_now, kp, ki;
@@ -396,10 +397,18 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   /* Pick the error taken in this cycle, a pilot first and a held one next */
   pilot_take = usable && ((ted_used && (!in->dd_enable || in->dd_hold || cfg->pilot_in_data)) || hold);
   dd_ready = (dd_valid || t->dd_wait) && !in->dd_hold;
-  take = pilot_take || (usable && dd_ready);
+
+  /* Take a zero error as a hold begins, so the proportional step of the last decision-directed error ends */
+  held = in->dd_enable && in->dd_hold;
+  zero_take = usable && held && !t->dd_held && !pilot_take;
+  t->dd_held = held;
+  take = pilot_take || (usable && dd_ready) || zero_take;
   if (pilot_take) {
     take_value = pilot_error;
     take_float = pilot_error_float;
+  } else if (zero_take) {
+    take_value = 0;
+    take_float = 0.0;
   } else if (t->dd_wait) {
     take_value = t->dd_wait_value;
     take_float = t->dd_wait_float;

@@ -131,6 +131,9 @@ module qph_timing
   ted_t dd_ready_value;
   logic dd_wait_q;
   ted_t dd_wait_value_q;
+  logic held;
+  logic held_q;
+  logic zero_take;
   logic take;
   ted_t take_value;
   loop_gain_t gain;
@@ -354,14 +357,22 @@ module qph_timing
   assign first_take = pilot_take || hold_take;
   assign dd_ready = (dd_valid || dd_wait_q) && !dd_hold_i;
   assign dd_ready_value = dd_wait_q ? dd_wait_value_q : dd_error;
-  assign take = first_take || (usable && dd_ready);
-  assign take_value = first_take ? pilot_error : dd_ready_value;
+
+  // Take a zero error as a hold begins. The proportional step of the last
+  // decision-directed error would otherwise stay in the loop word until the
+  // next pilot, 60 times as long as it was meant to at full size.
+  assign held = dd_enable_i && dd_hold_i;
+  assign zero_take = usable && held && !held_q && !first_take;
+  assign take = first_take || (usable && dd_ready) || zero_take;
+  assign take_value = first_take ? pilot_error : (zero_take ? '0 : dd_ready_value);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dd_wait_q       <= 1'b0;
       dd_wait_value_q <= '0;
+      held_q          <= 1'b0;
     end else begin
+      held_q <= held;
       dd_wait_q <= first_take && dd_ready;
       if (first_take && dd_ready) dd_wait_value_q <= dd_ready_value;
     end
@@ -551,7 +562,8 @@ module qph_timing
               || (mean_q == '0 && offset_q == '0 && !mean_primed_q))
   `QPH_ASSERT(a_offset_held, clk_i, rst_ni, dd_enable_i && dd_hold_i |=> $stable({mean_q, offset_q,
                                                                                   mean_primed_q}))
-  `QPH_ASSERT_NEVER(a_hold_takes_pilots, clk_i, rst_ni, dd_hold_i && take && !first_take)
+  `QPH_ASSERT_NEVER(a_hold_takes_pilots, clk_i, rst_ni,
+                    dd_hold_i && take && !first_take && !zero_take)
   `QPH_ASSERT(a_offset_range, clk_i, rst_ni, !$past(dd_enable_i && pilot_used && mean_primed_q)
               || (mean_sum_t'(offset_q) <= $past(offset_limit) && mean_sum_t'(offset_q) >= -$past
               (offset_limit)))

@@ -460,7 +460,7 @@ module qph_core
   assign timing_status = '{
           lock: timing_lock,
           gear: timing_gear,
-          dd: dd_enable,
+          dd: dd_enable && !timing_dd_hold,
           freq_word: pll_freq_o,
           dd_offset: dd_offset
       };

@@ -249,6 +249,7 @@ module tb_acq_bench
   longint      errors_clipped;
   longint      hold_taken;
   longint      offset_updates;
+  bit          model_held;
   longint      lock_falls;
   longint      lost_pulses;
   int          gear_seen;
@@ -1096,6 +1097,7 @@ module tb_acq_bench
     bit pilot_hold;
     bit hold_take;
     bit first_take;
+    bit zero_take;
     int pilot_error;
     int limit;
     int dd_biased;
@@ -1166,8 +1168,11 @@ module tb_acq_bench
     if (hold_take) hold_taken++;
     dd_ready = (dd_valid || model_wait) && !dd_hold;
     dd_ready_value = model_wait ? model_wait_value : dd_error;
-    take = first_take || (usable && dd_ready);
-    take_value = first_take ? pilot_error : dd_ready_value;
+    // A hold begins with a zero error, which ends the last proportional step
+    zero_take = usable && dd_enable && dd_hold && !model_held && !first_take;
+    model_held = dd_enable && dd_hold;
+    take = first_take || (usable && dd_ready) || zero_take;
+    take_value = first_take ? pilot_error : (zero_take ? 0 : dd_ready_value);
     model_wait = first_take && dd_ready;
     if (model_wait) model_wait_value = dd_ready_value;
 
@@ -1304,6 +1309,7 @@ module tb_acq_bench
     model_prop_held = 0;
     model_wait = 1'b0;
     model_wait_value = 0;
+    model_held = 1'b0;
     model_s2_seen = 1'b0;
     model_mean = 0;
     model_mean_primed = 1'b0;
