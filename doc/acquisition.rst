@@ -1659,3 +1659,53 @@ every block mean within 0.005 symbol and every block rms within 0.006 for 40
 blocks on both channels with no failed codeword, and absorb a bias of 50
 from data mode, but lose a 20 ppm step like the other gains at that
 tracking step.
+
+Fallback after a channel change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel change makes the live bank unfit for the channel, and its
+decisions become mostly wrong. At ``DD_KP`` 1 and ``DD_KI`` 6 a single
+decision-directed error from them can move the phase by a symbol and the
+frequency word by about 100 ppm, so the path must stop within a codeword or
+two of the change, long before the fallback starts at the next block start.
+The runs below change both channels from 15 m to 50 m six blocks after data
+mode (``qph_cli --link --profile 15m --change-profile 50m --change-block 6
+--blocks 30``, seed 1, every register at its reset value) and set
+``--fallback-dd`` as named. The figures are the largest block mean and block
+rms of the phase from the block of the change to two blocks after the
+fallback is complete, against the 50 m reference after the change.
+
+.. list-table:: Channel change from 15 m to 50 m in Data (``qph_cli --link``)
+   :header-rows: 1
+
+   * - ``--fallback-dd``
+     - B to A
+     - A to B
+     - Fallback complete
+   * - ``on``, ``whole`` and ``clear``
+     - phase lost in the block of the change (block mean -670 symbols,
+       frequency word 1,021 ppm off)
+     - phase lost (block mean -142 symbols, frequency word 212 ppm off)
+     - never
+   * - ``hold``
+     - mean -0.0137 (block 7), rms 0.0216 (block 6)
+     - mean -0.0321, rms 0.0332 (block 7)
+     - block 17 in both directions
+
+With the path held from the first failed codeword, both fallbacks start in
+block 7, offer in block 10 and complete in block 17, timing lock never falls
+and no header fails. The path resumes from the held offsets (6 and 12) on the
+new banks, and from block 17 on every block mean lies within 0.0017 symbol,
+every block rms within 0.0064 symbol and no codeword fails. Every codeword
+from the change to the switch fails (2,464 of 5,376 in each direction), as
+the live bank cannot decode 50 m. The phase misses the 0.02 target in the
+first block after the change in A to B. With the path off for the whole run
+(``--dd-off``) the change costs 0.007 symbol in that block, because the
+timing reference of 50 m lies 0.041 symbol earlier against the pulse
+maximum than that of 15 m and the pilots pull the phase over within three
+blocks. The rest is the handful of decision-directed errors that the loop
+takes from the change to the end of the first failed codeword, and at the
+top level the decoder's latency adds up to 700 cycles to that. Before the loop took an
+error of 0 at the start of the hold, the proportional step of the last of
+them lasted to the next pilot, and the block means reached 0.053 symbol in
+B to A and 0.029 in A to B.

@@ -23,7 +23,8 @@ Features not built or not joined up
        cases of ``dv/tb/top`` start both ends from reset with the loops closed
        through the channel model. At the shortened size ``top/thp_exchange``,
        ``top/thp_exchange_mdio``, ``top/apart_4``, ``top/apart_8``,
-       ``top/fallback_snr``, ``top/abandon_fallback``, ``top/silence_b_to_a``,
+       ``top/fallback_snr``, ``top/fallback_channel``, ``top/abandon_fallback``,
+       ``top/silence_b_to_a``,
        ``top_axis/apart_4`` and ``top_axis/fallback_snr`` pass, and so do the
        other ``+auto`` cases except those listed below. The timing loop gains reset to the values of the block size, so
        the ``+auto`` runs write no register of the startup path except in
@@ -346,6 +347,14 @@ the last run of ``make test`` and ``make test-long``.
        (0.240 symbol), and with 1 and 6 and ``DD_LIMIT`` at 48 it holds
        (0.0092 symbol, run by hand). ``acq/dd_loop_full_pilots``, with the same settings
        and ``PILOT_IN_DATA`` set, passes at 0.0058 symbol.
+   * - ``acq/dd_handover_50m``
+     - With the decision-directed path held for two blocks (50 m, +100 ppm,
+       a detector bias of -41 from Data entry) the block mean of the phase
+       moves 0.00582 symbol in the second block of the hold against 0.005,
+       because the pilots alone steer with the gear-2 gains of
+       ``CW_PER_SB`` = 1. The offset is held at 51, and after the release the
+       block means stay within 0.0012 symbol of the block before the hold.
+       ``acq/model_dd_handover`` (15 m) stays within 0.0044.
    * - ``acq/loop_s1only``
      - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1
        error a block is limited to ``PILOT_CLIP`` (1024), which slows the
@@ -371,15 +380,6 @@ the last run of ``make test`` and ``make test-long``.
        the link status. A header bit with the sender's receive status, which
        an end would need before it takes client frames, is the fix found by
        reasoning. It is not built.
-   * - ``top/fallback_channel``
-     - A regression of the changed timing loop. After the change from the
-       15 m to the 50 m channel no fallback completes within 24 blocks, and
-       frames from A to B are lost after that. No relink happens now that the
-       failed-block run is held during a fallback. The decision-directed path
-       stays on in the fallback and steers on decisions that are mostly wrong.
-       Switching it off in a fallback made this case pass in one run but lost
-       frames in ``top/fallback_snr``, because the offset is cleared at once,
-       so the fix needs a hand-over that holds the offset. It is not built.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
        its timing lock and neither end relinks, but one frame from B to A is

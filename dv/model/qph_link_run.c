@@ -1102,6 +1102,12 @@ int qph_link_main(int argc, char **argv) {
   printf("DD_KP %d DD_KI %d DD_MEAN %d DD_TRACK %d DD_LIMIT %d PILOT_IN_DATA %d, DD_BIAS %d from data mode\n",
          opt.tim.dd_kp, opt.tim.dd_ki, opt.tim.dd_mean, opt.tim.dd_track, opt.tim.dd_limit, opt.tim.pilot_in_data,
          opt.bias_set ? opt.bias_at_data : opt.tim.dd_bias);
+  if (opt.change_profile >= 0) {
+    static const char *const modes[] = {"held from a failed codeword", "on", "off in the fallback",
+                                        "held in the whole fallback", "off from a failed codeword"};
+    printf("channels change to %s %d blocks after data mode, fallback on %d failed codewords, decision-directed path %s\n",
+           qph_channel_name(opt.change_profile), opt.change_block, opt.fallback_fails, modes[opt.fallback_dd]);
+  }
   for (p = 0; p < opt.profile_count; p++) run_link(&opt, opt.profiles[p], sums[p]);
 
   printf("\nsummary over the blocks from data mode (phase in symbols from the timing reference)\n");
