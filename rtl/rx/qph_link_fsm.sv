@@ -121,6 +121,7 @@ module qph_link_fsm (
   link_events_t fallback_count_q;
 
   // Decision-directed hold
+  logic blk_start_q;
   logic hold_start;
   logic hold_end;
   logic dd_hold_q;
@@ -368,10 +369,20 @@ module qph_link_fsm (
   // Hold the decision-directed path from a failed codeword to the next block
   // start that starts no fallback, or to the end of the fallback. A live bank
   // that no longer fits the channel gives mostly wrong decisions, and a single
-  // error taken from them can move the phase by a symbol.
+  // error taken from them can move the phase by a symbol. The quality figure
+  // that starts a fallback arrives in the cycle after the block start, so the
+  // hold is released a cycle later.
   assign hold_start = cw_failed_i && auto_start_i && fallback_enable_i && link_up_i;
-  assign hold_end = (blk_start_i && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
+  assign hold_end = (blk_start_q && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
       (fallback_q != FB_IDLE && fallback_d == FB_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_start_q <= 1'b0;
+    end else begin
+      blk_start_q <= blk_start_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -87,6 +87,7 @@ fallback_e x_fallback;
 int x_fallback_blocks;
 bit x_dd_hold;
 bit x_hold_set;
+int hold_checks;
 int x_relinks;
 int x_acq_restarts;
 int x_fallbacks;
@@ -504,6 +505,7 @@ task automatic check_machine(int b, string where);
     fail($sformatf("block %0d %0s: dd_enable %0d, expected %0d", b, where, dd_enable, expect_dd_enable()));
   if (dd_hold != expect_dd_hold())
     fail($sformatf("block %0d %0s: dd_hold %0d, expected %0d", b, where, dd_hold, expect_dd_hold()));
+  if (expect_dd_hold()) hold_checks++;
   if (link_tx.offer_valid != offering ||
       (offering && (int'(link_tx.offer_set) != x_offer_set || link_tx.offer_taps != x_offer_taps)))
     fail($sformatf("block %0d %0s: offer %0d set %0d, expected %0d set %0d", b, where,
@@ -703,6 +705,13 @@ task automatic machine_setup();
       offer_timeout = 8'd6;
       ps_bad_from = 12;
       ps_bad_len = 6;
+
+      // Fail a few codewords of two blocks, which holds the decision-directed path
+      if ($value$plusargs("fail_at=%d", value)) begin
+        for (int b = value; b < value + 2; b++) begin
+          for (int k = 0; k < 4; k++) s_fail[b][k] = 1;
+        end
+      end
     end
     "partner_train": begin
       // The partner is silent for a block, then goes back from Offer to Train,
@@ -928,6 +937,7 @@ task automatic machine_final();
   $display("machine: %0d checks, %0d checks with link up, %0d link drops, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d bank switches after an offer was taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
            machine_checks, link_ups_seen, link_drops, x_relinks, causes_seen, x_fallbacks, x_withdrawn,
            x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
+  $display("machine: decision-directed path held in %0d checks", hold_checks);
   if (machine_checks == 0) fail("no machine check ran");
   case (case_name)
     "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
@@ -937,7 +947,10 @@ task automatic machine_final();
     "relink": if (!causes_seen[RELINK_TIMING] || !causes_seen[RELINK_HEADER] || !causes_seen[RELINK_S1])
       fail("not every relink trigger was seen");
     "timeout": if (timeout_states != 4'b0110) fail($sformatf("timeouts seen in states 0x%0h", timeout_states));
-    "fallback": if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
+    "fallback": begin
+      if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
+      if ($test$plusargs("fail_at") && hold_checks == 0) fail("decision-directed path never held");
+    end
     "partner_train": if (x_partner_back == 0 || x_silent_returns == 0 || x_relinks != 0 || !link_up)
       fail("no partner reset and no return from silence seen in Train, or a relink, or no link up");
     "silent_return": if (x_blind_returns == 0 || x_offer_returns == 0 || x_relinks != 0 || !link_up)
