@@ -923,13 +923,15 @@ add a hold with three releases (``model_hold_twice``), a short hold after
 timing lock (``model_loop_rehold``), 16 pairs an error (``model_dd_only``,
 ``model_dd_collide``), a partner in S1-only for 20 blocks on both channels
 (``model_s1_hold``, ``model_s1_hold_50m``, 34 hold errors), a bias of +41 from
-Data entry (``model_dd_offset``) and a bad pilot in Data limited by
-``PILOT_CLIP`` (``model_dd_clip``), these last four at the reset values.
+Data entry (``model_dd_offset``), a bad pilot in Data limited by
+``PILOT_CLIP`` (``model_dd_clip``) and a hold of two blocks with the bias of
++41 from Data entry (``model_dd_handover``), these last five at the reset
+values.
 The decision-directed cases run at the reset ``DD_KP`` and ``DD_KI``, except
 ``model_dd_collide``, which keeps 10 and 17 on purpose. Every ``model_`` case
-agrees with the model in every cycle (``make test``, ``acq/model_*``: 41
-cases, 20.7 million cycles, 4,880 pilot-aided and 27,852 decision-directed
-errors, 70 pilot errors limited, 34 hold errors and 423 offset updates), but
+agrees with the model in every cycle (``make test``, ``acq/model_*``: 42
+cases, 21.2 million cycles, 5,076 pilot-aided and 28,498 decision-directed
+errors, 72 pilot errors limited, 34 hold errors and 501 offset updates), but
 ``model_dd_loop_full`` and ``model_dd_only`` fail on their phase and frequency
 bounds at the reset gains (see :doc:`known_issues`). No run has had a
 pilot-aided and a decision-directed error in the same cycle, or an opening of
@@ -1136,6 +1138,13 @@ loop follow in section *Model runs of the loop*.
        0.0059 symbol from the block before Data, samples at most 0.016 and
        0.019. ``dd_bias_50m`` misses the bound of 0.005 (0.00586 in block 8,
        the first block of Data)
+   * - ``model_dd_handover``, ``dd_handover_50m``
+     - bias of +41 and -41 from Data entry, decision-directed path held in
+       blocks 11 and 12: offset held at -32 and 51 with no error taken,
+       block means at most 0.0044 and 0.0058 symbol from block 10 in the
+       hold, where the pilots alone steer, and at most 0.0013 after the
+       release. ``dd_handover_50m`` misses the bound of 0.005 in the second
+       block of the hold
    * - ``dd_bad_pilot_15m``, ``dd_bad_pilot_50m``
      - one bad pilot in block 10: timing lock kept, block mean moves 0.0123
        and 0.0114 symbol against 0.005, because the limited pilot moves the

@@ -707,6 +707,11 @@ the testbench.
        fallback completes at the partner's switch. The report left over from
        startup training is still shown when the fallback starts and is not
        taken as the new offer
+   * - ``link/fallback_fail``
+     - as ``link/fallback`` with four failed codewords in each of the two
+       blocks before the fallback starts. ``dd_hold`` rises at the first of
+       them, stays high through the fallback (13 checks) and falls when it
+       completes
    * - ``link/abandon``
      - the partner ignores the first fallback offer, the offer step times out
        and the header offers the live set again, the withdrawn set is held for

@@ -353,7 +353,7 @@ the last run of ``make test`` and ``make test-long``.
        moves 0.00582 symbol in the second block of the hold against 0.005,
        because the pilots alone steer with the gear-2 gains of
        ``CW_PER_SB`` = 1. The offset is held at 51, and after the release the
-       block means stay within 0.0012 symbol of the block before the hold.
+       block means stay within 0.0005 symbol of the block before the hold.
        ``acq/model_dd_handover`` (15 m) stays within 0.0044.
    * - ``acq/loop_s1only``
      - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1

@@ -1073,13 +1073,13 @@ it would learn for several blocks on zero data sub-blocks.
 
 ``dd_hold`` is asserted only with ``dd_enable``. It rises in the cycle after
 a failed or silent codeword is released while the machine runs on its own,
-``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. It falls two
-cycles after a receive block start at which no fallback is in progress or
-starts (the quality figure that starts a fallback comes in the cycle after
-the block start), in the cycle after a fallback ends (complete, abandoned in the retrain
-step, or at the end of the hold that follows an abandoned offer step), and
-when the machine leaves Data. A failed codeword in the cycle of
-such a block start or fallback end keeps it asserted.
+``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. It falls two cycles
+after a receive block start at which no fallback is in progress or starts
+(the quality figure that starts a fallback comes in the cycle after the block
+start), in the cycle after a fallback ends (complete, abandoned in the
+retrain step, or at the end of the hold that follows an abandoned offer
+step), and when the machine leaves Data. A failed codeword in the cycle of
+such a release keeps it asserted.
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in
