@@ -1718,3 +1718,11 @@ top level the decoder's latency adds up to 700 cycles to that. Before the loop t
 error of 0 at the start of the hold, the proportional step of the last of
 them lasted to the next pilot, and the block means reached 0.053 symbol in
 B to A and 0.029 in A to B.
+
+At the top level ``top/fallback_channel`` (``make test-long``, shortened
+blocks, no noise) passes with the hold. Both fallbacks complete 11.35 blocks
+after the change without a relink, the block means of the phase stay within
+0.0105 symbol and the block rms within 0.0181 symbol from the change on, and
+every frame after the loss window arrives intact. ``top/fallback_snr``,
+``top_axis/fallback_snr`` and ``top/abandon_fallback`` fail no codeword, so
+the path is never held there, and they pass as before.
