@@ -562,7 +562,7 @@ module qph_timing
               || (mean_q == '0 && offset_q == '0 && !mean_primed_q))
   `QPH_ASSERT(a_offset_held, clk_i, rst_ni, dd_enable_i && dd_hold_i |=> $stable({mean_q, offset_q,
                                                                                   mean_primed_q}))
-  `QPH_ASSERT_NEVER(a_hold_takes_pilots, clk_i, rst_ni,
+  `QPH_ASSERT_NEVER(a_hold_takes_no_dd, clk_i, rst_ni,
                     dd_hold_i && take && !first_take && !zero_take)
   `QPH_ASSERT(a_offset_range, clk_i, rst_ni, !$past(dd_enable_i && pilot_used && mean_primed_q)
               || (mean_sum_t'(offset_q) <= $past(offset_limit) && mean_sum_t'(offset_q) >= -$past
