@@ -31,6 +31,7 @@ module link_fsm_prove
     input thp_set_num_t psw_set,
     input logic         link_up,
     input logic         quality_low,
+    input logic         cw_valid,
     input logic         cw_failed,
     input eq_report_t   eq_report
 );
@@ -77,6 +78,7 @@ module link_fsm_prove
       .psw_set_i        (psw_set),
       .link_up_i        (link_up),
       .quality_low_i    (quality_low),
+      .cw_valid_i       (cw_valid),
       .cw_failed_i      (cw_failed),
       .eq_report_i      (eq_report),
       .eq_mode_o        (eq_mode),

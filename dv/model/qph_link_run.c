@@ -57,6 +57,7 @@ typedef struct {
   int change_block;
   int fallback_fails;
   int fallback_dd;
+  int hold_fails;
   qph_timing_config_t tim;
   const char *sets[MAX_SETTINGS];
   int set_count;
@@ -162,6 +163,7 @@ typedef struct {
   int q[QPH_CW_SYMS];
   int cw_run;
   int cw_failed;
+  int cw_fail_run;
 
   /* Blocks and events */
   int64_t acq_block;
@@ -264,6 +266,7 @@ static int parse(int argc, char **argv, link_options_t *opt) {
   opt->change_block = -1;
   opt->fallback_fails = 8;
   opt->fallback_dd = FALLBACK_DD_HOLD;
+  opt->hold_fails = 1;
   qph_timing_default_config(&opt->tim);
   opt->track_shift = -1;
   for (i = 1; i < argc; i++) {
@@ -313,6 +316,9 @@ static int parse(int argc, char **argv, link_options_t *opt) {
       i++;
     } else if (!strcmp(arg, "--change-block") && value) {
       opt->change_block = atoi(value);
+      i++;
+    } else if (!strcmp(arg, "--hold-fails") && value) {
+      opt->hold_fails = atoi(value);
       i++;
     } else if (!strcmp(arg, "--fallback-fails") && value) {
       opt->fallback_fails = atoi(value);
@@ -517,7 +523,7 @@ static void header_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_p
 }
 
 /* Level-2 coordinates of one data symbol, and the codeword decoded at its last symbol */
-static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag) {
+static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag, const link_options_t *opt) {
   int flip = qph_lfsr_next(&dir->sscr);
   block_stat_t *st = stat_at(dir, dir->out_block);
 
@@ -538,11 +544,12 @@ static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos
       st->cw++;
       st->cw_fail += dec.fail;
     }
-    if (dec.fail) dir->cw_failed = 1;
+    dir->cw_fail_run = dec.fail ? dir->cw_fail_run + 1 : 0;
+    if (dir->cw_fail_run >= opt->hold_fails) dir->cw_failed = 1;
   }
 }
 
-static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag) {
+static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t *tag, const link_options_t *opt) {
   if (!out->valid) return;
   if (tag->kind == QPH_SB_S1 && tag->sym == 0) {
     dir->out_block++;
@@ -553,7 +560,7 @@ static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t
     dir->cw_failed = 0;
   }
   if (tag->kind == QPH_SB_PHS) header_symbol(dir, out, tag);
-  if (tag->kind == QPH_SB_DATA) data_symbol(dir, out, tag);
+  if (tag->kind == QPH_SB_DATA) data_symbol(dir, out, tag, opt);
 }
 
 /* Equalizer mode at a block start decision, and the Data entry actions of the run */
@@ -667,7 +674,7 @@ static void direction_cycle(direction_t *dir, const link_options_t *opt, int64_t
     if (head->due <= cycle) {
       qph_fifo_pop(&dir->eq_delay, &rec);
       have_ffe = 1;
-      eq_output(dir, &rec.out, &rec.tag);
+      eq_output(dir, &rec.out, &rec.tag, opt);
     }
   }
 

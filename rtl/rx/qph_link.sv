@@ -463,6 +463,7 @@ module qph_link #(
       .psw_set_i        (psw_set_q),
       .link_up_i        (link_up_q),
       .quality_low_i    (quality_low_q),
+      .cw_valid_i       (cw_valid_i),
       .cw_failed_i      (cw_valid_i && cw_bad),
       .eq_report_i      (eq_report_i),
       .eq_mode_o        (eq_mode_o),

@@ -35,6 +35,7 @@ module qph_link_fsm (
     input qph_pkg::thp_set_num_t psw_set_i,
     input logic                  link_up_i,
     input logic                  quality_low_i,
+    input logic                  cw_valid_i,
     input logic                  cw_failed_i,
     input qph_pkg::eq_report_t   eq_report_i,
 
@@ -69,6 +70,11 @@ module qph_link_fsm (
   // countdown to an offer can start up to three blocks after the last header
   // that carried it.
   localparam link_blocks_t HOLD_BLOCKS = link_blocks_t'(4);
+
+  // Failed codewords in a row that hold the decision-directed path. One or two
+  // come from a bad pilot or a clock step, where the path must stay on.
+  localparam int unsigned HOLD_FAILS = 3;
+  localparam int unsigned HOLD_RUN_W = $clog2(HOLD_FAILS + 1);
 
   // Machine state
   link_state_e state_q;
@@ -121,6 +127,7 @@ module qph_link_fsm (
   link_events_t fallback_count_q;
 
   // Decision-directed hold
+  logic [HOLD_RUN_W-1:0] fail_run_q;
   logic blk_start_q;
   logic hold_start;
   logic hold_end;
@@ -366,13 +373,24 @@ module qph_link_fsm (
     end
   end
 
-  // Hold the decision-directed path from a failed codeword to the next block
-  // start that starts no fallback, or to the end of the fallback. A live bank
-  // that no longer fits the channel gives mostly wrong decisions, and a single
-  // error taken from them can move the phase by a symbol. The quality figure
-  // that starts a fallback arrives in the cycle after the block start, so the
-  // hold is released a cycle later.
-  assign hold_start = cw_failed_i && auto_start_i && fallback_enable_i && link_up_i;
+  // Hold the decision-directed path from a run of failed codewords to the next
+  // block start that starts no fallback, or to the end of the fallback. A live
+  // bank that no longer fits the channel gives mostly wrong decisions, and a
+  // single error taken from them can move the phase by a symbol. The quality
+  // figure that starts a fallback arrives in the cycle after the block start,
+  // so the hold is released a cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_run_q <= '0;
+    end else if (cw_valid_i && !cw_failed_i) begin
+      fail_run_q <= '0;
+    end else if (cw_failed_i && fail_run_q != HOLD_RUN_W'(HOLD_FAILS)) begin
+      fail_run_q <= fail_run_q + 1'b1;
+    end
+  end
+
+  assign hold_start = cw_failed_i && fail_run_q >= HOLD_RUN_W'(HOLD_FAILS - 1) && auto_start_i &&
+      fallback_enable_i && link_up_i;
   assign hold_end = (blk_start_q && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
       (fallback_q != FB_IDLE && fallback_d == FB_IDLE);
 

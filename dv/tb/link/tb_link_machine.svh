@@ -87,6 +87,7 @@ fallback_e x_fallback;
 int x_fallback_blocks;
 bit x_dd_hold;
 bit x_hold_set;
+int x_fail_count;
 int hold_checks;
 int x_relinks;
 int x_acq_restarts;
@@ -208,6 +209,7 @@ task automatic model_reset();
   x_fallback = FB_IDLE;
   x_fallback_blocks = 0;
   x_dd_hold = 0;
+  x_fail_count = 0;
   x_relinks = 0;
   x_acq_restarts = 0;
   x_fallbacks = 0;
@@ -461,8 +463,10 @@ task automatic model_release(int num, int fail, int corrected);
   x_up = expect_link_up();
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
 
-  // A failed codeword holds the decision-directed path while a fallback can follow
-  if (bad && auto_start && fallback_enable && link_up) begin
+  // Three failed codewords in a row hold the decision-directed path while a
+  // fallback can follow
+  x_fail_count = bad ? (x_fail_count < 3 ? x_fail_count + 1 : 3) : 0;
+  if (bad && x_fail_count >= 3 && auto_start && fallback_enable && link_up) begin
     x_dd_hold = 1;
     x_hold_set = 1;
   end
