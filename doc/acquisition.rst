@@ -1256,11 +1256,13 @@ below.
    * - ``--fallback-fails N``
      - failed codewords in a block that start a fallback (8, 0 for none)
    * - ``--fallback-dd MODE``
-     - decision-directed path around a fallback: ``hold`` from a failed
-       codeword as the startup machine holds it (default), ``whole`` held
-       for the whole equalizer mode Fallback, ``on``, ``clear`` with
+     - decision-directed path around a fallback: ``hold`` from a run of
+       failed codewords as the startup machine holds it (default), ``whole``
+       held for the whole equalizer mode Fallback, ``on``, ``clear`` with
        ``dd_enable`` low in the fallback, ``restart`` with ``dd_enable`` low
        where ``hold`` holds
+   * - ``--hold-fails N``
+     - failed codewords in a row that start the hold (3)
    * - ``--set NAME=VALUE``
      - a timing loop register (``dd_kp``, ``dd_ki``, ``dd_mean``,
        ``dd_track``, ``dd_limit``, ``dd_bias``, ``pilot_clip``, ``s1_kp``,
@@ -1675,14 +1677,15 @@ Fallback after a channel change
 A channel change makes the live bank unfit for the channel, and its
 decisions become mostly wrong. At ``DD_KP`` 1 and ``DD_KI`` 6 a single
 decision-directed error from them can move the phase by a symbol and the
-frequency word by about 100 ppm, so the path must stop within a codeword or
-two of the change, long before the fallback starts at the next block start.
+frequency word by about 100 ppm, so the path must stop within a few codewords
+of the change, long before the fallback starts at the next block start.
 The runs below change both channels from 15 m to 50 m six blocks after data
-mode (``qph_cli --link --profile 15m --change-profile 50m --change-block 6
---blocks 30``, seed 1, every register at its reset value) and set
-``--fallback-dd`` as named. The figures are the largest block mean and block
-rms of the phase from the block of the change to two blocks after the
-fallback is complete, against the 50 m reference after the change.
+mode (``qph_cli --link --profile 15m --change-profile 50m --change-block 6``,
+20 or 30 blocks, seed 1, every register at its reset value) and set
+``--fallback-dd`` and ``--hold-fails`` as named. The figures are the largest
+block mean and block rms of the phase from the block of the change to two
+blocks after the fallback is complete, against the 50 m reference after the
+change.
 
 .. list-table:: Channel change from 15 m to 50 m in Data (``qph_cli --link``)
    :header-rows: 1
@@ -1696,28 +1699,44 @@ fallback is complete, against the 50 m reference after the change.
        frequency word 1,021 ppm off)
      - phase lost (block mean -142 symbols, frequency word 212 ppm off)
      - never
-   * - ``hold``
+   * - ``hold``, ``--hold-fails 1``
      - mean -0.0137 (block 7), rms 0.0216 (block 6)
      - mean -0.0321, rms 0.0332 (block 7)
      - block 17 in both directions
+   * - ``hold``, ``--hold-fails 2``
+     - mean -0.0490, rms 0.0502
+     - mean -0.0817, rms 0.0838
+     - block 18
+   * - ``hold`` (3, the rule of the startup machine)
+     - mean -0.0861, rms 0.0881 (block 7)
+     - mean -0.1092, rms 0.1120 (block 7)
+     - block 18
+   * - ``hold``, ``--hold-fails 4``
+     - mean -0.1778, rms 0.1815
+     - mean -0.1396, rms 0.1433
+     - block 18
 
-With the path held from the first failed codeword, both fallbacks start in
-block 7, offer in block 10 and complete in block 17, timing lock never falls
-and no header fails. The path resumes from the held offsets (6 and 12) on the
-new banks, and from block 17 on every block mean lies within 0.0017 symbol,
-every block rms within 0.0064 symbol and no codeword fails. Every codeword
-from the change to the switch fails (2,464 of 5,376 in each direction), as
-the live bank cannot decode 50 m. The phase misses the 0.02 target in the
-first block after the change in A to B. With the path off for the whole run
-(``--dd-off``) the change costs 0.007 symbol in that block, because the
-timing reference of 50 m lies 0.041 symbol earlier against the pulse
-maximum than that of 15 m and the pilots pull the phase over within three
-blocks. The rest is the handful of decision-directed errors that the loop
-takes from the change to the end of the first failed codeword, and at the
-top level the decoder's latency adds up to 700 cycles to that. Before the loop took an
-error of 0 at the start of the hold, the proportional step of the last of
-them lasted to the next pilot, and the block means reached 0.053 symbol in
-B to A and 0.029 in A to B.
+With the path held from the third failed codeword in a row, both fallbacks
+start in block 7, offer in block 11 and complete in block 18, timing lock
+never falls and no header fails. The phase is pulled back within 0.0063
+symbol by block 9 while the pilots steer, the path resumes from the held
+offsets (6 and 12) on the new banks, and from block 18 on every block mean
+lies within 0.002 symbol and no codeword fails. Every codeword from the
+change to the switch fails (2,688 in each direction), as the live bank
+cannot decode 50 m, so the excursion of blocks 6 to 8 costs no further
+codeword. It misses the 0.02 target there. With the path off for the whole
+run (``--dd-off``) the change costs 0.007 symbol in block 7, because the
+timing reference of 50 m lies 0.041 symbol earlier against the pulse maximum
+than that of 15 m and the pilots pull the phase over within three blocks. The
+rest comes from the decision-directed errors that the loop takes before the
+hold, which the table shows growing with the run that starts it, and at the
+top level the decoder's latency adds up to 700 cycles to that. A run of one
+would keep the excursion within 0.032 symbol, but it also held the path after
+the bad pilot of ``top/bad_pilot_15m``, where the pilots alone then lost 9
+frames and marked 1 against 1 and 1 with the path on. Before the loop took
+an error of 0 at the start of the hold, the proportional step of the last
+decision-directed error lasted to the next pilot, and with a run of one the
+block means reached 0.053 symbol in B to A and 0.029 in A to B.
 
 At the top level ``top/fallback_channel`` (``make test-long``, shortened
 blocks, no noise) passes with the hold. Both fallbacks complete 11.35 blocks

@@ -709,7 +709,7 @@ the testbench.
        taken as the new offer
    * - ``link/fallback_fail``
      - as ``link/fallback`` with four failed codewords in each of the two
-       blocks before the fallback starts. ``dd_hold`` rises at the first of
+       blocks before the fallback starts. ``dd_hold`` rises at the third of
        them, stays high through the fallback (13 checks) and falls when it
        completes
    * - ``link/abandon``

@@ -786,17 +786,22 @@ gear as in Train, and ``D`` and ``O`` keep their values. The loop takes an
 error of 0 as the hold begins, so the proportional step of the last
 decision-directed error does not last until the next pilot. When the hold ends
 the path resumes from the held ``D`` and ``O``. The startup machine holds the
-path from the first failed codeword that the decoder releases in Data while a
-fallback can follow (see Startup machine) until the next receive block start,
-or, if a fallback starts at that block start, until the fallback ends.
+path from the third failed codeword in a row that the decoder releases in
+Data while a fallback can follow (see Startup machine) until the next receive
+block start, or, if a fallback starts at that block start, until the fallback
+ends.
 
 The hold guards the loop against a live bank that no longer fits the channel.
 Its decisions are then mostly wrong, and at ``DD_KP`` 1 a single
 decision-directed error from them can move the phase by a symbol, so the hold
-must start well before the block start at which the fallback starts. A
-fallback with no failed codeword, for example after the SNR falls while the
-live sets still decode, keeps the path on, because its decisions are good and
-the pilots alone let the phase wander more. The held ``O`` stays valid for
+must start well before the block start at which the fallback starts. One or
+two failed codewords come from a bad pilot or a clock step, where the path
+must stay on, so a shorter run does not hold it. The errors of the three
+codewords before the hold still move the phase, by up to 0.11 symbol at full
+size in the C model, while every codeword fails anyway until the new set is
+live. A fallback without such a run, for example after the SNR falls while
+the live sets still decode, keeps the path on, because its decisions are good
+and the pilots alone let the phase wander more. The held ``O`` stays valid for
 the bank that the fallback makes live. ``O`` absorbs the difference between
 the zero of the decision-directed detector and the settle point of the pilots
 (a detector bias or ``DD_BIAS``). The new bank is trained on S2 at the phase
@@ -1072,14 +1077,15 @@ with the partner's first precoded codewords. Asserted from the start of Data,
 it would learn for several blocks on zero data sub-blocks.
 
 ``dd_hold`` is asserted only with ``dd_enable``. It rises in the cycle after
-a failed or silent codeword is released while the machine runs on its own,
-``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. It falls two cycles
-after a receive block start at which no fallback is in progress or starts
-(the quality figure that starts a fallback comes in the cycle after the block
+the third failed or silent codeword in a row is released while the machine
+runs on its own, ``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. A
+good codeword restarts the count. ``dd_hold`` falls two cycles after a
+receive block start at which no fallback is in progress or starts (the
+quality figure that starts a fallback comes in the cycle after the block
 start), in the cycle after a fallback ends (complete, abandoned in the
 retrain step, or at the end of the hold that follows an abandoned offer
-step), and when the machine leaves Data. A failed codeword in the cycle of
-such a release keeps it asserted.
+step), and when the machine leaves Data. A run that reaches three in the
+cycle of such a release keeps it asserted.
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in

@@ -266,7 +266,7 @@ static int parse(int argc, char **argv, link_options_t *opt) {
   opt->change_block = -1;
   opt->fallback_fails = 8;
   opt->fallback_dd = FALLBACK_DD_HOLD;
-  opt->hold_fails = 1;
+  opt->hold_fails = 3;
   qph_timing_default_config(&opt->tim);
   opt->track_shift = -1;
   for (i = 1; i < argc; i++) {
