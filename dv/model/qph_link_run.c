@@ -220,7 +220,7 @@ static void usage(void) {
          "                      [--dd-off-from N] [--dd-with-state] [--bias-at-data N]\n"
          "                      [--agc-hold] [--step-ppm X] [--step-block N] [--main-lag N]\n"
          "                      [--change-profile 15m|50m --change-block N] [--fallback-fails N]\n"
-         "                      [--fallback-dd hold|whole|on|clear|restart]\n"
+         "                      [--fallback-dd hold|whole|on|clear|restart] [--hold-fails N]\n"
          "                      [--set NAME=VALUE]... [--label TEXT] [--quiet]\n");
 }
 
