@@ -1110,7 +1110,7 @@ int qph_link_main(int argc, char **argv) {
          opt.tim.dd_kp, opt.tim.dd_ki, opt.tim.dd_mean, opt.tim.dd_track, opt.tim.dd_limit, opt.tim.pilot_in_data,
          opt.bias_set ? opt.bias_at_data : opt.tim.dd_bias);
   if (opt.change_profile >= 0) {
-    static const char *const modes[] = {"held from a failed codeword", "on", "off in the fallback",
+    static const char *const modes[] = {"held from a run of failed codewords", "on", "off in the fallback",
                                         "held in the whole fallback", "off from a failed codeword"};
     printf("channels change to %s %d blocks after data mode, fallback on %d failed codewords, decision-directed path %s\n",
            qph_channel_name(opt.change_profile), opt.change_block, opt.fallback_fails, modes[opt.fallback_dd]);
