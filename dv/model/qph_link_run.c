@@ -1033,7 +1033,8 @@ static int run_link(const link_options_t *opt, int profile, summary_t sum[2]) {
       direction_t *rx = ends[e].rx;
       int late = opt->dd_off_from >= 0 && rx->data_block >= 0 && rx->acq_block >= rx->data_block + opt->dd_off_from;
       int fallback = rx->eq_mode == QPH_EQ_MODE_FALLBACK;
-      int hold = opt->fallback_dd == FALLBACK_DD_WHOLE ? fallback : opt->fallback_dd == FALLBACK_DD_HOLD && ends[e].dd_hold;
+      int hold = opt->fallback_dd == FALLBACK_DD_WHOLE ? fallback
+                                                       : opt->fallback_dd == FALLBACK_DD_HOLD && ends[e].dd_hold;
       int waiting = opt->dd_with_mode && rx->eq_mode == QPH_EQ_MODE_TRAIN;
       int cleared = (fallback && opt->fallback_dd == FALLBACK_DD_CLEAR) ||
                     (opt->fallback_dd == FALLBACK_DD_RESTART && ends[e].dd_hold);
@@ -1112,7 +1113,8 @@ int qph_link_main(int argc, char **argv) {
   if (opt.change_profile >= 0) {
     static const char *const modes[] = {"held from a run of failed codewords", "on", "off in the fallback",
                                         "held in the whole fallback", "off from a failed codeword"};
-    printf("channels change to %s %d blocks after data mode, fallback on %d failed codewords, decision-directed path %s\n",
+    printf("channels change to %s %d blocks after data mode, fallback on %d failed codewords, "
+           "decision-directed path %s\n",
            qph_channel_name(opt.change_profile), opt.change_block, opt.fallback_fails, modes[opt.fallback_dd]);
   }
   for (p = 0; p < opt.profile_count; p++) run_link(&opt, opt.profiles[p], sums[p]);
