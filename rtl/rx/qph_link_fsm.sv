@@ -128,7 +128,6 @@ module qph_link_fsm (
 
   // Decision-directed hold
   logic [HOLD_RUN_W-1:0] fail_run_q;
-  logic blk_start_q;
   logic hold_start;
   logic hold_end;
   logic dd_hold_q;
@@ -374,11 +373,9 @@ module qph_link_fsm (
   end
 
   // Hold the decision-directed path from a run of failed codewords to the next
-  // block start that starts no fallback, or to the end of the fallback. A live
+  // good codeword, or to the end of a fallback that starts meanwhile. A live
   // bank that no longer fits the channel gives mostly wrong decisions, and a
-  // single error taken from them can move the phase by a symbol. The quality
-  // figure that starts a fallback arrives in the cycle after the block start,
-  // so the hold is released a cycle later.
+  // single error taken from them can move the phase by a symbol.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_run_q <= '0;
@@ -391,16 +388,8 @@ module qph_link_fsm (
 
   assign hold_start = cw_failed_i && fail_run_q >= HOLD_RUN_W'(HOLD_FAILS - 1) && auto_start_i &&
       fallback_enable_i && link_up_i;
-  assign hold_end = (blk_start_q && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
+  assign hold_end = (cw_valid_i && !cw_failed_i && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
       (fallback_q != FB_IDLE && fallback_d == FB_IDLE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blk_start_q <= 1'b0;
-    end else begin
-      blk_start_q <= blk_start_i;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

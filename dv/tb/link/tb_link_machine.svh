@@ -360,9 +360,6 @@ task automatic model_block_start();
     x_fallback_restarted = 1;
     restart_equalizer();
   end
-
-  // The hold ends at a block start that starts no fallback
-  if (x_fallback == FB_IDLE) x_dd_hold = 0;
 endtask
 
 task automatic model_count_blocks();
@@ -464,12 +461,13 @@ task automatic model_release(int num, int fail, int corrected);
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
 
   // Three failed codewords in a row hold the decision-directed path while a
-  // fallback can follow
+  // fallback can follow, and a good one ends the hold outside a fallback
   x_fail_count = bad ? (x_fail_count < 3 ? x_fail_count + 1 : 3) : 0;
   if (bad && x_fail_count >= 3 && auto_start && fallback_enable && link_up) begin
     x_dd_hold = 1;
     x_hold_set = 1;
   end
+  if (!bad && x_fallback == FB_IDLE) x_dd_hold = 0;
 endtask
 
 function automatic eq_mode_e expect_mode();
