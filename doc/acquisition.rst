@@ -1716,8 +1716,8 @@ change.
      - mean -0.1396, rms 0.1433
      - block 18
 
-With the path held from the third failed codeword in a row, both fallbacks
-start in block 7, offer in block 11 and complete in block 18, timing lock
+With the path held from the third failed codeword in a row (``--blocks 20``),
+both fallbacks start in block 7, offer in block 11 and complete in block 18, timing lock
 never falls and no header fails. The phase is pulled back within 0.0063
 symbol by block 9 while the pilots steer, the path resumes from the held
 offsets (6 and 12) on the new banks, and from block 18 on every block mean
@@ -1731,17 +1731,18 @@ than that of 15 m and the pilots pull the phase over within three blocks. The
 rest comes from the decision-directed errors that the loop takes before the
 hold, which the table shows growing with the run that starts it, and at the
 top level the decoder's latency adds up to 700 cycles to that. A run of one
-would keep the excursion within 0.032 symbol, but it also held the path after
-the bad pilot of ``top/bad_pilot_15m``, where the pilots alone then lost 9
-frames and marked 1 against 1 and 1 with the path on. Before the loop took
+would keep the excursion within 0.032 symbol, but with the hold then released
+only at the next block start it also held the path after the bad pilot of
+``top/bad_pilot_15m``, where the pilots alone lost 9 frames and marked 1. Before the loop took
 an error of 0 at the start of the hold, the proportional step of the last
 decision-directed error lasted to the next pilot, and with a run of one the
 block means reached 0.053 symbol in B to A and 0.029 in A to B.
 
 At the top level ``top/fallback_channel`` (``make test-long``, shortened
-blocks, no noise) passes with the hold. Both fallbacks complete 11.35 blocks
-after the change without a relink, the block means of the phase stay within
-0.0105 symbol and the block rms within 0.0181 symbol from the change on, and
-every frame after the loss window arrives intact. ``top/fallback_snr``,
+blocks, no noise) passes with the hold. Both fallbacks complete 10.70 blocks
+after the change without a relink, and every frame after the loss window
+arrives intact. The block means of the phase reach -0.0213 symbol (block rms
+0.0299) in the block of the change and stay within 0.0155 symbol from the
+next block on. ``top/fallback_snr``,
 ``top_axis/fallback_snr`` and ``top/abandon_fallback`` fail no codeword, so
 the path is never held there, and they pass as before.

@@ -787,9 +787,8 @@ error of 0 as the hold begins, so the proportional step of the last
 decision-directed error does not last until the next pilot. When the hold ends
 the path resumes from the held ``D`` and ``O``. The startup machine holds the
 path from the third failed codeword in a row that the decoder releases in
-Data while a fallback can follow (see Startup machine) until the next receive
-block start, or, if a fallback starts at that block start, until the fallback
-ends.
+Data while a fallback can follow (see Startup machine) until the next good
+codeword, or, if a fallback starts meanwhile, until the fallback ends.
 
 The hold guards the loop against a live bank that no longer fits the channel.
 Its decisions are then mostly wrong, and at ``DD_KP`` 1 a single
@@ -1079,13 +1078,12 @@ it would learn for several blocks on zero data sub-blocks.
 ``dd_hold`` is asserted only with ``dd_enable``. It rises in the cycle after
 the third failed or silent codeword in a row is released while the machine
 runs on its own, ``LINK_CTRL.FALLBACK_ENABLE`` is set and the link is up. A
-good codeword restarts the count. ``dd_hold`` falls two cycles after a
-receive block start at which no fallback is in progress or starts (the
-quality figure that starts a fallback comes in the cycle after the block
-start), in the cycle after a fallback ends (complete, abandoned in the
-retrain step, or at the end of the hold that follows an abandoned offer
-step), and when the machine leaves Data. A run that reaches three in the
-cycle of such a release keeps it asserted.
+good codeword restarts the count. ``dd_hold`` falls in the cycle after a good
+codeword is released while no fallback is in progress or starting, in the
+cycle after a fallback ends (complete, abandoned in the retrain step, or at
+the end of the hold that follows an abandoned offer step), and when the
+machine leaves Data. A run that reaches three in the cycle in which a
+fallback ends keeps it asserted.
 
 Each state other than S1-only has a timeout in receive blocks:
 ``TRAIN_TIMEOUT`` in Train, ``OFFER_TIMEOUT`` in Offer and ``DATA_TIMEOUT`` in

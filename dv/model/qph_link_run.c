@@ -162,8 +162,9 @@ typedef struct {
   qph_lfsr_t sscr;
   int q[QPH_CW_SYMS];
   int cw_run;
-  int cw_failed;
   int cw_fail_run;
+  int hold_event;
+  int good_event;
 
   /* Blocks and events */
   int64_t acq_block;
@@ -545,7 +546,8 @@ static void data_symbol(direction_t *dir, const qph_eq_out_t *out, const qph_pos
       st->cw_fail += dec.fail;
     }
     dir->cw_fail_run = dec.fail ? dir->cw_fail_run + 1 : 0;
-    if (dir->cw_fail_run >= opt->hold_fails) dir->cw_failed = 1;
+    if (dir->cw_fail_run >= opt->hold_fails) dir->hold_event = 1;
+    if (!dec.fail) dir->good_event = 1;
   }
 }
 
@@ -557,7 +559,6 @@ static void eq_output(direction_t *dir, const qph_eq_out_t *out, const qph_pos_t
     dir->hdr_fail = 0;
     dir->hdr_seen = 0;
     dir->cw_run = 0;
-    dir->cw_failed = 0;
   }
   if (tag->kind == QPH_SB_PHS) header_symbol(dir, out, tag);
   if (tag->kind == QPH_SB_DATA) data_symbol(dir, out, tag, opt);
@@ -768,16 +769,20 @@ static void end_header(end_t *end, direction_t *rx, direction_t *tx) {
 static void end_fallback(end_t *end, direction_t *rx, direction_t *tx, const link_options_t *opt) {
   const qph_eq_state_t *report = &rx->report;
 
-  /* Hold the decision-directed path from a failed codeword while a fallback can follow */
-  if (end->state == QPH_LS_DATA && rx->eq_mode != QPH_EQ_MODE_TRAIN && opt->fallback_fails > 0 && rx->cw_failed)
+  /* Hold the decision-directed path from a run of failed codewords while a fallback can follow, to a good codeword
+     outside a fallback */
+  if (end->state == QPH_LS_DATA && rx->eq_mode != QPH_EQ_MODE_TRAIN && opt->fallback_fails > 0 && rx->hold_event)
     end->dd_hold = 1;
+  else if (end->fallback == 0 && rx->good_event)
+    end->dd_hold = 0;
+  rx->hold_event = 0;
+  rx->good_event = 0;
 
   switch (end->fallback) {
     case 0:
       if (rx->out_block > end->quality_block) {
         block_stat_t *st = stat_at(rx, rx->out_block - 1);
         end->quality_block = rx->out_block;
-        end->dd_hold = 0;
         if (end->state == QPH_LS_DATA && rx->eq_mode == QPH_EQ_MODE_DATA && opt->fallback_fails > 0 && st &&
             st->cw_fail >= opt->fallback_fails) {
           end->fallback = 1;
@@ -786,7 +791,6 @@ static void end_fallback(end_t *end, direction_t *rx, direction_t *tx, const lin
           rx->eq_restart = 1;
           rx->fallback_start = rx->out_block;
           rx->fallbacks++;
-          end->dd_hold = st->cw_fail > 0;
           end_header(end, rx, tx);
         }
       }
