@@ -140,8 +140,8 @@ Limits of the design as built
        moves the decision-directed offset by up to ``DD_LIMIT`` and the
        phase by about 0.01 symbol. At full size no frame is lost
        (``top_full/bad_pilot_15m``), but at the shortened size, with nine
-       decision-directed errors a pilot interval, one frame is lost and one
-       marked (``top/bad_pilot_15m``), and the unit cases
+       decision-directed errors a pilot interval, three frames are lost
+       (``top/bad_pilot_15m``), and the unit cases
        ``acq/dd_bad_pilot_*`` move the block mean by more than 0.005 symbol.
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
@@ -382,9 +382,10 @@ the last run of ``make test`` and ``make test-long``.
        reasoning. It is not built.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
-       its timing lock and neither end relinks, but one frame from B to A is
-       lost and one marked just after the bad pilot, and A's block mean moves
-       to -0.0074 symbol.
+       its timing lock and neither end relinks, but three frames from B to A
+       are lost just after the bad pilot, and A's block mean moves to -0.0083
+       symbol. The tree before the decision-directed hold gives the same
+       result, and no run of three failed codewords holds the path here.
    * - ``top_full/fallback_channel_full``
      - After the change from 15 m to 50 m the decision-directed path is held
        from the first failed codeword, and both fallbacks complete 10.63
