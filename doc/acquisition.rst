@@ -1743,6 +1743,14 @@ blocks, no noise) passes with the hold. Both fallbacks complete 10.70 blocks
 after the change without a relink, and every frame after the loss window
 arrives intact. The block means of the phase reach -0.0213 symbol (block rms
 0.0299) in the block of the change and stay within 0.0155 symbol from the
-next block on. ``top/fallback_snr``,
+next block on. At full size ``top_full/fallback_channel_full`` (25.01 dB,
+reset value of ``QUALITY_THRESHOLD``) passes as well, where before no
+fallback completed within 24 blocks and A relinked on lost S1. Both fallbacks
+complete 11.79 blocks after the change without a relink, and every frame
+after the loss window arrives intact. As in the C model, the phase leaves the
+0.02 target while the decision-directed errors of the first failed codewords
+act: B's block means are 0.052, 0.110, 0.043 and 0.011 symbol in the four
+blocks from the change (A's -0.032 at most), and every block mean lies
+within 0.005 symbol from then on. ``top/fallback_snr``,
 ``top_axis/fallback_snr`` and ``top/abandon_fallback`` fail no codeword, so
 the path is never held there, and they pass as before.

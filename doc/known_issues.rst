@@ -386,17 +386,6 @@ the last run of ``make test`` and ``make test-long``.
        are lost just after the bad pilot, and A's block mean moves to -0.0083
        symbol. The tree before the decision-directed hold gives the same
        result, and no run of three failed codewords holds the path here.
-   * - ``top_full/fallback_channel_full``
-     - After the change from 15 m to 50 m the decision-directed path is held
-       from the first failed codeword, and both fallbacks complete 10.63
-       blocks after the change without a relink, where before none completed
-       within 24 blocks and A relinked on lost S1. Each end then starts a
-       second fallback, the block mean of the phase reaches 0.0329 symbol at A
-       and 0.0236 at B in the two blocks after the first completes, and
-       frames after the loss window are lost or marked (A to B 31 lost and 15
-       marked, B to A 7 and 8). The cause of the second fallback and of the
-       phase move has not been found. The C model's link run of the same
-       change completes both fallbacks without either.
    * - ``top_full/ppm_step_20_hi_full``
      - The 20 ppm step from +100 to +80 ppm on 15 m is tracked without a
        relink, but one frame from A to B arrives marked bad at the step (401 of
