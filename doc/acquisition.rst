@@ -269,10 +269,11 @@ every ``N = 2^DD_LENGTH`` pairs::
    t = clip(floor(S / 2^DD_SHIFT), -8191, 8191)
 
 ``t`` has the format of the pilot-aided error. ``DD_LENGTH`` values below 4 act
-as 4. A pair counts only if ``dd_enable_i`` is high in the cycle in which its
-second output is at ``ffe_i``. The sum and its pair count are cleared in every
-such cycle in which ``dd_enable_i`` is low, and they continue across pilots,
-headers and gaps while it is high.
+as 4. A pair counts only if ``dd_enable_i`` is high and ``dd_hold_i`` low in
+the cycle in which its second output is at ``ffe_i``. The sum and its pair
+count are cleared in every such cycle in which ``dd_enable_i`` is low or
+``dd_hold_i`` high, and they continue across pilots, headers and gaps
+otherwise.
 
 With ``g`` the response at the FFE output, the mean of ``u`` per pair is
 ``128 * sigma_v^2 * (g(-1) - g(+1))``, where ``sigma_v^2`` is the power of the
@@ -369,13 +370,14 @@ The shifts ``KP`` and ``KI`` depend on the source of the error:
      - Taken while
      - ``KP``, ``KI``
    * - pilot-aided, in use
-     - ``dd_enable_i`` low, or ``PILOT_IN_DATA`` set
+     - ``dd_enable_i`` low, ``dd_hold_i`` high, or ``PILOT_IN_DATA`` set
      - ``KP_g``, ``KI_g`` of the current gear ``g``
    * - pilot-aided, hold
      - always
      - ``S1_KP``, ``S1_KI``
    * - decision-directed
-     - always, corrected by the offset while ``dd_enable_i`` is high
+     - while ``dd_hold_i`` is low, corrected by the offset while
+       ``dd_enable_i`` is high
      - ``DD_KP``, ``DD_KI``
 
 A pilot-aided error in use that the loop does not take still reaches the lock
@@ -431,6 +433,20 @@ they stand at the start of that cycle::
 starting from ``O`` = 0. A ``DD_LIMIT`` of 0 holds ``O`` at 0. Hold errors
 never update ``O``. While ``dd_enable_i`` is low the decision-directed error
 is taken as ``clip(t + DD_BIAS, -8191, 8191)``.
+
+While ``dd_enable_i`` and ``dd_hold_i`` are both high, ``D``, ``O`` and their
+flags keep their values, no error updates them, and a decision-directed error
+that leaves the detector (at most the one still in its pipeline when the hold
+rose) is dropped, together with one deferred by a pilot error. In the first
+cycle of the hold the loop takes an error of 0 with the decision-directed
+gains (unless it takes a pilot error in that cycle), which ends the
+proportional step of the last decision-directed error. That step is meant to
+last one error interval (261 symbols at ``DD_LENGTH`` 8) and would otherwise
+last until the next pilot. The pilot errors in use steer the loop with the
+gear gains as in Train. When
+``dd_hold_i`` falls the path resumes from the held ``D`` and ``O``, and the
+detector starts a new sum. The startup machine drives ``dd_hold_i`` around a
+fallback (specification, section *Detectors in Data*).
 
 The loop settles where the mean of ``d'`` is zero, and ``O`` follows the mean
 of ``p - d`` there, so the mean pilot error is zero at the settle point
@@ -737,6 +753,10 @@ Ports
      - in
      - logic
      - decision-directed detector on (Data)
+   * - ``dd_hold_i``
+     - in
+     - logic
+     - decision-directed path held, ``D`` and ``O`` kept (around a fallback)
    * - ``locked_i``
      - in
      - logic
@@ -903,13 +923,15 @@ add a hold with three releases (``model_hold_twice``), a short hold after
 timing lock (``model_loop_rehold``), 16 pairs an error (``model_dd_only``,
 ``model_dd_collide``), a partner in S1-only for 20 blocks on both channels
 (``model_s1_hold``, ``model_s1_hold_50m``, 34 hold errors), a bias of +41 from
-Data entry (``model_dd_offset``) and a bad pilot in Data limited by
-``PILOT_CLIP`` (``model_dd_clip``), these last four at the reset values.
+Data entry (``model_dd_offset``), a bad pilot in Data limited by
+``PILOT_CLIP`` (``model_dd_clip``) and a hold of two blocks with the bias of
++41 from Data entry (``model_dd_handover``), these last five at the reset
+values.
 The decision-directed cases run at the reset ``DD_KP`` and ``DD_KI``, except
 ``model_dd_collide``, which keeps 10 and 17 on purpose. Every ``model_`` case
-agrees with the model in every cycle (``make test``, ``acq/model_*``: 41
-cases, 20.7 million cycles, 4,880 pilot-aided and 27,852 decision-directed
-errors, 70 pilot errors limited, 34 hold errors and 423 offset updates), but
+agrees with the model in every cycle (``make test``, ``acq/model_*``: 42
+cases, 21.2 million cycles, 5,076 pilot-aided and 28,498 decision-directed
+errors, 72 pilot errors limited, 34 hold errors and 501 offset updates), but
 ``model_dd_loop_full`` and ``model_dd_only`` fail on their phase and frequency
 bounds at the reset gains (see :doc:`known_issues`). No run has had a
 pilot-aided and a decision-directed error in the same cycle, or an opening of
@@ -932,9 +954,15 @@ offset. With ``PILOT_CLIP`` at 1024 most loop cases have some.
 The ``dd_loop`` cases with ``+data_event`` change one thing in Data and hold
 the mean phase of every later block against the block before the change:
 ``bias`` sets ``DD_BIAS`` to ``+dd_bias`` in the cycle in which
-``dd_enable_i`` rises, and ``bad_pilot`` replaces S2 5 of one block by the
-bad pilot of ``lock_bad_pilot``. Each block mean must stay within 0.005
-symbol. ``ppm_step`` moves the partner's clock by ``+step_ppm`` at the start
+``dd_enable_i`` rises, ``bad_pilot`` replaces S2 5 of one block by the
+bad pilot of ``lock_bad_pilot``, and ``hold`` raises ``dd_hold_i`` for
+``+hold_blocks`` blocks. Each block mean must stay within 0.005 symbol. A
+``hold`` case also requires that ``dd_offset_o`` does not move and no
+decision-directed error leaves the detector after its pipeline has drained
+during the hold, that the offset at the release equals the held one and is
+not 0, and that the offset is updated again after the release. With
+``+bias_at_data`` the bias of ``bias`` is switched on at Data entry in any
+case, so that the held offset carries it. ``ppm_step`` moves the partner's clock by ``+step_ppm`` at the start
 of a block, and every sample from then on must stay within 0.02 symbol of the
 phase before the step. ``s1_hold`` runs a partner that sends S1 only with
 ``PILOT_S1`` clear and requires block timing to be kept without a missed S1
@@ -1110,6 +1138,13 @@ loop follow in section *Model runs of the loop*.
        0.0059 symbol from the block before Data, samples at most 0.016 and
        0.019. ``dd_bias_50m`` misses the bound of 0.005 (0.00586 in block 8,
        the first block of Data)
+   * - ``model_dd_handover``, ``dd_handover_50m``
+     - bias of +41 and -41 from Data entry, decision-directed path held in
+       blocks 11 and 12: offset held at -32 and 51 with no error taken,
+       block means at most 0.0044 and 0.0058 symbol from block 10 in the
+       hold, where the pilots alone steer, and at most 0.0013 after the
+       release. ``dd_handover_50m`` misses the bound of 0.005 in the second
+       block of the hold
    * - ``dd_bad_pilot_15m``, ``dd_bad_pilot_50m``
      - one bad pilot in block 10: timing lock kept, block mean moves 0.0123
        and 0.0114 symbol against 0.005, because the limited pilot moves the
@@ -1214,6 +1249,20 @@ below.
      - ``AGC_HOLD`` from data mode at the gain word reached
    * - ``--step-ppm X``, ``--step-block N``
      - both partner clocks step by ``X`` ppm ``N`` blocks after data mode
+   * - ``--change-profile 15m|50m``, ``--change-block N``
+     - both channels change ``N`` blocks after data mode, with the main
+       cursor kept where it arrives and the gain and noise of the new
+       channel's design
+   * - ``--fallback-fails N``
+     - failed codewords in a block that start a fallback (8, 0 for none)
+   * - ``--fallback-dd MODE``
+     - decision-directed path around a fallback: ``hold`` from a run of
+       failed codewords as the startup machine holds it (default), ``whole``
+       held for the whole equalizer mode Fallback, ``on``, ``clear`` with
+       ``dd_enable`` low in the fallback, ``restart`` with ``dd_enable`` low
+       where ``hold`` holds
+   * - ``--hold-fails N``
+     - failed codewords in a row that start the hold (3)
    * - ``--set NAME=VALUE``
      - a timing loop register (``dd_kp``, ``dd_ki``, ``dd_mean``,
        ``dd_track``, ``dd_limit``, ``dd_bias``, ``pilot_clip``, ``s1_kp``,
@@ -1261,8 +1310,16 @@ as follows:
 * A load reaches the transmitter model in the cycle the header is decoded,
   without the configuration handshake.
 * Nothing relinks. A fall of timing lock or a lost S1 is counted and the run
-  goes on. There is no link-up run, no fallback and no client traffic (the
-  payload is idle blocks).
+  goes on. There is no link-up run and no client traffic (the payload is idle
+  blocks).
+* A fallback starts at the block start at the equalizer output that follows
+  a block with ``--fallback-fails`` failed codewords, in place of the
+  link-quality figure, and has no timeouts. The retrain step ends on the
+  equalizer's report as in Train, the partner loads the offer from the header
+  with ``COUNTDOWN_LEN`` = 4, the banks swap at the block start that the
+  countdown names, and the fallback is complete once the partner's ``tx_set``
+  is the offered set. A codeword failure is known at its last symbol, up to
+  700 cycles before ``qph_bch_dec`` would release it.
 * The training restart on a rise of the equalizer's ``pilots`` flag is left
   out, because the partner's S2 pilots always arrive before timing lock.
 * ``dd_enable`` and ``DD_BIAS`` change at the decision of the block start
@@ -1613,3 +1670,87 @@ every block mean within 0.005 symbol and every block rms within 0.006 for 40
 blocks on both channels with no failed codeword, and absorb a bias of 50
 from data mode, but lose a 20 ppm step like the other gains at that
 tracking step.
+
+Fallback after a channel change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel change makes the live bank unfit for the channel, and its
+decisions become mostly wrong. At ``DD_KP`` 1 and ``DD_KI`` 6 a single
+decision-directed error from them can move the phase by a symbol and the
+frequency word by about 100 ppm, so the path must stop within a few codewords
+of the change, long before the fallback starts at the next block start.
+The runs below change both channels from 15 m to 50 m six blocks after data
+mode (``qph_cli --link --profile 15m --change-profile 50m --change-block 6``,
+20 or 30 blocks, seed 1, every register at its reset value) and set
+``--fallback-dd`` and ``--hold-fails`` as named. The figures are the largest
+block mean and block rms of the phase from the block of the change to two
+blocks after the fallback is complete, against the 50 m reference after the
+change.
+
+.. list-table:: Channel change from 15 m to 50 m in Data (``qph_cli --link``)
+   :header-rows: 1
+
+   * - ``--fallback-dd``
+     - B to A
+     - A to B
+     - Fallback complete
+   * - ``on``, ``whole`` and ``clear``
+     - phase lost in the block of the change (block mean -670 symbols,
+       frequency word 1,021 ppm off)
+     - phase lost (block mean -142 symbols, frequency word 212 ppm off)
+     - never
+   * - ``hold``, ``--hold-fails 1``
+     - mean -0.0137 (block 7), rms 0.0216 (block 6)
+     - mean -0.0321, rms 0.0332 (block 7)
+     - block 17 in both directions
+   * - ``hold``, ``--hold-fails 2``
+     - mean -0.0490, rms 0.0502
+     - mean -0.0817, rms 0.0838
+     - block 18
+   * - ``hold`` (3, the rule of the startup machine)
+     - mean -0.0861, rms 0.0881 (block 7)
+     - mean -0.1092, rms 0.1120 (block 7)
+     - block 18
+   * - ``hold``, ``--hold-fails 4``
+     - mean -0.1778, rms 0.1815
+     - mean -0.1396, rms 0.1433
+     - block 18
+
+With the path held from the third failed codeword in a row (``--blocks 20``),
+both fallbacks start in block 7, offer in block 11 and complete in block 18, timing lock
+never falls and no header fails. The phase is pulled back within 0.0063
+symbol by block 9 while the pilots steer, the path resumes from the held
+offsets (6 and 12) on the new banks, and from block 18 on every block mean
+lies within 0.002 symbol and no codeword fails. Every codeword from the
+change to the switch fails (2,688 in each direction), as the live bank
+cannot decode 50 m, so the excursion of blocks 6 to 8 costs no further
+codeword. It misses the 0.02 target there. With the path off for the whole
+run (``--dd-off``) the change costs 0.007 symbol in block 7, because the
+timing reference of 50 m lies 0.041 symbol earlier against the pulse maximum
+than that of 15 m and the pilots pull the phase over within three blocks. The
+rest comes from the decision-directed errors that the loop takes before the
+hold, which the table shows growing with the run that starts it, and at the
+top level the decoder's latency adds up to 700 cycles to that. A run of one
+would keep the excursion within 0.032 symbol, but with the hold then released
+only at the next block start it also held the path after the bad pilot of
+``top/bad_pilot_15m``, where the pilots alone lost 9 frames and marked 1. Before the loop took
+an error of 0 at the start of the hold, the proportional step of the last
+decision-directed error lasted to the next pilot, and with a run of one the
+block means reached 0.053 symbol in B to A and 0.029 in A to B.
+
+At the top level ``top/fallback_channel`` (``make test-long``, shortened
+blocks, no noise) passes with the hold. Both fallbacks complete 10.70 blocks
+after the change without a relink, and every frame after the loss window
+arrives intact. The block means of the phase reach -0.0213 symbol (block rms
+0.0299) in the block of the change and stay within 0.0155 symbol from the
+next block on. At full size ``top_full/fallback_channel_full`` (25.01 dB,
+reset value of ``QUALITY_THRESHOLD``) passes as well, where before no
+fallback completed within 24 blocks and A relinked on lost S1. Both fallbacks
+complete 11.79 blocks after the change without a relink, and every frame
+after the loss window arrives intact. As in the C model, the phase leaves the
+0.02 target while the decision-directed errors of the first failed codewords
+act: B's block means are 0.052, 0.110, 0.043 and 0.011 symbol in the four
+blocks from the change (A's -0.032 at most), and every block mean lies
+within 0.005 symbol from then on. ``top/fallback_snr``,
+``top_axis/fallback_snr`` and ``top/abandon_fallback`` fail no codeword, so
+the path is never held there, and they pass as before.

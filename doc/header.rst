@@ -508,6 +508,10 @@ the other receive units and only range-checked.
      - out
      - ``logic``
      - decision-directed timing allowed (state Data)
+   * - ``dd_hold_o``
+     - out
+     - ``logic``
+     - decision-directed timing held around a fallback
    * - ``force_data_i``
      - in
      - ``logic``
@@ -730,6 +734,11 @@ the testbench.
        fallback completes at the partner's switch. The report left over from
        startup training is still shown when the fallback starts and is not
        taken as the new offer
+   * - ``link/fallback_fail``
+     - as ``link/fallback`` with four failed codewords in each of the two
+       blocks before the fallback starts. ``dd_hold`` rises at the third of
+       them, stays high through the fallback (13 checks) and falls when it
+       completes
    * - ``link/abandon``
      - the partner ignores the first fallback offer, the offer step times out
        and the header offers the live set again, the withdrawn set is held for

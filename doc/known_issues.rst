@@ -23,7 +23,8 @@ Features not built or not joined up
        cases of ``dv/tb/top`` start both ends from reset with the loops closed
        through the channel model. At the shortened size ``top/thp_exchange``,
        ``top/thp_exchange_mdio``, ``top/apart_4``, ``top/apart_8``,
-       ``top/fallback_snr``, ``top/abandon_fallback``, ``top/silence_b_to_a``,
+       ``top/fallback_snr``, ``top/fallback_channel``, ``top/abandon_fallback``,
+       ``top/silence_b_to_a``,
        ``top_axis/apart_4`` and ``top_axis/fallback_snr`` pass, and so do the
        other ``+auto`` cases except those listed below. The timing loop gains reset to the values of the block size, so
        the ``+auto`` runs write no register of the startup path except in
@@ -139,8 +140,8 @@ Limits of the design as built
        moves the decision-directed offset by up to ``DD_LIMIT`` and the
        phase by about 0.01 symbol. At full size no frame is lost
        (``top_full/bad_pilot_15m``), but at the shortened size, with nine
-       decision-directed errors a pilot interval, one frame is lost and one
-       marked (``top/bad_pilot_15m``), and the unit cases
+       decision-directed errors a pilot interval, three frames are lost
+       (``top/bad_pilot_15m``), and the unit cases
        ``acq/dd_bad_pilot_*`` move the block mean by more than 0.005 symbol.
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
@@ -339,6 +340,14 @@ the last run of ``make test`` and ``make test-long``.
        (0.240 symbol), and with 1 and 6 and ``DD_LIMIT`` at 48 it holds
        (0.0092 symbol, run by hand). ``acq/dd_loop_full_pilots``, with the same settings
        and ``PILOT_IN_DATA`` set, passes at 0.0058 symbol.
+   * - ``acq/dd_handover_50m``
+     - With the decision-directed path held for two blocks (50 m, +100 ppm,
+       a detector bias of -41 from Data entry) the block mean of the phase
+       moves 0.00582 symbol in the second block of the hold against 0.005,
+       because the pilots alone steer with the gear-2 gains of
+       ``CW_PER_SB`` = 1. The offset is held at 51, and after the release the
+       block means stay within 0.0005 symbol of the block before the hold.
+       ``acq/model_dd_handover`` (15 m) stays within 0.0044.
    * - ``acq/loop_s1only``
      - Timing lock in block 17 against 16. With ``PILOT_S1`` set the one S1
        error a block is limited to ``PILOT_CLIP`` (1024), which slows the
@@ -390,24 +399,12 @@ the last run of ``make test`` and ``make test-long``.
        against 52,006 to 52,038, because A's transmit adapter cut a frame
        after four preamble bytes (five bytes with the error byte), which the
        testbench counts as at least nine.
-   * - ``top/fallback_channel``
-     - A regression of the changed timing loop. After the change from the
-       15 m to the 50 m channel no fallback completes within 24 blocks, and
-       frames from A to B are lost after that. No relink happens now that the
-       failed-block run is held during a fallback. The decision-directed path
-       stays on in the fallback and steers on decisions that are mostly wrong.
-       Switching it off in a fallback made this case pass in one run but lost
-       frames in ``top/fallback_snr``, because the offset is cleared at once,
-       so the fix needs a hand-over that holds the offset. It is not built.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
-       its timing lock and neither end relinks, but one frame from B to A is
-       lost and one marked just after the bad pilot, and A's block mean moves
-       to -0.0074 symbol.
-   * - ``top_full/fallback_channel_full``
-     - After the change from 15 m to 50 m no fallback completes within 24
-       blocks and A relinks on lost S1 (cause 2), for the reason given for
-       ``top/fallback_channel``.
+       its timing lock and neither end relinks, but three frames from B to A
+       are lost just after the bad pilot, and A's block mean moves to -0.0083
+       symbol. The tree before the decision-directed hold gives the same
+       result, and no run of three failed codewords holds the path here.
    * - ``top_full/ppm_step_20_hi_full``
      - The 20 ppm step from +100 to +80 ppm on 15 m is tracked without a
        relink, but one frame from A to B arrives marked bad at the step (401 of

@@ -50,6 +50,7 @@ struct qph_timing {
   int64_t dd_mean, dd_offset;
   double dd_mean_float, dd_offset_float;
   int dd_mean_primed;
+  int dd_held;
   int s2_seen;
 
   /* Loop */
@@ -234,7 +235,7 @@ static void dd_sample(qph_timing_t *t, const qph_timing_in_t *in) {
              tag->sb_index == prev->sb_index && tag->sym == prev->sym + 1;
   double z = t->fixed ? (double)in->ffe : in->ffe_float;
 
-  if (!in->dd_enable) {
+  if (!in->dd_enable || in->dd_hold) {
     t->dd_sum = 0;
     t->dd_sum_float = 0.0;
     t->dd_pairs = 0;
@@ -287,7 +288,7 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   int64_t mean_before = t->dd_mean, offset_before = t->dd_offset;
   double mean_before_float = t->dd_mean_float, offset_before_float = t->dd_offset_float;
   int mean_primed_before = t->dd_mean_primed;
-  int pilot_take, dd_ready, take;
+  int pilot_take, dd_ready, take, held, zero_take;
   int take_value = 0;
   double take_float = 0.0;
   int gear_now, count_now, kp, ki;
@@ -363,12 +364,12 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
     dd_corrected_float = dd_error_float;
   }
 
-  /* Mean of the decision-directed errors and the offset of the pilots from it */
+  /* Mean of the decision-directed errors and the offset of the pilots from it, kept as they are in a hold */
   if (!in->dd_enable) {
     t->dd_mean = t->dd_offset = 0;
     t->dd_mean_float = t->dd_offset_float = 0.0;
     t->dd_mean_primed = 0;
-  } else {
+  } else if (!in->dd_hold) {
     if (dd_valid) {
       int64_t target = 16 * (int64_t)dd_error;
       double target_float = 16.0 * dd_error_float;
@@ -394,12 +395,20 @@ void qph_timing_cycle(qph_timing_t *t, const qph_timing_in_t *in, qph_timing_out
   }
 
   /* Pick the error taken in this cycle, a pilot first and a held one next */
-  pilot_take = usable && ((ted_used && (!in->dd_enable || cfg->pilot_in_data)) || hold);
-  dd_ready = dd_valid || t->dd_wait;
-  take = pilot_take || (usable && dd_ready);
+  pilot_take = usable && ((ted_used && (!in->dd_enable || in->dd_hold || cfg->pilot_in_data)) || hold);
+  dd_ready = (dd_valid || t->dd_wait) && !in->dd_hold;
+
+  /* Take a zero error as a hold begins, so the proportional step of the last decision-directed error ends */
+  held = in->dd_enable && in->dd_hold;
+  zero_take = usable && held && !t->dd_held && !pilot_take;
+  t->dd_held = held;
+  take = pilot_take || (usable && dd_ready) || zero_take;
   if (pilot_take) {
     take_value = pilot_error;
     take_float = pilot_error_float;
+  } else if (zero_take) {
+    take_value = 0;
+    take_float = 0.0;
   } else if (t->dd_wait) {
     take_value = t->dd_wait_value;
     take_float = t->dd_wait_float;

@@ -31,6 +31,7 @@ module qph_link #(
     output logic                train_restart_o,
     input  qph_pkg::eq_report_t eq_report_i,
     output logic                dd_enable_o,
+    output logic                dd_hold_o,
     output logic                acq_restart_o,
 
     // Management
@@ -469,10 +470,13 @@ module qph_link #(
       .psw_set_i        (psw_set_q),
       .link_up_i        (link_up_q),
       .quality_low_i    (quality_low_q),
+      .cw_valid_i       (cw_valid_i),
+      .cw_failed_i      (cw_valid_i && cw_bad),
       .eq_report_i      (eq_report_i),
       .eq_mode_o        (eq_mode_o),
       .train_restart_o  (train_restart_o),
       .dd_enable_o      (dd_enable_o),
+      .dd_hold_o        (dd_hold_o),
       .acq_restart_o    (acq_restart_o),
       .offer_valid_o    (tx_o.offer_valid),
       .offer_set_o      (tx_o.offer_set),

@@ -35,12 +35,15 @@ module qph_link_fsm (
     input qph_pkg::thp_set_num_t psw_set_i,
     input logic                  link_up_i,
     input logic                  quality_low_i,
+    input logic                  cw_valid_i,
+    input logic                  cw_failed_i,
     input qph_pkg::eq_report_t   eq_report_i,
 
     // Equalizer and timing loop
     output qph_pkg::eq_mode_e eq_mode_o,
     output logic              train_restart_o,
     output logic              dd_enable_o,
+    output logic              dd_hold_o,
     output logic              acq_restart_o,
 
     // Header offer and THP load for the transmitter
@@ -67,6 +70,11 @@ module qph_link_fsm (
   // countdown to an offer can start up to three blocks after the last header
   // that carried it.
   localparam link_blocks_t HOLD_BLOCKS = link_blocks_t'(4);
+
+  // Failed codewords in a row that hold the decision-directed path. One or two
+  // come from a bad pilot or a clock step, where the path must stay on.
+  localparam int unsigned HOLD_FAILS = 3;
+  localparam int unsigned HOLD_RUN_W = $clog2(HOLD_FAILS + 1);
 
   // Machine state
   link_state_e state_q;
@@ -117,6 +125,12 @@ module qph_link_fsm (
   relink_cause_e cause_q;
   link_events_t relink_count_q;
   link_events_t fallback_count_q;
+
+  // Decision-directed hold
+  logic [HOLD_RUN_W-1:0] fail_run_q;
+  logic hold_start;
+  logic hold_end;
+  logic dd_hold_q;
 
   // Restart from S1-only when the machine is switched on
   assign start = auto_start_i && !auto_q;
@@ -358,6 +372,37 @@ module qph_link_fsm (
     end
   end
 
+  // Hold the decision-directed path from a run of failed codewords to the next
+  // good codeword, or to the end of a fallback that starts meanwhile. A live
+  // bank that no longer fits the channel gives mostly wrong decisions, and a
+  // single error taken from them can move the phase by a symbol.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_run_q <= '0;
+    end else if (cw_valid_i && !cw_failed_i) begin
+      fail_run_q <= '0;
+    end else if (cw_failed_i && fail_run_q != HOLD_RUN_W'(HOLD_FAILS)) begin
+      fail_run_q <= fail_run_q + 1'b1;
+    end
+  end
+
+  assign hold_start = cw_failed_i && fail_run_q >= HOLD_RUN_W'(HOLD_FAILS - 1) && auto_start_i &&
+      fallback_enable_i && link_up_i;
+  assign hold_end = (cw_valid_i && !cw_failed_i && fallback_q == FB_IDLE && fallback_d == FB_IDLE) ||
+      (fallback_q != FB_IDLE && fallback_d == FB_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dd_hold_q <= 1'b0;
+    end else if (state_q != LS_DATA || state_d != LS_DATA) begin
+      dd_hold_q <= 1'b0;
+    end else if (hold_start) begin
+      dd_hold_q <= 1'b1;
+    end else if (hold_end) begin
+      dd_hold_q <= 1'b0;
+    end
+  end
+
   // Drive the equalizer
   always_comb begin
     eq_mode_o = EQ_MODE_FIXED;
@@ -377,6 +422,7 @@ module qph_link_fsm (
   assign train_restart_o = train_start || (fallback_q == FB_IDLE && fallback_d == FB_TRAIN);
   // Start the decision-directed detector with the partner's precoded data
   assign dd_enable_o = state_q == LS_DATA && eq_mode_o != EQ_MODE_TRAIN;
+  assign dd_hold_o = dd_hold_q && dd_enable_o;
   assign acq_restart_o = relink && !retrain;
 
   assign offer_valid_o = auto_start_i && (state_q == LS_OFFER || state_q == LS_DATA);
@@ -403,6 +449,7 @@ module qph_link_fsm (
       !(auto_start_i && state_q == LS_S1_ONLY) || state_d == LS_S1_ONLY || state_d == LS_TRAIN)
   `QPH_ASSERT_NEVER(a_hold_keeps_training_bank, clk_i, rst_ni,
                     fallback_q == FB_HOLD && state_d == LS_DATA && train_restart_o)
+  `QPH_ASSERT_NEVER(a_hold_outside_data, clk_i, rst_ni, dd_hold_o && !dd_enable_o)
   `QPH_ASSERT_KNOWN(a_state_known, clk_i, rst_ni, {state_q, fallback_q, eq_mode_o})
 
 endmodule

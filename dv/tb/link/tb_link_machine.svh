@@ -86,6 +86,10 @@ int x_quality;
 int x_quality_low;
 fallback_e x_fallback;
 int x_fallback_blocks;
+bit x_dd_hold;
+bit x_hold_set;
+int x_fail_count;
+int hold_checks;
 int x_relinks;
 int x_acq_restarts;
 int x_fallbacks;
@@ -214,6 +218,8 @@ task automatic model_reset();
   x_quality_low = 0;
   x_fallback = FB_IDLE;
   x_fallback_blocks = 0;
+  x_dd_hold = 0;
+  x_fail_count = 0;
   x_relinks = 0;
   x_acq_restarts = 0;
   x_fallbacks = 0;
@@ -470,6 +476,15 @@ task automatic model_release(int num, int fail, int corrected);
   else if (x_run < 255) x_run++;
   x_rx_up = expect_rx_up();
   if (locked && x_error_sum < 4080) x_error_sum += bad ? 32 : corrected;
+
+  // Three failed codewords in a row hold the decision-directed path while a
+  // fallback can follow, and a good one ends the hold outside a fallback
+  x_fail_count = bad ? (x_fail_count < 3 ? x_fail_count + 1 : 3) : 0;
+  if (bad && x_fail_count >= 3 && auto_start && fallback_enable && link_up) begin
+    x_dd_hold = 1;
+    x_hold_set = 1;
+  end
+  if (!bad && x_fallback == FB_IDLE) x_dd_hold = 0;
 endtask
 
 function automatic eq_mode_e expect_mode();
@@ -487,6 +502,11 @@ endfunction
 // Enable the detector in Data unless the equalizer trains
 function automatic bit expect_dd_enable();
   return x_state == LS_DATA && expect_mode() != EQ_MODE_TRAIN;
+endfunction
+
+// Hold the decision-directed path from a failed codeword to the end of the fallback
+function automatic bit expect_dd_hold();
+  return x_dd_hold && expect_dd_enable();
 endfunction
 
 // Compare the link with the model
@@ -508,6 +528,9 @@ task automatic check_machine(int b, string where);
     fail($sformatf("block %0d %0s: equalizer mode %0d, expected %0d", b, where, eq_mode, expect_mode()));
   if (dd_enable != expect_dd_enable())
     fail($sformatf("block %0d %0s: dd_enable %0d, expected %0d", b, where, dd_enable, expect_dd_enable()));
+  if (dd_hold != expect_dd_hold())
+    fail($sformatf("block %0d %0s: dd_hold %0d, expected %0d", b, where, dd_hold, expect_dd_hold()));
+  if (expect_dd_hold()) hold_checks++;
   if (link_tx.offer_valid != offering ||
       (offering && (int'(link_tx.offer_set) != x_offer_set || link_tx.offer_taps != x_offer_taps)))
     fail($sformatf("block %0d %0s: offer %0d set %0d, expected %0d set %0d", b, where,
@@ -720,6 +743,13 @@ task automatic machine_setup();
       offer_timeout = 8'd6;
       ps_bad_from = 12;
       ps_bad_len = 6;
+
+      // Fail a few codewords of two blocks, which holds the decision-directed path
+      if ($value$plusargs("fail_at=%d", value)) begin
+        for (int b = value; b < value + 2; b++) begin
+          for (int k = 0; k < 4; k++) s_fail[b][k] = 1;
+        end
+      end
     end
     "partner_train": begin
       // The partner is silent for a block, then goes back from Offer to Train,
@@ -861,7 +891,12 @@ bit last_link_up;
 
 task automatic machine_cycle(int lb, int lp);
   int num;
+  link_state_e state_before;
+  fallback_e fallback_before;
   m_cycle++;
+  state_before = x_state;
+  fallback_before = x_fallback;
+  x_hold_set = 0;
   cur_block = lb;
   x_relinked = 1'b0;
   if (m_cycle == 1) begin
@@ -953,6 +988,10 @@ task automatic machine_cycle(int lb, int lp);
   end
   x_pilots_before = pilots;
   model_count_blocks();
+
+  // The hold ends with the fallback, and with Data
+  if (fallback_before != FB_IDLE && x_fallback == FB_IDLE && !x_hold_set) x_dd_hold = 0;
+  if (state_before != LS_DATA || x_state != LS_DATA) x_dd_hold = 0;
   x_lock_before = timing_lock;
   if (!eq_report.converged) x_report_stale = 1'b0;
 
@@ -970,6 +1009,7 @@ task automatic machine_final();
   $display("machine: %0d checks, %0d checks with link up, %0d with only the receive path up, %0d link drops, %0d receive path drops on failed blocks, %0d relinks (causes 0x%0h), %0d fallbacks, %0d offers taken back, %0d bank switches after an offer was taken back, %0d returns from silence (%0d before a good header, %0d in Offer)",
            machine_checks, link_ups_seen, rx_only_seen, link_drops, x_fail_drops, x_relinks, causes_seen,
            x_fallbacks, x_withdrawn, x_late_switches, x_silent_returns, x_blind_returns, x_offer_returns);
+  $display("machine: decision-directed path held in %0d checks", hold_checks);
   if (machine_checks == 0) fail("no machine check ran");
   case (case_name)
     "linkup": if (link_ups_seen == 0 || link_drops < 2) fail("the link never came up and went down twice");
@@ -979,7 +1019,10 @@ task automatic machine_final();
     "relink": if (!causes_seen[RELINK_TIMING] || !causes_seen[RELINK_HEADER] || !causes_seen[RELINK_S1])
       fail("not every relink trigger was seen");
     "timeout": if (timeout_states != 4'b0110) fail($sformatf("timeouts seen in states 0x%0h", timeout_states));
-    "fallback": if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
+    "fallback": begin
+      if (x_fallbacks == 0 || !link_up) fail("no fallback completed under traffic");
+      if ($test$plusargs("fail_at") && hold_checks == 0) fail("decision-directed path never held");
+    end
     "partner_train": if (x_partner_back == 0 || x_silent_returns == 0 || x_relinks != 0 || !link_up)
       fail("no partner reset and no return from silence seen in Train, or a relink, or no link up");
     "silent_return": if (x_blind_returns == 0 || x_offer_returns == 0 || x_relinks != 0 || !link_up)
