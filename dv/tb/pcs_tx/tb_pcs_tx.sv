@@ -11,6 +11,7 @@ module tb_pcs_tx;
   localparam int POINT_CYCLES = 2;
   localparam int INFO_POINT_COUNT = 417;
   localparam int POINT_COUNT = 494;
+  localparam int MAX_FRAME_BYTES = 1530;
 
   // Case settings
   int unsigned seed;
@@ -54,6 +55,7 @@ module tb_pcs_tx;
   logic client_stop = 1'b0;
   int stop_left;
   bit flush_check;
+  bit dry_check;
   int reset_fill;
   logic client_frame_cut;
 
@@ -158,6 +160,7 @@ module tb_pcs_tx;
     if (!$value$plusargs("tx_reset_mode=%s", tx_reset_mode)) tx_reset_mode = "restart";
     fill_check = $test$plusargs("fill_check");
     flush_check = $test$plusargs("flush_check");
+    dry_check = $test$plusargs("dry_check");
     if (!$value$plusargs("reset_fill=%d", reset_fill)) reset_fill = 0;
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("fill_low=%d", fill_low_limit)) fill_low_limit = 2;
@@ -168,6 +171,11 @@ module tb_pcs_tx;
     tx_half_ps = TX_PERIOD_PS / (1.0 + tx_ppm * 1.0e-6) / 2.0;
     max_tx_cycles = longint'(blocks) * block_len(cw_per_sb) + 20000 + stall_len;
     traffic_end = longint'(real'(max_tx_cycles - 20000) * 125.0 / 325.0) - 2000;
+
+    // End the traffic earlier in client cycles for a client clock far off
+    if (dry_check) begin
+      traffic_end = longint'(real'(traffic_end) * (1.0 + client_ppm * 1.0e-6));
+    end
 
     decoder = new();
     board = new();
@@ -382,6 +390,11 @@ module tb_pcs_tx;
         end
         if (client_cycle <= may_until && cur_frame.expect_kind == EXP_GOOD) begin
           cur_frame.expect_kind = EXP_MAY;
+        end
+
+        // A client this slow leaves the FIFO dry, so any frame may be cut
+        if (dry_check && cur_frame.expect_kind == EXP_GOOD) begin
+          cur_frame.expect_kind = EXP_ARRIVE;
         end
         start_now = 1'b0;
       end
@@ -640,7 +653,7 @@ module tb_pcs_tx;
       end
     end
     if (client_reset_at == 0 && tx_reset_at == 0) begin
-      if (stall_len == 0 && line_cuts != 0)
+      if (stall_len == 0 && !dry_check && line_cuts != 0)
         fail($sformatf("%0d frames cut on the line", line_cuts));
       if (stall_len == 0 && link_plan == 0 && drops != 0)
         fail($sformatf("%0d frames dropped", drops));
@@ -651,7 +664,8 @@ module tb_pcs_tx;
           - longint'(deletes) + longint'(inserts);
       $display("[tb] byte balance %0d (written %0d, line %0d)", balance, words_written * 8,
                decoder.line_bytes);
-      if (balance < -8 || balance > 80) fail("insert and delete counts do not balance");
+      if (balance < -8 || balance > 80 + (dry_check ? longint'(line_cuts) * MAX_FRAME_BYTES : 0))
+        fail("insert and delete counts do not balance");
     end else begin
       if (board.lost_whole > drops_after_release) begin
         fail($sformatf(
@@ -670,6 +684,22 @@ module tb_pcs_tx;
       if (board.lost > drops + client_cuts + 1 || drops + client_cuts > board.lost + 1) begin
         fail($sformatf("%0d frames lost against %0d counted", board.lost, drops + client_cuts));
       end
+    end
+    // Every frame that the dry FIFO cuts ends bad on the line, is counted once,
+    // and its rest is read and dropped. Nothing is lost or cut on the client side.
+    if (dry_check) begin
+      $display("[tb] dry FIFO: %0d frames cut on the line, %0d received bad", line_cuts,
+               board.received_bad);
+      if (line_cuts == 0) fail("the FIFO never ran dry inside a frame");
+      if (board.received_bad != line_cuts) begin
+        fail($sformatf("%0d frames received bad, %0d cut on the line", board.received_bad,
+                       line_cuts));
+      end
+      if (board.lost != 0 || drops != 0 || client_cuts != 0) begin
+        fail($sformatf("%0d frames lost, %0d dropped and %0d cut by the writer", board.lost, drops,
+                       client_cuts));
+      end
+      if (inserts == 0) fail("no idle byte inserted with a slower client");
     end
     if (fill_check) begin
       if (client_ppm > 0 && deletes == 0) fail("no idle byte deleted with a faster client");
