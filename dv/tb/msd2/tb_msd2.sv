@@ -988,9 +988,11 @@ module tb_msd2 #(
         xrun = 1'b1;
         check_gaps = 1'b0;
 
-        // $assertoff takes no scope in this simulator, so every assertion is
-        // off in this case and it relies on the scoreboard and the counters
-        if (test == "overflow") $assertoff;
+        // Turn off the assert directives of every unit, because this simulator
+        // takes no scope for them, and rely on the scoreboard and the counters.
+        // The arguments are Off, every assertion type and the assert directive
+        // only, so the cover directives stay on and the full buffer is counted.
+        if (test == "overflow") $assertcontrol(4, 255, 1);
       end
       "fail": begin
         expect_fail_marks = 1'b1;
