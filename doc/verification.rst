@@ -1935,6 +1935,9 @@ each. The sequence operators that Verilator does not check are not used.
    * - ``cov_relink_timeout``
      - relink on cause 5, state timeout
      - ``link/timeout``
+   * - ``cov_relink_fail_blocks``
+     - relink on cause 6, a run of blocks in which every codeword fails
+     - ``link/fail_run``
    * - ``cov_partner_reset_in_data``
      - partner reset seen in Data
      - ``link/partner``
@@ -1982,11 +1985,12 @@ each. The sequence operators that Verilator does not check are not used.
      - client FIFO full with a write offered
      - ``pcs_tx/overflow``
    * - ``cov_client_fifo_empty``
-     - client FIFO empty while its reader wants a word in a running stream
-     - none
+     - client FIFO empty while its reader wants a word in a running stream,
+       with a client clock 5 % slow
+     - ``pcs_tx/dry``
    * - ``cov_ebuf_full``
-     - elastic buffer full with a write offered
-     - none
+     - elastic buffer full with a write offered, with a client clock 5 % slow
+     - ``msd2/overflow``
    * - ``cov_ebuf_empty``
      - elastic buffer empty with a read offered
      - ``msd2/underflow``
@@ -2051,8 +2055,21 @@ each. The sequence operators that Verilator does not check are not used.
      - receive packet dropped under backpressure
      - ``axis/backpressure``
 
-The relink cause 6 (a run of blocks in which every codeword fails) joins the
-table, and ``qph_cover_link``, with the cause.
+Both buffers take every byte of the client stream, idle bytes included, and
+the rate adaptation keeps them off their limits for any clock within the
+specification, so the two corners need a client clock far outside it. In
+``pcs_tx/dry`` the client clock is 5 % slow. The adapter's idle insertion
+cannot make up the difference, so the client FIFO runs dry inside frames.
+Each frame cut there must end on the line with a terminate block marked bad,
+be counted once on ``tx_frame_cut_o``, and have its rest read and dropped,
+and the next frame must leave intact after the start level is reached again.
+The case checks each of these against its scoreboard, and checks that
+nothing is dropped or cut on the client side. ``msd2/overflow`` runs the
+client clock of the receive side 5 % slow, so the elastic buffer fills up.
+``a_ebuf_overflow`` fires there as it should, so the case turns off the
+assert directives with ``$assertcontrol`` and leaves the cover directives on.
+The frames cut by the full buffer must arrive marked bad and be counted on
+``ebuf_bad_frame_count_o``, which the case checks.
 
 Coverage
 --------

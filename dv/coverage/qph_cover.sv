@@ -18,6 +18,7 @@ module qph_cover_link (
     input logic cause_header_i,
     input logic cause_partner_i,
     input logic cause_timeout_i,
+    input logic cause_failed_i,
     input logic partner_reset_i
 );
 
@@ -46,7 +47,8 @@ module qph_cover_link (
       relink_i && cause_partner_i);
   cov_relink_timeout: cover property (@(posedge clk_i) disable iff (!rst_ni)
       relink_i && cause_timeout_i);
-  // Relink cause 6, a run of blocks with every codeword failing, joins here
+  cov_relink_fail_blocks: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_i && cause_failed_i);
 
   // See the partner reset in Data
   cov_partner_reset_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -333,6 +335,7 @@ bind qph_link_fsm qph_cover_link u_cover_link (
     .cause_header_i  (cause == RELINK_HEADER),
     .cause_partner_i (cause == RELINK_PARTNER),
     .cause_timeout_i (cause == RELINK_TIMEOUT),
+    .cause_failed_i  (cause == RELINK_FAILED),
     .partner_reset_i (partner_reset_i)
 );
 
