@@ -22,37 +22,28 @@ module qph_cover_link (
     input logic partner_reset_i
 );
 
-  // Reach every state of the startup machine on its own
-  cov_state_s1_only: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      auto_start_i && s1_only_i);
-  cov_state_train: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      auto_start_i && train_i);
-  cov_state_offer: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      auto_start_i && offer_i);
-  cov_state_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      auto_start_i && data_i && link_up_i);
-  cov_fallback_train: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      data_i && fallback_train_i);
-  cov_fallback_offer: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      data_i && fallback_offer_i);
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Reach every state of the startup machine on its own
+      cov_state_s1_only: cover (auto_start_i && s1_only_i);
+      cov_state_train: cover (auto_start_i && train_i);
+      cov_state_offer: cover (auto_start_i && offer_i);
+      cov_state_data: cover (auto_start_i && data_i && link_up_i);
+      cov_fallback_train: cover (data_i && fallback_train_i);
+      cov_fallback_offer: cover (data_i && fallback_offer_i);
 
-  // Relink on each cause
-  cov_relink_timing: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_timing_i);
-  cov_relink_s1: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_s1_i);
-  cov_relink_header: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_header_i);
-  cov_relink_partner: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_partner_i);
-  cov_relink_timeout: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_timeout_i);
-  cov_relink_fail_blocks: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      relink_i && cause_failed_i);
+      // Relink on each cause
+      cov_relink_timing: cover (relink_i && cause_timing_i);
+      cov_relink_s1: cover (relink_i && cause_s1_i);
+      cov_relink_header: cover (relink_i && cause_header_i);
+      cov_relink_partner: cover (relink_i && cause_partner_i);
+      cov_relink_timeout: cover (relink_i && cause_timeout_i);
+      cov_relink_fail_blocks: cover (relink_i && cause_failed_i);
 
-  // See the partner reset in Data
-  cov_partner_reset_in_data: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      partner_reset_i && data_i);
+      // See the partner reset in Data
+      cov_partner_reset_in_data: cover (partner_reset_i && data_i);
+    end
+  end
 
 endmodule
 
@@ -66,18 +57,19 @@ module qph_cover_bch (
     input logic length_past_t_i
 );
 
-  // Correct exactly t errors
-  cov_bch_28_corrected: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      done_i && !fail_i && count_at_t_i);
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Correct exactly t errors
+      cov_bch_28_corrected: cover (done_i && !fail_i && count_at_t_i);
 
-  // Fail on a locator of degree above t
-  cov_bch_fail_degree: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      done_i && fail_i && length_past_t_i);
+      // Fail on a locator of degree above t
+      cov_bch_fail_degree: cover (done_i && fail_i && length_past_t_i);
 
-  // Fail on a locator of degree t or less whose roots are not all found, as
-  // for 29 errors or errors in shortened positions
-  cov_bch_fail_roots: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      done_i && fail_i && !length_past_t_i);
+      // Fail on a locator of degree t or less whose roots are not all found,
+      // as for 29 errors or errors in shortened positions
+      cov_bch_fail_roots: cover (done_i && fail_i && !length_past_t_i);
+    end
+  end
 
 endmodule
 
@@ -96,37 +88,40 @@ module qph_cover_blocks (
     input logic [2:0] lane_i
 );
 
-  // Cover data, idle, error and lost blocks
-  cov_block_data: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && data_i);
-  cov_block_idle: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && idle_i);
-  cov_block_error: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && error_i);
-  cov_block_lost: cover property (@(posedge clk_i) disable iff (!rst_ni) valid_i && lost_i);
-  cov_block_bad_term: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && term_i && bad_i);
-
-  // Cover start and terminate blocks in every lane. The properties are
-  // written out because those of a generate loop share one counter.
   logic start, term;
 
   assign start = valid_i && start_i;
   assign term  = valid_i && term_i;
 
-  cov_block_start_0: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd0);
-  cov_block_start_1: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd1);
-  cov_block_start_2: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd2);
-  cov_block_start_3: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd3);
-  cov_block_start_4: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd4);
-  cov_block_start_5: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd5);
-  cov_block_start_6: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd6);
-  cov_block_start_7: cover property (@(posedge clk_i) disable iff (!rst_ni) start && lane_i == 3'd7);
-  cov_block_term_0: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd0);
-  cov_block_term_1: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd1);
-  cov_block_term_2: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd2);
-  cov_block_term_3: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd3);
-  cov_block_term_4: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd4);
-  cov_block_term_5: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd5);
-  cov_block_term_6: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd6);
-  cov_block_term_7: cover property (@(posedge clk_i) disable iff (!rst_ni) term && lane_i == 3'd7);
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Cover data, idle, error and lost blocks
+      cov_block_data: cover (valid_i && data_i);
+      cov_block_idle: cover (valid_i && idle_i);
+      cov_block_error: cover (valid_i && error_i);
+      cov_block_lost: cover (valid_i && lost_i);
+      cov_block_bad_term: cover (term && bad_i);
+
+      // Cover start and terminate blocks in every lane. The points are written
+      // out because those of a loop share one counter.
+      cov_block_start_0: cover (start && lane_i == 3'd0);
+      cov_block_start_1: cover (start && lane_i == 3'd1);
+      cov_block_start_2: cover (start && lane_i == 3'd2);
+      cov_block_start_3: cover (start && lane_i == 3'd3);
+      cov_block_start_4: cover (start && lane_i == 3'd4);
+      cov_block_start_5: cover (start && lane_i == 3'd5);
+      cov_block_start_6: cover (start && lane_i == 3'd6);
+      cov_block_start_7: cover (start && lane_i == 3'd7);
+      cov_block_term_0: cover (term && lane_i == 3'd0);
+      cov_block_term_1: cover (term && lane_i == 3'd1);
+      cov_block_term_2: cover (term && lane_i == 3'd2);
+      cov_block_term_3: cover (term && lane_i == 3'd3);
+      cov_block_term_4: cover (term && lane_i == 3'd4);
+      cov_block_term_5: cover (term && lane_i == 3'd5);
+      cov_block_term_6: cover (term && lane_i == 3'd6);
+      cov_block_term_7: cover (term && lane_i == 3'd7);
+    end
+  end
 
 endmodule
 
@@ -134,8 +129,8 @@ endmodule
 // writer of the client FIFO offers a word at every word end and loses it when
 // the FIFO is full, and its reader wants a word at each step of a running
 // stream that finds none held, so those stand for the offered transfers.
-// A cover property has one counter over every instance of its module,
-// so each buffer has its own module.
+// A cover point has one counter over every instance of its module, so each
+// buffer has its own module.
 module qph_cover_client_fifo (
     input logic clk_wr_i,
     input logic rst_wr_ni,
@@ -147,10 +142,17 @@ module qph_cover_client_fifo (
     input logic empty_i
 );
 
-  cov_client_fifo_full: cover property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
-      wr_valid_i && full_i);
-  cov_client_fifo_empty: cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni)
-      rd_ready_i && empty_i);
+  always @(posedge clk_wr_i) begin
+    if (rst_wr_ni) begin
+      cov_client_fifo_full: cover (wr_valid_i && full_i);
+    end
+  end
+
+  always @(posedge clk_rd_i) begin
+    if (rst_rd_ni) begin
+      cov_client_fifo_empty: cover (rd_ready_i && empty_i);
+    end
+  end
 
 endmodule
 
@@ -165,10 +167,17 @@ module qph_cover_ebuf (
     input logic empty_i
 );
 
-  cov_ebuf_full: cover property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
-      wr_valid_i && full_i);
-  cov_ebuf_empty: cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni)
-      rd_ready_i && empty_i);
+  always @(posedge clk_wr_i) begin
+    if (rst_wr_ni) begin
+      cov_ebuf_full: cover (wr_valid_i && full_i);
+    end
+  end
+
+  always @(posedge clk_rd_i) begin
+    if (rst_rd_ni) begin
+      cov_ebuf_empty: cover (rd_ready_i && empty_i);
+    end
+  end
 
 endmodule
 
@@ -199,12 +208,13 @@ module qph_cover_straddle (
   assign straddle = blk_valid_i && sb_start_i && in_frame_i;
 
   // Small sub-block 0 is S1, odd ones are headers, even ones pilots
-  cov_straddle_s1: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      straddle && sb_index_q == '0);
-  cov_straddle_phs: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      straddle && sb_index_q[0]);
-  cov_straddle_s2: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      straddle && sb_index_q != '0 && !sb_index_q[0]);
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cov_straddle_s1: cover (straddle && sb_index_q == '0);
+      cov_straddle_phs: cover (straddle && sb_index_q[0]);
+      cov_straddle_s2: cover (straddle && sb_index_q != '0 && !sb_index_q[0]);
+    end
+  end
 
 endmodule
 
@@ -222,34 +232,38 @@ module qph_cover_core (
 );
 
   logic [3:0] resets_n;
+  logic [3:0] resets_n_q = '1;
+  logic [3:0] released;
 
   assign resets_n = {rst_mgmt_n_i, rst_client_n_i, rst_rx_n_i, rst_tx_n_i};
+  assign released = resets_n & ~resets_n_q;
 
-  // Hold one domain in reset alone while the client sends
-  cov_reset_tx_alone: cover property (@(posedge clk_client_i)
-      resets_n == 4'b1110 && gmii_tx_en_i);
-  cov_reset_rx_alone: cover property (@(posedge clk_client_i)
-      resets_n == 4'b1101 && gmii_tx_en_i);
-  cov_reset_client_alone: cover property (@(posedge clk_client_i)
-      resets_n == 4'b1011 && gmii_tx_en_i);
-  cov_reset_mgmt_alone: cover property (@(posedge clk_client_i)
-      resets_n == 4'b0111 && gmii_tx_en_i);
-  cov_reset_all: cover property (@(posedge clk_client_i)
-      resets_n == 4'b0000 && gmii_tx_en_i);
+  // Keep the resets of the last client edge
+  always @(posedge clk_client_i) begin
+    resets_n_q <= resets_n;
+  end
 
-  // Offer a frame byte on the first client edge after the release
-  cov_reset_tx_first: cover property (@(posedge clk_client_i)
-      $rose(rst_tx_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
-  cov_reset_rx_first: cover property (@(posedge clk_client_i)
-      $rose(rst_rx_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
-  cov_reset_client_first: cover property (@(posedge clk_client_i)
-      $rose(rst_client_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
-  cov_reset_mgmt_first: cover property (@(posedge clk_client_i)
-      $rose(rst_mgmt_n_i) && resets_n == 4'b1111 && gmii_tx_en_i);
+  always @(posedge clk_client_i) begin
+    // Hold one domain in reset alone while the client sends
+    cov_reset_tx_alone: cover (resets_n == 4'b1110 && gmii_tx_en_i);
+    cov_reset_rx_alone: cover (resets_n == 4'b1101 && gmii_tx_en_i);
+    cov_reset_client_alone: cover (resets_n == 4'b1011 && gmii_tx_en_i);
+    cov_reset_mgmt_alone: cover (resets_n == 4'b0111 && gmii_tx_en_i);
+    cov_reset_all: cover (resets_n == 4'b0000 && gmii_tx_en_i);
+
+    // Offer a frame byte on the first client edge after the release
+    cov_reset_tx_first: cover (released[0] && resets_n == 4'b1111 && gmii_tx_en_i);
+    cov_reset_rx_first: cover (released[1] && resets_n == 4'b1111 && gmii_tx_en_i);
+    cov_reset_client_first: cover (released[2] && resets_n == 4'b1111 && gmii_tx_en_i);
+    cov_reset_mgmt_first: cover (released[3] && resets_n == 4'b1111 && gmii_tx_en_i);
+  end
 
   // Switch to other THP taps with the link up and a frame on the client port
-  cov_thp_change_in_traffic: cover property (@(posedge clk_tx_i) disable iff (!rst_tx_n_i)
-      taps_change_i && link_up_i && gmii_tx_en_i);
+  always @(posedge clk_tx_i) begin
+    if (rst_tx_n_i) begin
+      cov_thp_change_in_traffic: cover (taps_change_i && link_up_i && gmii_tx_en_i);
+    end
+  end
 
 endmodule
 
@@ -263,14 +277,28 @@ module qph_cover_axis_tx (
     input logic packet_dry_i
 );
 
-  cov_axis_tx_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && !tready_i && line_ready_i);
-  cov_axis_tx_line_stop: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && !line_ready_i);
-  cov_axis_tx_source_gap: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && tready_i ##1 !tvalid_i ##1 tvalid_i);
-  cov_axis_tx_dry: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      packet_dry_i);
+  logic taken_q;
+  logic gap_q;
+
+  // Follow a beat taken, then a cycle without a beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+      gap_q   <= 1'b0;
+    end else begin
+      taken_q <= tvalid_i && tready_i;
+      gap_q   <= taken_q && !tvalid_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cov_axis_tx_stall: cover (tvalid_i && !tready_i && line_ready_i);
+      cov_axis_tx_line_stop: cover (tvalid_i && !line_ready_i);
+      cov_axis_tx_source_gap: cover (gap_q && tvalid_i);
+      cov_axis_tx_dry: cover (packet_dry_i);
+    end
+  end
 
 endmodule
 
@@ -284,16 +312,33 @@ module qph_cover_axis_rx (
     input logic packet_drop_i
 );
 
-  cov_axis_rx_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && !tready_i ##1 tvalid_i && tready_i);
-  cov_axis_rx_stall_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && tlast_i && !tready_i);
-  cov_axis_rx_long_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (tvalid_i && !tready_i) [* 64]);
-  cov_axis_rx_cut: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      packet_cut_i);
-  cov_axis_rx_drop: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      packet_drop_i);
+  localparam int unsigned LONG_STALL = 64;
+
+  logic       stall;
+  logic [6:0] stall_run_q;
+
+  assign stall = tvalid_i && !tready_i;
+
+  // Count the cycles of the current stall, up to the long one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_run_q <= '0;
+    end else if (!stall) begin
+      stall_run_q <= '0;
+    end else if (stall_run_q != 7'(LONG_STALL)) begin
+      stall_run_q <= stall_run_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cov_axis_rx_stall: cover (stall_run_q != '0 && tvalid_i && tready_i);
+      cov_axis_rx_stall_last: cover (stall && tlast_i);
+      cov_axis_rx_long_stall: cover (stall && stall_run_q >= 7'(LONG_STALL - 1));
+      cov_axis_rx_cut: cover (packet_cut_i);
+      cov_axis_rx_drop: cover (packet_drop_i);
+    end
+  end
 
 endmodule
 
@@ -313,7 +358,9 @@ module qph_cover_clock_step (
     period_q <= period_i;
   end
 
-  cov_clock_step_in_traffic: cover property (@(posedge clk_i) step_q && traffic_i);
+  always @(posedge clk_i) begin
+    cov_clock_step_in_traffic: cover (step_q && traffic_i);
+  end
 
 endmodule
 
