@@ -159,10 +159,13 @@ test:
 	  $(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS))
 
 # Line and branch coverage of the RTL and the cover points, merged from the
-# data files that the cases of make test leave in their folders
+# data files that the cases of make test leave in their folders. With
+# COVERAGE_TBS set it reports on those testbenches alone, without the targets.
+COVERAGE_TBS ?=
+
 coverage:
 	@python3 dv/coverage/report.py --build $(BUILD) \
-	  $(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS))
+	  $(if $(COVERAGE_TBS),--partial $(COVERAGE_TBS),$(filter top%,$(SHORT_TBS)) $(filter-out top%,$(SHORT_TBS)))
 
 # Full-size target measurements and repeated kinds, marked suite=long in cases.txt
 test-long:

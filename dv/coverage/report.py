@@ -138,6 +138,17 @@ def statement_lines(attrs):
     return result
 
 
+def listed_failure(log):
+    """Whether a case log ends in the verdict of its own testbench, a failure,
+    rather than a crash, a time-out or a pass."""
+    lines = log.read_text(errors="replace").splitlines()[1:]
+    if any(line.startswith("wall-clock limit of ") for line in lines):
+        return False
+    if any(run_tests.PASS_MARK in line for line in lines):
+        return False
+    return any("TEST FAILED" in line for line in lines)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -145,6 +156,8 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
+    parser.add_argument("--partial", action="store_true",
+                        help="check only the cases of the testbenches given, without the targets")
     parser.add_argument("tbs", nargs="+")
     opts = parser.parse_args()
     build = (ROOT / opts.build).resolve()
@@ -161,7 +174,7 @@ def main():
         model = build / name.split("/", 1)[0] / "Vtb"
         log = build / name.split("/", 1)[0] / (name.split("/", 1)[1] + ".log")
         ran = log.exists() and model.exists() and log.stat().st_mtime >= model.stat().st_mtime
-        if not data.exists() and name in known and ran:
+        if not data.exists() and name in known and ran and listed_failure(log):
             # A listed failure that stops on $fatal writes no data
             print(f"coverage: {name}: no data file, listed in dv/known_failures.txt", flush=True)
         elif not data.exists():
@@ -256,6 +269,8 @@ def main():
             listing.write(f"{name}: {', '.join(missed[name])}\n")
     print(f"coverage: points never reached are listed in {(out / 'missed.txt').relative_to(ROOT)}")
     for key in ("lines", "branches"):
+        if opts.partial:
+            continue
         if percent(*total[key]) < TARGET:
             errors.append(f"{key} of the RTL at {percent(*total[key]):.1f}% against {TARGET:.0f}%")
 
@@ -275,8 +290,14 @@ def main():
     for point in sorted(hits):
         if not any(fnmatch.fnmatchcase(point, pattern) for pattern in plan):
             errors.append(f"cover point {point} is not in the test plan")
+    selected = set(opts.tbs)
     for pattern, named in plan.items():
         points = sorted(point for point in hits if fnmatch.fnmatchcase(point, pattern))
+
+        # A partial report checks the points whose cases all ran
+        if opts.partial and (not named or any(case.split("/", 1)[0] not in selected for case in named)):
+            print(f"cover {pattern:44} not checked, its cases are outside the testbenches given")
+            continue
         if not points:
             errors.append(f"cover point {pattern} of the test plan is in no model")
             continue
@@ -293,7 +314,8 @@ def main():
 
     for error in errors:
         print(f"coverage: {error}")
-    print(f"coverage: {'FAILED' if errors else 'passed'}")
+    scope = "partial report" if opts.partial else "coverage"
+    print(f"coverage: {scope} {'FAILED' if errors else 'passed'}")
     return 1 if errors else 0
 
 
