@@ -99,9 +99,13 @@ def read_plan():
     match = re.search(rf"^{PLAN_TITLE}\n-+\n(.*?)(?=^\S[^\n]*\n[-=~^]+\n)", text, re.M | re.S)
     if not match:
         raise ReportError(f"no section {PLAN_TITLE!r} in the test plan")
+    # Take the table alone, up to the first line outside its indentation
+    table = re.search(r"^\.\. list-table::.*?\n(.*?)(?=^\S|\Z)", match.group(1), re.M | re.S)
+    if not table:
+        raise ReportError(f"the section {PLAN_TITLE!r} of the test plan has no table")
     plan = {}
     # Skip the header row of the table
-    for row in re.split(r"^\s*\* - ", match.group(1), flags=re.M)[2:]:
+    for row in re.split(r"^\s*\* - ", table.group(1), flags=re.M)[2:]:
         cells = [cell.strip() for cell in re.split(r"^\s*- ", row, flags=re.M)]
         names = re.findall(r"``([^`]+)``", cells[0])
         cases = re.findall(r"``([^`]+/[^`]+)``", cells[-1]) if len(cells) > 1 else []
