@@ -70,23 +70,6 @@ Features not built or not joined up
        20 steps from the state after the reset rendezvous, which reach no
        read after a flush. The reset properties of the FIFO are proved
        without a bound.
-   * - Cover points of a full elastic buffer and an empty client FIFO
-     - ``cov_ebuf_full`` (a write offered to a full elastic buffer) is hit by
-       no case, and ``a_ebuf_overflow`` of ``qph_msd2`` asserts that it never
-       happens while both sides run. ``cov_client_fifo_empty`` (the reader of
-       the client FIFO wanting a word in a running stream while the FIFO is
-       empty) is hit by no case either, because the FIFO also takes the idle
-       bytes and its reader runs dry only while the FIFO is down. ``make
-       coverage`` fails on both until the test plan says which conditions
-       stand for these corners or a case reaches them.
-   * - Coverage not in CI
-     - ``make coverage`` runs after ``make test COVERAGE=1`` but is not part
-       of ``bash .ci/run``. It fails on the two cover points above, and the
-       counters make the top-level cases about 2.2 times slower even with the
-       BCH field arithmetic left out, which would take CI well past 30
-       minutes on two cores. The last full instrumented ``make test`` gave
-       99.4 % of the lines and 98.3 % of the branches of the RTL after eight
-       exclusions (:doc:`verification`, section *Coverage*).
 
 Limits of the design as built
 -----------------------------
@@ -260,6 +243,17 @@ Missed targets
        25.00 dB on either channel with seeds 1 and 2, in float and fixed point.
        The throughput target at the top level is still measured with designed
        sets only.
+   * - CI within 30 minutes with coverage
+     - ``bash .ci/run`` with ``make test COVERAGE=1`` and ``make coverage``
+       is estimated at about 36 minutes on two cores of its own, from the CPU
+       time of every build and case of one full instrumented run
+       (:doc:`verification`, *Run time*). The counters make the top-level
+       cases about 1.8 times slower and the builds about 1.4 times. Two
+       rounds of moves of repeated kinds to ``make test-long`` took the
+       estimate of ``make test`` from 34.5 to 32.8 minutes, and every other
+       case of ``make test`` is the only one of its kind or the only one
+       that checks something. The whole run has not been measured on two
+       free cores.
    * - Equalizer convergence within 4 blocks
      - On 50 m training takes 5 full-size blocks from the restart
        (``eq/converge_50m``), and on 15 m it takes 4. The reset gears that

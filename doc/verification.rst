@@ -1879,21 +1879,31 @@ against its own model of the state and the equalizer mode.
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in
+The cover points of the test plan are immediate ``cover`` statements in
 ``dv/coverage/qph_cover.sv``. The file binds a small module into each unit
 that it observes and reads design signals only, so it leaves the testbenches
 and the RTL as they are. With ``COVERAGE=1`` every model of ``make test`` is
-built with it and with ``--coverage-user``, so each case records which points it hits, and
-``make coverage`` checks the table below against the data of every case. A
-point that no case hits fails the target, a point in the file that the table
-does not name fails too, and so does a case in the last column that does not
-hit its point. A point that no case reaches yet names none. A name with ``*`` stands for every point that matches it.
+built with it and with ``--coverage-user``, so each case records which points
+it hits, and ``make coverage`` checks the table below against the data of
+every case. A point that no case hits fails, a point in the file that the
+table does not name fails too, and so does a case in the last column that
+does not hit its point. A name with ``*`` stands for every point that matches
+it.
 
-Verilator keeps one counter per cover property over every instance, so a
-property placed in a generate loop counts every iteration together, and a
-module bound into two places counts both. Lane covers are therefore written
-out one per lane, and the client FIFO and the elastic buffer have one module
-each. The sequence operators that Verilator does not check are not used.
+Each module samples its points in one ``always`` block on the clock of the
+signals, out of reset, so a point is hit when its condition holds at a clock
+edge, as for a cover property. The few points that span cycles (the stream
+covers of variant B and the first edge after a reset) keep the earlier cycles
+in flops of the cover module. Cover properties were used first, but
+Verilator queries the assertion controls twice per property and clock and
+keeps a sampled copy of every signal that a property reads, which made
+``top/b2b_short`` 28 % slower (see *Run time*). The statements of one block
+share a single query.
+
+Verilator keeps one counter per cover statement over every instance, so a
+statement in a generate loop counts every iteration together, and a module
+bound into two places counts both. Lane covers are therefore written out one
+per lane, and the client FIFO and the elastic buffer have one module each.
 
 .. list-table:: Cover points of the test plan
    :header-rows: 1
@@ -2060,35 +2070,46 @@ the rate adaptation keeps them off their limits for any clock within the
 specification, so the two corners need a client clock far outside it. In
 ``pcs_tx/dry`` the client clock is 5 % slow. The adapter's idle insertion
 cannot make up the difference, so the client FIFO runs dry inside frames.
-Each frame cut there must end on the line with a terminate block marked bad,
-be counted once on ``tx_frame_cut_o``, and have its rest read and dropped,
-and the next frame must leave intact after the start level is reached again.
-The case checks each of these against its scoreboard, and checks that
+As :doc:`pcs_tx` requires, each frame cut there must end on the line with a
+terminate block marked bad, be counted once on ``tx_frame_cut_o`` and have
+its rest read and dropped. The case checks that every frame arrives intact or
+marked bad, that the frames marked bad are exactly those counted, and that
 nothing is dropped or cut on the client side. ``msd2/overflow`` runs the
 client clock of the receive side 5 % slow, so the elastic buffer fills up.
 ``a_ebuf_overflow`` fires there as it should, so the case turns off the
 assert directives with ``$assertcontrol`` and leaves the cover directives on.
-The frames cut by the full buffer must arrive marked bad and be counted on
-``ebuf_bad_frame_count_o``, which the case checks.
+As :doc:`msd2` requires, the frames cut by the full buffer must arrive marked
+bad and be counted once on ``ebuf_bad_frame_count_o``, which the case checks.
 
 Coverage
 --------
 
 With ``COVERAGE=1`` the models of ``make test`` count the lines and branches
-of the RTL (``--coverage-line``). The counters are off by default and
-``make coverage`` is not part of ``bash .ci/run`` yet (see
-:doc:`known_issues`). ``dv/coverage/coverage.vlt`` turns the counting off for
+of the RTL (``--coverage-line``). The counters are off by default, and
+``bash .ci/run`` turns them on and runs ``make coverage`` after
+``make test``. ``dv/coverage/coverage.vlt`` turns the counting off for
 every file under ``dv``, so the testbench classes, the reference model
 wrappers and the cover modules cost no counters. Each case writes its data
 file into its own folder (``build/<testbench>/<case>/coverage.dat``, given
 with ``+verilator+coverage+file+``), and ``make coverage`` merges the files
 of every case of ``make test`` with ``verilator_coverage`` and counts the
-shipped RTL files, the files of the two top file lists. It fails when a
-case has no data file or one older than its model, when a line of a data
-file cannot be parsed, below 90 % of the lines or of the branches in total,
-on an exclusion that matches nothing, and on the cover points as above. A
-case listed in ``dv/known_failures.txt`` that stops on ``$fatal`` writes no
-data, which is reported and not counted.
+shipped RTL files, the files of the two top file lists. No case runs a
+second time for coverage.
+
+``make coverage`` fails when a case has no data file or one older than its
+model, when a line of a data file cannot be parsed, below 90 % of the lines
+or of the branches in total, on an exclusion that matches nothing, and on the
+cover points as above. A case listed in ``dv/known_failures.txt`` that stops
+on ``$fatal`` writes no data. Its missing file is excused only when its log
+is newer than its model and ends in the testbench's own ``TEST FAILED``, so a
+listed case that crashes, runs out of time or passes without a data file
+still fails the report.
+
+``make coverage COVERAGE_TBS="<testbench> ..."`` reports on the cases of the
+named testbenches alone. It prints the same figures, still fails on a missing
+data file and on the cover points whose cases in the table all belong to
+those testbenches, and leaves out the 90 % targets and every other point.
+``bash .ci/run`` never sets it, so CI demands the data of every case.
 
 A line is a statement line of a ``v_line`` or ``v_branch`` point, as
 ``verilator_coverage --write-info`` lists it, and is hit when any instance
@@ -2117,25 +2138,14 @@ XOR networks whose arms select data bits, and counting them made the
 top-level cases five times slower (see *Run time*). Every decoder case runs
 them, and the decoder results are checked against the model.
 
-The table gives the figures of ``make coverage`` over the data of one run of
-``make test`` with three jobs on a shared 8-core machine (326 cases, 319
-passed and the seven listed failures failed as listed). The six listed
-``acq`` failures stop on ``$fatal`` and left no data, so 320 files were
-merged. That run was made before the exclusions of kind ``off`` took effect
-in the build, so the instrumented GF functions were counted there, and the
-table leaves them out as the exclusions say. ``make coverage`` failed on that
-data only on the cover points. The client FIFO, elastic buffer, lane and
-decoder failure points were split or renamed after the run, and
-``cov_partner_reset_in_data`` lost its condition on the link being up, which
-no case had met. The ``link``, ``msd2``, ``bch_dec`` and ``pcs_tx`` models
-were then built again with the final cover file and their 59 cases run with
-two jobs (all passed). There every lane point, ``cov_client_fifo_full``,
-``cov_ebuf_empty``, ``cov_bch_fail_roots`` and ``cov_partner_reset_in_data``
-were hit by the cases named in the table, and so was ``cov_bch_fail_degree``
-in ``top/ch50_snr`` on a ``top`` model built the same way.
-``cov_client_fifo_empty`` and ``cov_ebuf_full`` were hit by no case (see
-:doc:`known_issues`), so ``make coverage`` fails on them. Every other point of
-the table was hit by the case that it names.
+The table gives the figures of ``make coverage`` over the data of one full
+run of ``make test COVERAGE=1`` with two jobs on the shared machine (346
+cases, 336 passed and the ten listed failures failed as listed). The seven
+listed ``acq`` failures stop on ``$fatal`` and left no data, so 339 files
+were merged, and ``make coverage`` passed. Every cover point of the table was
+hit by the case that it names. After six cases moved to ``make test-long``
+(see *Run time*), the report over the remaining 340 cases gave the same
+figures and passed.
 
 .. list-table:: Coverage of the RTL per unit (``make coverage``)
    :header-rows: 1
@@ -2146,8 +2156,8 @@ the table was hit by the case that it names.
      - Branches
      - Exclusions
    * - ``acq``
-     - 604 of 611 (98.9 %)
-     - 247 of 262 (94.3 %)
+     - 641 of 647 (99.1 %)
+     - 275 of 290 (94.8 %)
      - 0
    * - ``axis``
      - 189 of 189 (100.0 %)
@@ -2170,12 +2180,12 @@ the table was hit by the case that it names.
      - 113 of 114 (99.1 %)
      - 0
    * - ``link``
-     - 396 of 397 (99.7 %)
-     - 217 of 219 (99.1 %)
+     - 425 of 427 (99.5 %)
+     - 236 of 239 (98.7 %)
      - 2
    * - ``mgmt``
-     - 650 of 651 (99.8 %)
-     - 360 of 363 (99.2 %)
+     - 668 of 669 (99.9 %)
+     - 371 of 374 (99.2 %)
      - 1
    * - ``mlcc_enc``
      - 62 of 62 (100.0 %)
@@ -2202,8 +2212,8 @@ the table was hit by the case that it names.
      - 2 of 2 (100.0 %)
      - 0
    * - total
-     - 4,157 of 4,182 (99.4 %)
-     - 1,893 of 1,926 (98.3 %)
+     - 4,241 of 4,266 (99.4 %)
+     - 1,951 of 1,985 (98.3 %)
      - 8
 
 The lines and arms that no case reached are of four kinds. Saturation arms
@@ -2264,8 +2274,10 @@ Six measures keep ``make test`` short:
   (``make tb-<name>``).
 * galois runs its kernels on one thread (``NUMBA_NUM_THREADS``), which takes
   ``model/galois`` from 139 s to 23 s of CPU time.
-* Cases that repeat a kind of ``make test`` in variant B or with other MDC
-  phases (``mgmt/regs_skewed``) run under ``make test-long``.
+* Cases that repeat a kind of ``make test`` in variant B, on another channel
+  or with other MDC phases (``mgmt/regs_skewed``) run under
+  ``make test-long``. The cases moved for the coverage counters are listed
+  below.
 
 The table gives the parts of ``bash .ci/run`` as it prints them, on a clean
 clone of commit f9912bf with an empty HOME. The run was started as
@@ -2325,41 +2337,191 @@ changed only in ``top_mixed`` and in the DPI wrappers, so a good part of the
 difference comes from the load on the other cores. An earlier run of commit
 8c63a4c under the same conditions took 31.3 minutes.
 
-The coverage counters cost run time. The run of ``make test`` above, with
-every RTL line counted, took 6,378 s of CPU time in the cases and 2,039 s in
-the builds, against 1,766 s and 865 s in the run of commit f9912bf. The load
-of the machine differed, so ``top/b2b_short`` and the ``top`` model were
-measured again one after the other on the same load, each with one job.
-
-.. list-table:: Cost of the coverage counters in the ``top`` model
-   :header-rows: 1
-
-   * - Build
-     - Model build, CPU (s)
-     - ``top/b2b_short``, CPU (s)
-   * - without coverage
-     - 154
-     - 16.5
-   * - every RTL line counted
-     - 312
-     - 80.7
-   * - exclusions of kind ``off`` not instrumented
-     - 178
-     - 36.0
-
-A ``perf`` profile of the fully counted model put about 60 % of the samples
-in the field arithmetic of the BCH decoder (``gf_apply``, ``gf_mul``,
+The coverage counters cost run time. A first instrumented run of
+``make test``, with every RTL line counted, took 6,378 s of CPU time in the
+cases and 2,039 s in the builds, against 1,766 s and 865 s in the run of
+commit f9912bf. A ``perf`` profile of that model put about 60 % of the
+samples in the field arithmetic of the BCH decoder (``gf_apply``, ``gf_mul``,
 ``gf_times_alpha``). Each of these loops over the bits of a field element
 with an ``if`` per bit, which Verilator turns into an XOR network unless a
-counter sits in every arm. They are therefore excluded and not instrumented.
-Even so ``top/b2b_short`` takes 2.2 times its CPU time without coverage,
-and the models take about 16 % longer to build. The next items in the profile
-are the assertion controls (``assertCtlGet`` and ``assertOnMask``, about 10 %
-together), which the cover properties add to. No complete run of
-``bash .ci/run`` has been made with coverage, so the half hour that the
-requirements aim at is not shown. Scaled by the two measurements above, the
-cases of ``make test`` would take about twice their CPU time and CI would
-take well over 30 minutes on two cores.
+counter sits in every arm. They are therefore excluded and not instrumented,
+which took ``top/b2b_short`` from 80.7 s to 36.0 s of CPU time against 16.5 s
+without coverage.
+
+The table splits the rest of the cost. Each pair of rows was run at the
+same time, one job each, so that both saw the same load of the shared
+machine, and the pairs one after the other. The load still moves the figures
+by about 10 % between pairs.
+
+.. list-table:: CPU time of ``top/b2b_short`` by instrumentation (``top`` model)
+   :header-rows: 1
+
+   * - Pair
+     - Model
+     - CPU (s)
+   * - 1
+     - without coverage
+     - 16.9
+   * - 1
+     - line counters and immediate cover statements (as built now)
+     - 31.5
+   * - 2
+     - line counters only
+     - 27.9
+   * - 2
+     - cover properties only
+     - 25.5
+   * - 3
+     - line counters and immediate cover statements
+     - 30.3
+   * - 3
+     - without coverage
+     - 16.7
+   * - 4
+     - line counters and cover properties (before)
+     - 36.2
+   * - 4
+     - line counters and immediate cover statements
+     - 31.3
+
+The line counters cost about two thirds of the time without coverage. A
+``perf`` profile attributes them to no single unit. The hottest functions of
+the generated code hold the counters of the syndrome loops of
+``qph_bch_syndrome``, the correlator of ``qph_acq_corr``, the coefficient
+banks and LMS of the equalizer and the synchronizers of ``qph_sync``, none
+more than about 15 % of the samples. Leaving the two hottest datapath loops
+(the syndrome bit loop and the sign of the correlator terms) uninstrumented
+as well saved under 4 % of the CPU time of the case, so they stay counted.
+The cover properties alone cost between 28 % and 52 % in two measurements.
+A third of that went to the assertion-control queries that Verilator makes
+twice per property and clock (``assertCtlGet`` and ``assertOnMask``, 10 % of
+the samples of the instrumented model against 2.6 % without coverage), and
+most of the rest to the sampled copies of the signals that they read. The
+cover points are therefore immediate ``cover`` statements in one block per
+clock and module (see *Cover points*), which share one query and need no
+sampled copies. That took 14 % off the CPU time of the case (pair 4), and
+brought its ratio to the model without coverage from about 2.1 to 1.8. The
+builds of the instrumented models took 1,191 s of CPU time in all, against
+865 s without coverage.
+
+.. list-table:: CPU time of single cases, instrumented against plain models, run side by side
+   :header-rows: 1
+
+   * - Case
+     - Plain (s)
+     - ``COVERAGE=1`` (s)
+     - Ratio
+   * - ``top/b2b_short``
+     - 16.8
+     - 30.9
+     - 1.84
+   * - ``top/reset_tx``
+     - 25.6
+     - 46.7
+     - 1.82
+   * - ``top_axis/b2b_short``
+     - 18.2
+     - 34.2
+     - 1.88
+   * - ``acq/loop_15m_p100``
+     - 1.3
+     - 1.4
+     - 1.08
+   * - ``acq/model_loop_15m``
+     - 1.7
+     - 2.0
+     - 1.18
+   * - ``eq/converge_15m``
+     - 7.2
+     - 7.7
+     - 1.07
+   * - ``eq/estimate_15m``
+     - 0.7
+     - 0.7
+     - 1.0
+   * - ``msd2/ppm_fast``
+     - 2.4
+     - 2.8
+     - 1.17
+   * - ``msd2/random``
+     - 0.7
+     - 0.9
+     - 1.3
+   * - ``bch_dec/full_rate_t28``
+     - 0.7
+     - 0.5
+     - 0.7
+   * - ``bch_dec/random_errors``
+     - 0.3
+     - 0.5
+     - 1.7
+
+The unit cases spend most of their time in the testbench and the C model, so
+the counters add little there, and the cases under a second are dominated by
+the start of the model. Nearly all of the cost falls on the top-level cases.
+
+``make test COVERAGE=1`` was run once in full with two jobs on the shared
+machine, with the other six cores busy with other work. Its 19 models and 346
+cases took 2,321 s (38.7 minutes), 2,945 s of CPU time in the cases and
+1,191 s in the builds. 336 cases passed and the ten listed failures failed as
+listed. ``make coverage`` then took 3 s and passed, with 339 data files
+merged (the seven listed ``acq`` failures stop on ``$fatal``), 99.4 % of the
+lines and 98.3 % of the branches, and every cover point of the table hit by
+the case it names.
+
+From the CPU time of each build and case, the runner's order (builds first,
+longest timeouts first) on two cores that are its own gives 2,068 s
+(34.5 minutes) for ``make test COVERAGE=1``. With 25 s for
+``make lint elab``, 28 s for ``make formal`` and about 150 s for
+``make mutants`` from the last run of ``bash .ci/run``, CI would take about
+38 minutes. Two rounds of moves to ``make test-long`` were therefore made,
+each a case that repeats a kind that stays in ``make test``.
+
+.. list-table:: Cases moved to ``make test-long`` for the run time
+   :header-rows: 1
+
+   * - Round
+     - Moved case
+     - CPU (s), ``COVERAGE=1``
+     - Case of the same kind that stays
+   * - 1
+     - ``top_axis/ideal_random``
+     - 34.8
+     - ``top_axis/tuser_random`` (random packets in variant B)
+   * - 1
+     - ``top_axis/short_frames``
+     - 30.9
+     - ``top_axis/small_packets`` (short packets in variant B)
+   * - 1
+     - ``top_axis/reset_tx``
+     - 45.3
+     - ``top_axis/reset_tx_first`` and ``top_axis/reset_tx_last``
+   * - 1
+     - ``top_axis/link_down_mute``
+     - 38.2
+     - ``top_axis/link_down_relink``
+   * - 2
+     - ``top/link_down_mute``
+     - 39.7
+     - ``top/link_down_relink``
+   * - 2
+     - ``acq/sweep_50m_m100``
+     - 14.4
+     - ``acq/sweep_15m_p100``
+
+The moves take the estimate of ``make test COVERAGE=1`` to 1,993 s after the
+first round and 1,966 s (32.8 minutes) after the second. No cover point loses
+its last case in ``make test``, and the figures of ``make coverage`` over the
+remaining 340 cases are unchanged. The other variant B cases stay, because
+each is the only one of its kind at the variant B client edge (see the case
+list of ``top_axis``), and so do the top-level cases of variant A, which each
+check something that no other case of ``make test`` does. With the parts
+above, ``bash .ci/run`` is estimated at about 36 minutes on two cores of its
+own. That is over the aim of 30 minutes and under 60 (see
+:doc:`known_issues`). ``make mutants`` runs with ``COVERAGE=1`` so that its
+builds have the flags of the instrumented models and ccache serves them, and
+its unchanged-design runs reuse the passes of ``make test``. The whole of
+``bash .ci/run`` with coverage has not been run on two cores alone.
 
 The same command on a clean clone of commit 9c5e1de with an empty HOME,
 started as ``taskset -c 6,7 bash .ci/run`` while ``make test-long`` ran on

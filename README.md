@@ -69,20 +69,26 @@ runs that measure the targets and the shortened cases that repeat a kind of
 `make test` on another channel, seed or variant. `make formal` runs the
 SymbiYosys proofs of `dv/formal` (see `doc/verification.rst`, *Formal
 proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
-`make lint elab`, `make test`, `make formal` and `make mutants`.
+`make lint elab`, `make test COVERAGE=1`, `make coverage`, `make formal` and
+`make mutants`.
 On two cores, with `make test-long` running on the machine's other six
-cores, `bash .ci/run` took 27.1 minutes with `make formal` in it
-(`doc/verification.rst`, *Run time*).
+cores, `bash .ci/run` took 27.1 minutes with `make formal` in it and
+without coverage. With `make test COVERAGE=1` and `make coverage` it is
+estimated at about 36 minutes on two cores from the CPU time of each build
+and case, over the aim of 30 minutes (`doc/verification.rst`, *Run time*,
+and `doc/known_issues.rst`).
 
 `make test COVERAGE=1` builds every model with counters of the lines and
 branches of the RTL and the cover points of the test plan, and each case
 leaves a coverage data file in its own folder. `make coverage` then merges
 them with `verilator_coverage` without running a case again, prints the
-figures per unit and fails below 90 % of the lines or branches or on a cover
-point of the test plan that no case hits (`doc/verification.rst`,
-*Coverage*). It is not part of `bash .ci/run` yet, because two cover points are
-hit by no case and the counters about double the CPU time of the cases
-(`doc/known_issues.rst`).
+figures per unit and fails below 90 % of the lines or branches, on a cover
+point of the test plan that no case hits, and on a case that left no data
+unless it is a listed failure that stopped on its own verdict
+(`doc/verification.rst`, *Coverage*). `bash .ci/run` runs both in place of
+the plain `make test`. To check a few testbenches alone, run their cases and
+then `make coverage COVERAGE_TBS="pcs_tx msd2"`, which checks the cover points
+whose cases all belong to them and leaves the 90 % targets out.
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
 `make gates` checks the synthesized GMII top from unknown state and runs one
