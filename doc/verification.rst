@@ -2523,14 +2523,13 @@ builds have the flags of the instrumented models and ccache serves them, and
 its unchanged-design runs reuse the passes of ``make test``. The whole of
 ``bash .ci/run`` with coverage has not been run on two cores alone.
 
-The same command on a clean clone of commit 9c5e1de with an empty HOME,
-started as ``taskset -c 6,7 bash .ci/run`` while ``make test-long`` ran on
-the other six cores, took 1,623 s (27.1 minutes) and passed. Its parts were
-25 s for ``make lint elab``, 1,418 s and 2,805 s of CPU time for ``make test``
-(345 cases, 335 passed and the ten listed failures failed as listed), 28 s for
-``make formal`` (17 proofs and covers) and 150 s for ``make mutants`` (25
-killed, 3 proved equivalent, 2 waived). ``make coverage`` is not part of it
-(see *Coverage*).
+``bash .ci/run`` before coverage joined it, on a clean clone of commit
+9c5e1de with an empty HOME, started as ``taskset -c 6,7 bash .ci/run`` while
+``make test-long`` ran on the other six cores, took 1,623 s (27.1 minutes)
+and passed. Its parts were 25 s for ``make lint elab``, 1,418 s and 2,805 s
+of CPU time for ``make test`` (345 cases, 335 passed and the ten listed
+failures failed as listed), 28 s for ``make formal`` (17 proofs and covers)
+and 150 s for ``make mutants`` (25 killed, 3 proved equivalent, 2 waived).
 
 A mutant is built in a folder of its own under the paths of ``make test``,
 so ccache serves every file whose generated code has not changed. Most rows
