@@ -2520,7 +2520,9 @@ above, ``bash .ci/run`` is estimated at about 36 minutes on two cores of its
 own. That is over the aim of 30 minutes and under 60 (see
 :doc:`known_issues`). ``make mutants`` runs with ``COVERAGE=1`` so that its
 builds have the flags of the instrumented models and ccache serves them, and
-its unchanged-design runs reuse the passes of ``make test``. The whole of
+its unchanged-design runs reuse the passes of ``make test``. With the cache
+of an instrumented ``thp`` model, each of the two ``qph_thp`` rows took 3.7 s
+to build and run, against 15.3 s with an empty cache. The whole of
 ``bash .ci/run`` with coverage has not been run on two cores alone.
 
 ``bash .ci/run`` before coverage joined it, on a clean clone of commit
