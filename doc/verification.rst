@@ -1947,7 +1947,7 @@ per lane, and the client FIFO and the elastic buffer have one module each.
      - ``link/timeout``
    * - ``cov_relink_fail_blocks``
      - relink on cause 6, a run of blocks in which every codeword fails
-     - ``link/fail_run``
+     - ``link/fail_run``, and ``top/snr_drop_relink`` under ``make test-long``
    * - ``cov_partner_reset_in_data``
      - partner reset seen in Data
      - ``link/partner``
