@@ -68,8 +68,12 @@ package tb_top_pkg;
     int zero_run;
     int candidate;
     bit restart_allowed;
-    realtime restart_time;
     longint block_seq;
+
+    // Block held until the next S1 confirms that no restart cut it
+    bit held;
+    int ahead;
+    bit next_start_seen;
 
     // Header of the previous block
     bit prev_valid;
@@ -181,20 +185,23 @@ package tb_top_pkg;
       return bit_value ? -pilot_amp : pilot_amp;
     endfunction
 
-    // A tx restart of this instance moves the block schedule, so the block in
-    // which the reset begins is dropped and S1 is searched again
+    // A tx restart of this instance cuts the block in flight and starts a new
+    // block schedule. While a restart is allowed, every block is held until the
+    // S1 of the next one is in place, and the first S1 found anywhere else is
+    // taken as the start of the new schedule.
     function void allow_restart(bit allow, bit check_set);
       restart_allowed = allow;
       if (allow) begin
-        restart_time = $realtime;
         restart_set = check_set ? last_tx_set : -1;
+        candidate = 0;
+        zero_run = 0;
       end
     endfunction
 
-    function void unlock();
+    // Drop the block schedule and everything decoded from it, keeping the S1 search
+    function void drop_schedule();
       locked = 1'b0;
-      candidate = 0;
-      zero_run = 0;
+      held = 1'b0;
       fill = 0;
       prev_valid = 1'b0;
       stream_valid = 1'b0;
@@ -204,23 +211,83 @@ package tb_top_pkg;
       dec65 = qph_dpi_dec65_create();
     endfunction
 
+    function void unlock();
+      drop_schedule();
+      candidate = 0;
+      zero_run = 0;
+    endfunction
+
+    // Count a block cut by a restart of the transmitter
+    function void restart_cut(string where);
+      blocks++;
+      block_seq++;
+      restarts++;
+      restart_header = restart_set >= 0;
+      $display("%0t: line %s: block %0d cut by a restart, %s", $realtime, name, block_seq, where);
+    endfunction
+
+    // Take the S1 that ends with this word as a block start
+    function void lock_at(realtime now);
+      locked = 1'b1;
+      for (int i = 0; i < SMALL; i++)
+        word[i] = (i < GUARD || i >= (GUARD + PILOT)) ? 0 : pilot_level(s1[i-GUARD]);
+      fill = SMALL;
+      time0 = now - (SMALL - 1) * period;
+    endfunction
+
     // One DAC word per tx cycle
     function void push(int dac, realtime now);
       if (!locked) begin
-        search(dac, now);
+        if (s1_ends(dac)) lock_at(now);
         return;
       end
+
+      // Look for a restart while one is allowed or a block is held
+      if (restart_allowed || held) begin
+        bit at_start = held ? ahead == SMALL - 1 : fill == SMALL - 1;
+        if (s1_ends(dac)) begin
+          if (!at_start) begin
+            restart_cut("new S1 inside it");
+            drop_schedule();
+            lock_at(now);
+            return;
+          end
+          if (held) next_start_seen = 1'b1;
+        end
+      end
+
+      // Release a held block once the next S1 has been seen in place
+      if (held) begin
+        ahead++;
+        if (ahead < SMALL) return;
+        held = 1'b0;
+        if (!next_start_seen) begin
+          restart_cut("no S1 after it, searching S1");
+          drop_schedule();
+          return;
+        end
+        process_block();
+        if (locked) lock_at(now);
+        return;
+      end
+
       if (fill == 0) time0 = now;
       word[fill] = dac;
       fill++;
       if (fill == block_length) begin
         fill = 0;
-        process_block();
+        if (restart_allowed) begin
+          held = 1'b1;
+          ahead = 0;
+          next_start_seen = 1'b0;
+        end else begin
+          process_block();
+        end
       end
     endfunction
 
-    // Find S1 with its guards in the DAC stream
-    function void search(int dac, realtime now);
+    // Find S1 with its guards in the DAC stream, true on the last guard symbol
+    function bit s1_ends(int dac);
       if (candidate > 0) begin
         if (candidate < PILOT) begin
           if (dac == pilot_level(s1[candidate])) candidate++;
@@ -230,22 +297,19 @@ package tb_top_pkg;
           else candidate = 0;
         end
         if (candidate == (PILOT + GUARD)) begin
-          locked = 1'b1;
           candidate = 0;
-          for (int i = 0; i < SMALL; i++)
-            word[i] = (i < GUARD || i >= (GUARD + PILOT)) ? 0 : pilot_level(s1[i-GUARD]);
-          fill = SMALL;
-          time0 = now - (SMALL - 1) * period;
-          return;
+          zero_run = GUARD;
+          return 1'b1;
         end
         if (candidate == 0) zero_run = dac == 0 ? 1 : 0;
-        return;
+        return 1'b0;
       end
       if (zero_run >= GUARD && dac == pilot_level(s1[0])) begin
         candidate = 1;
-        return;
+        return 1'b0;
       end
       zero_run = dac == 0 ? zero_run + 1 : 0;
+      return 1'b0;
     endfunction
 
 
@@ -302,8 +366,7 @@ package tb_top_pkg;
       end
 
       // A transmitter that restarted inside this block leaves it broken, so search S1 again
-      if (bad_s1 || (restart_allowed && (bad_guards != 0 ||
-                                 (time0 <= restart_time && time0 + block_length * period > restart_time)))) begin
+      if (bad_s1 || (restart_allowed && bad_guards != 0)) begin
         if (restart_allowed) begin
           restarts++;
           restart_header = restart_set >= 0;
@@ -361,7 +424,7 @@ package tb_top_pkg;
       if (msg[HDR_RX_UP_BIT] != sent_rx_up)
         $display("%0t: line %s: block %0d reports rx_up %0d", $realtime, name, block_seq, msg[HDR_RX_UP_BIT]);
       sent_rx_up = msg[HDR_RX_UP_BIT];
-      if (sent_rx_up == 0) rx_up_clear_times.push_back($realtime);
+      if (sent_rx_up == 0) rx_up_clear_times.push_back(time0 + (block_length - 1) * period);
 
       // Check S2
       differ = 0;
