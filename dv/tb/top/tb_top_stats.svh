@@ -9,6 +9,7 @@
     longint bytes_max;
     int bad_min;
     int bad_max;
+    int cut_group;
   } stat_frame_t;
 
   localparam int STAT_DRY = 0;
@@ -16,6 +17,11 @@
   localparam int STAT_DROP = 2;
   localparam int STAT_EMPTY = 3;
   localparam realtime STAT_MARGIN = 40.0 * CLIENT_PERIOD_PS;
+  // The four buffer beats of the transmit adapter and the beat on its byte
+  // path leave within 40 cycles, so an older frame still on the byte path has
+  // taken its last beat within this time
+  localparam realtime STAT_TX_HOLD = 40.0 * CLIENT_PERIOD_PS + STAT_MARGIN;
+  localparam longint STAT_CUT_BYTES = 2;
 
 `ifndef QPH_STREAM_B
   // Variant A has no stream end
@@ -28,6 +34,7 @@
   realtime stat_blur_from[2][$];
   realtime stat_blur_to[2][$];
   realtime stat_cleared[2];
+  int stat_groups;
 
   function automatic stat_frame_t stat_open(longint bytes);
     stat_frame_t frame;
@@ -38,6 +45,7 @@
     frame.bytes_max = bytes;
     frame.bad_min = 0;
     frame.bad_max = 0;
+    frame.cut_group = 0;
     return frame;
   endfunction
 
@@ -122,15 +130,30 @@
             end
             tx_frame.last = $realtime;
             if (s_tlast[i]) begin
+              if (tx_frame.cut_group != 0) tx_frame.bytes_max = tx_frame.bytes_min + 1;
               stat_tx[i].push_back(tx_frame);
               tx_open = 1'b0;
             end
           end
 
-          // A dry end sends the beats taken so far and one error byte
+          // A dry end sends the beats taken so far of the open packet and one
+          // error byte. A fall of line ready, which holds tready low, ends the
+          // frame on the byte path in the next cycle, even inside its preamble.
+          // That frame is the open packet's or that of an older packet still
+          // leaving the adapter, and the other packets are sent whole, so
+          // exactly one record of the group may count from 2 bytes.
           if (tx_packet_dry[i]) begin
             stat_pulse[i][STAT_DRY].push_back(stat_event(1, 0, 0, 0, 0));
-            if (tx_open) begin
+            if (tx_open && !s_tready[i]) begin
+              stat_groups++;
+              tx_frame.cut_group = stat_groups;
+              tx_frame.bad_max = 1;
+              for (int k = stat_tx[i].size() - 1; k >= 0 && stat_tx[i][k].last >= $realtime - STAT_TX_HOLD; k--) begin
+                stat_tx[i][k].cut_group = stat_groups;
+                stat_tx[i][k].bytes_max += 1;
+                stat_tx[i][k].bad_max = 1;
+              end
+            end else if (tx_open) begin
               tx_frame.bytes_max = tx_frame.bytes_min + 1;
               tx_frame.bytes_min = 9;
               tx_frame.bad_min = 1;

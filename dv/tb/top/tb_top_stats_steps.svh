@@ -2,9 +2,11 @@
 
     // Sum the records that the statistic holds. A record near a client or
     // management reset may be counted in part or not at all, and one before the
-    // last management reset is cleared.
+    // last management reset is cleared. In each group of records around a cut
+    // by line ready, one record may count as few as STAT_CUT_BYTES bytes.
     static task automatic stat_range(int inst, stat_frame_t records[$], int field, output longint low,
                               output longint high);
+      longint group_cut[int];
       low  = 0;
       high = 0;
       foreach (records[k]) begin
@@ -36,7 +38,15 @@
         if (blurred && value_max < 0) value_max = 0;
         low += value_min;
         high += value_max;
+
+        // Keep the largest shortfall of a possible cut in each group
+        if (field == 1 && records[k].cut_group != 0) begin
+          int group = records[k].cut_group;
+          if (!group_cut.exists(group)) group_cut[group] = 0;
+          if (value_min - STAT_CUT_BYTES > group_cut[group]) group_cut[group] = value_min - STAT_CUT_BYTES;
+        end
       end
+      foreach (group_cut[group]) low -= group_cut[group];
       if (low < 0) low = 0;
     endtask
 
