@@ -354,14 +354,6 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``top_axis/reset_mgmt``
-     - No packet is lost any more (0 lost both ways), but B's
-       ``STAT_TX_BYTES`` reads 35,552 against 34,446 to 34,967. B's transmit
-       adapter was still sending a packet whose last beat it had taken before
-       the management reset when B's link went down, 0.07 µs after the reset
-       ended, and it cut that packet. The core counts the cut frame after the
-       counters were cleared, while the testbench leaves out every record whose
-       last beat came before the clear.
    * - ``rxchain/m15_weak_headers``
      - The receive chain delivers frame 255 marked bad with 181 bytes where
        the model delivers it intact with 169. With a header amplitude of 18
@@ -371,25 +363,6 @@ the last run of ``make test`` and ``make test-long``.
        own), 43 and 55 of 21. The random ``rx_up`` bit of the headers changed
        the bench's random stream and moved the case's own seed onto such a
        run. Not traced.
-   * - ``top/thp_reset_tx``
-     - Only 95 frames from B to A arrive intact against at least 100, and
-       none is lost outside the loss window. After A's tx reset B loses block
-       timing and sends S1-only blocks, so both receive paths must come up
-       again, and each link then waits for the partner's report of ``rx_up``.
-       The link returns 10.1 blocks after the reset against 8.3 before, so the
-       18 blocks of traffic hold fewer frames (``make test-long``).
-   * - ``top/reset_sw``, ``top_axis/reset_sw``
-     - The line monitor of B reports block 14 as carrying S2 or data without
-       a header. The link now comes up about 1.8 blocks later than before,
-       because each end waits for the partner's report of ``rx_up``, so B's
-       software reset falls about 0.9 µs after one of B's block starts. The
-       monitor searches S1 again from the end of the block before, finds the
-       S1 of the block that the reset cuts, and then sees the first S1 after
-       the reset in that block's data positions. Every frame is accounted
-       for. In ``top_axis/reset_sw`` A's ``STAT_TX_BYTES`` also reads 52,002
-       against 52,006 to 52,038, because A's transmit adapter cut a frame
-       after four preamble bytes (five bytes with the error byte), which the
-       testbench counts as at least nine.
    * - ``top/fallback_channel``
      - A regression of the changed timing loop. After the change from the
        15 m to the 50 m channel no fallback completes within 24 blocks, and

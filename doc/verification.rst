@@ -393,7 +393,13 @@ the ports, following the rules of the register map (Statistics):
      - Variant A: runs of ``tx_en`` on the GMII port, their cycles and those
        with ``tx_er``. Variant B: packets taken on the sink, ``n + 8`` bytes
        each, bad with ``tuser``. A dry end counts as a bad frame of 9 to
-       ``k + 9`` bytes, ``k`` being the bytes taken when it happened.
+       ``k + 9`` bytes, ``k`` being the bytes taken when it happened. A pulse
+       of ``tx_packet_dry_o`` with ``tready`` low comes from a fall of line
+       ready. It cuts the frame on the byte path, which may belong to the open
+       packet or to an older one still leaving the adapter, even in its
+       preamble. The packet is then counted whole with one byte more, but one
+       record of the group (the open packet and those taken in the 80 cycles
+       before) may count as few as 2 bytes.
    * - ``STAT_TX_DROPPED``
      - ``FRAME_DROP``, and 0 in a case without a reset
    * - ``STAT_RX_FRAMES``, ``STAT_RX_BYTES``, ``STAT_RX_BAD_FRAMES``
@@ -506,8 +512,12 @@ notices a lost S1 only after ``RELINK.S1_MISS`` blocks, waits for the link on
 both instances and then closes a loss window one block later. Frames that started inside the
 window may be lost or carry ``rx_er``. Outside it the rules above hold, and at
 least a given number of frames per direction must arrive intact after the
-window. A tx reset moves the block schedule of that transmitter, so its line
-checker searches S1 again, and its DAC word must be 0 while the reset is held.
+window. A tx reset moves the block schedule of that transmitter, and its DAC
+word must be 0 while the reset is held. While a reset may restart the
+transmitter, the line checker holds each block until the S1 of the next block
+is in place. An S1 found anywhere else is taken as the start of the new
+schedule, and the block that the restart cut is dropped. A block whose
+successor shows no S1 in place is dropped too, and S1 is searched again.
 After a tx reset alone or a software reset the first header that the line
 checker decodes must carry the THP set that was live before the reset, with
 ``next_set`` equal to it and ``countdown`` 0.
@@ -1914,6 +1924,40 @@ the ``make test`` cases of ``top`` and ``top_axis`` passed except
 :doc:`known_issues`), and of
 the ``suite=long`` cases ``auto_partner_reset`` passed and ``thp_reset_tx``
 failed (it passes on the design before the receive path).
+
+The three failures of ``make test`` and ``thp_reset_tx`` were faults of the
+testbench, which were then corrected:
+
+* ``reset_sw`` (both variants). B's software reset fell 0.9 µs after one of
+  its block starts, and the line checker locked to the S1 of the block that
+  the reset cut. It now holds each block for the next S1 while a restart is
+  allowed and takes the first S1 after the restart as the block start (see
+  Resets under traffic). With a data symbol written by hand into the first
+  block after B's restart, ``top/reset_sw`` failed on that block carrying
+  data without a header, as it must.
+* ``top_axis/reset_sw``. A's transmit adapter cut a frame after four
+  preamble bytes when its link went down. The register map counts every
+  cycle with ``tx_en``, and the adapter ends a frame in its preamble too, so
+  a cut by line ready may now count from 2 bytes.
+* ``top_axis/reset_mgmt``. B's link went down just after the management
+  reset ended, and 0.08 µs after the end B's adapter cut the frame then on
+  its byte path, which was that of the packet taken during the reset. The
+  testbench had charged the cut to the open packet, which instead waited in
+  the adapter and reached A whole after the link returned. A run that
+  printed the records showed B's ``STAT_TX_BYTES`` of 35,552 to be the
+  34,446 bytes of the later packets, the 1,099 bytes of the open packet and
+  7 bytes of the cut frame after the clear, which is what the register map
+  defines.
+* ``thp_reset_tx``. The link returns about 10 blocks after A's tx reset,
+  so the case now carries 22 blocks of traffic instead of 18. It passed with
+  146 frames from B to A intact (at least 100) in 59 s of CPU time.
+
+After these changes every case of ``make test`` of ``tb_top`` and
+``tb_top_axis`` was run with two jobs (55 cases, 1,676 s of CPU time), and
+all passed. ``top/bad_pilot_15m`` passed while listed as a known failure, as
+it did before. ``top/reset_sw``, ``top_axis/reset_sw`` and
+``top_axis/reset_mgmt`` took 30, 30 and 39 s of CPU time. Of the
+``suite=long`` cases only ``thp_reset_tx`` was run.
 
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
