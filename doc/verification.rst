@@ -1956,8 +1956,9 @@ After these changes every case of ``make test`` of ``tb_top`` and
 ``tb_top_axis`` was run with two jobs (55 cases, 1,676 s of CPU time), and
 all passed. ``top/bad_pilot_15m`` passed while listed as a known failure, as
 it did before. ``top/reset_sw``, ``top_axis/reset_sw`` and
-``top_axis/reset_mgmt`` took 30, 30 and 39 s of CPU time. Of the
-``suite=long`` cases only ``thp_reset_tx`` was run.
+``top_axis/reset_mgmt`` took 30, 30 and 39 s of CPU time. The one case of
+``top_mixed`` passed too. Of the ``suite=long`` cases only ``thp_reset_tx``
+was run, and ``top_full`` and ``top_axis_full`` were not run.
 
 A full-size block of two instances takes 10 to 13 s of CPU time, so a
 ``track40`` case that passes takes about 60 blocks and 580 to 720 s. The
