@@ -179,6 +179,11 @@ entries. That lands the first long gap on the set point. If you move the set
 point with ``SET_FILL``, move ``START_FILL`` with it: each entry of start
 level adds about 0.45 entries at the first long gap.
 
+Until the writer has written a group that holds a start, it writes the frame
+bytes of every group as idle bytes, because a frame in progress lost its start
+before the writer began. The decoder marks each group that holds a start, so
+a frame that starts in the first group written is delivered whole.
+
 .. list-table:: Elastic buffer levels, 64 entries
    :header-rows: 1
 
@@ -240,12 +245,13 @@ reader sets ``rx_er`` on one extra byte if the flush cuts a frame and then
 sends idle bytes until it starts again. A client reset of the core is
 announced two cycles ahead on ``client_stop_i``. The reader then stops taking
 entries, ends a frame in progress with one byte that has ``rx_er`` set unless
-its last byte already has it, and sends idle bytes. After a start the reader hides the
-rest of any frame in progress, so it resumes at a frame start. Nothing that
-was sent is sent again. After an rx reset the phase must be taken again from
-the next ``phase_valid_i`` pulse. Because the writer waits for the first point
-of a data sub-block once the buffer is up, data up to one data sub-block
-after the buffer comes back is not delivered.
+its last byte already has it, and sends idle bytes. The flush that follows
+restarts the writer, which hides the rest of any frame in progress, so the
+reader resumes at a frame start. Nothing that was sent is sent again. After an
+rx reset the phase must be taken again from the next ``phase_valid_i`` pulse.
+Because the writer waits for the first point of a data sub-block once the
+buffer is up, data up to one data sub-block after the buffer comes back is not
+delivered.
 
 Testbench
 ---------

@@ -76,10 +76,13 @@ module qph_msd2
   logic         align_sb_end;
   logic         word_valid;
   client_word_t word;
+  logic         word_start;
+  client_word_t word_shown;
   logic         sb_start;
   logic         sb_end;
 
   logic         armed_q;
+  logic         hunt_q;
   logic         lost_q;
   logic         adj_valid_q;
   adj_t         adj_q;
@@ -159,6 +162,7 @@ module qph_msd2
       .sb_end_i       (align_sb_end),
       .word_valid_o   (word_valid),
       .word_o         (word),
+      .word_start_o   (word_start),
       .sb_start_o     (sb_start),
       .sb_end_o       (sb_end),
       .blk_err_count_o(blk_err_count_o)
@@ -188,17 +192,22 @@ module qph_msd2
   always_ff @(posedge clk_rx_i or negedge rst_rx_ni) begin
     if (!rst_rx_ni) begin
       armed_q <= 1'b0;
+      hunt_q <= 1'b1;
       lost_q <= 1'b0;
       adj_valid_q <= 1'b0;
       adj_q <= '0;
       fill_sample_q <= '0;
     end else if (wr_flushed) begin
       armed_q <= 1'b0;
+      hunt_q <= 1'b1;
       lost_q <= 1'b0;
       adj_valid_q <= 1'b0;
     end else begin
       if (sb_start && wr_ready) begin
         armed_q <= 1'b1;
+      end
+      if (wr_valid && word_start) begin
+        hunt_q <= 1'b0;
       end
       if (overflow) begin
         lost_q <= 1'b1;
@@ -217,11 +226,24 @@ module qph_msd2
 
   assign ebuf_fill_sample_o = fill_sample_q;
 
+  // Hide the frame that the writer starts in, up to the first group with a
+  // start, because the start of that frame was never written
+  always_comb begin
+    word_shown = word;
+    if (hunt_q && !word_start) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (word.lane[lane].en) begin
+          word_shown.lane[lane] = IDLE_BYTE;
+        end
+      end
+    end
+  end
+
   always_comb begin
     wr_entry.lost = lost_q;
     wr_entry.adj_valid = adj_valid_q;
     wr_entry.adj = adj_q;
-    wr_entry.word = word;
+    wr_entry.word = word_shown;
   end
 
   qph_async_fifo #(

@@ -33,7 +33,6 @@ module qph_msd2_client
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
   reader_mode_e             mode_q;
-  logic                     hunt_q;
   client_word_t             cur_q;
   logic                     cur_valid_q;
   logic                     cur_lost_q;
@@ -76,8 +75,8 @@ module qph_msd2_client
   // Insert or delete idle bytes only inside a gap, and delete only once the
   // gap already holds its minimum length
   assign running = mode_q == RD_RUN && !rd_flushed_i && !stop_i;
-  assign insert = running && !hunt_q && here_idle && pending_q < 0;
-  assign delete = running && !hunt_q && here_idle && pending_q > 0 &&
+  assign insert = running && here_idle && pending_q < 0;
+  assign delete = running && here_idle && pending_q > 0 &&
       gap_q >= GAP_W'(MIN_GAP_BYTES) && after_ok;
 
   // Advance through the two-entry window
@@ -115,9 +114,6 @@ module qph_msd2_client
     end else begin
       out_d = delete ? byte_after : byte_here;
       out_d.er = out_d.er || out_d.en && lost_mark;
-      if (hunt_q && out_d.en) begin
-        out_d = IDLE_BYTE;
-      end
     end
   end
 
@@ -130,7 +126,6 @@ module qph_msd2_client
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= RD_WAIT;
-      hunt_q <= 1'b1;
       cur_q <= '0;
       cur_valid_q <= 1'b0;
       cur_lost_q <= 1'b0;
@@ -144,14 +139,8 @@ module qph_msd2_client
       nxt_valid_q <= 1'b0;
       pos_q <= '0;
       pending_q <= '0;
-      hunt_q <= 1'b1;
       mode_q <= !rd_flushed_i && !stop_i && rd_fill_i >= FILL_W'(START_FILL) ? RD_RUN : RD_WAIT;
     end else begin
-      // Hide the frame in progress after a start
-      if (cur_valid_q && !byte_here.en) begin
-        hunt_q <= 1'b0;
-      end
-
       // Move the window
       if (!cur_valid_q) begin
         if (pop) begin

@@ -19,6 +19,7 @@ module qph_msd2_dec65
     // Decoded groups
     output logic         word_valid_o,
     output client_word_t word_o,
+    output logic         word_start_o,
     output logic         sb_start_o,
     output logic         sb_end_o,
     // Status
@@ -51,8 +52,10 @@ module qph_msd2_dec65
   client_word_t held_q;
   client_word_t held_marked;
   logic         held_valid_q;
+  logic         held_start_q;
   logic         word_valid_q;
   client_word_t word_q;
+  logic         word_start_q;
   sb_marks_t    word_marks_q;
   count_t       blk_err_count_q;
 
@@ -206,8 +209,10 @@ module qph_msd2_dec65
       hunt_q <= 1'b0;
       held_q <= '0;
       held_valid_q <= 1'b0;
+      held_start_q <= 1'b0;
       word_valid_q <= 1'b0;
       word_q <= '0;
+      word_start_q <= 1'b0;
       word_marks_q <= '0;
       close_q <= 1'b0;
       blk_err_count_q <= '0;
@@ -219,7 +224,9 @@ module qph_msd2_dec65
         hunt_q <= hunt_d;
         held_q <= word_d;
         held_valid_q <= 1'b1;
+        held_start_q <= class_q == BC_START;
         word_q <= held_marked;
+        word_start_q <= held_start_q;
         if (blk_bad) begin
           blk_err_count_q <= blk_err_count_q + count_t'(1);
         end
@@ -233,9 +240,11 @@ module qph_msd2_dec65
         word_valid_q <= held_valid_q;
         word_q <= held_q;
         word_q.lane[LANES-1].er <= held_q.lane[LANES-1].er || in_frame_q;
+        word_start_q <= held_start_q;
       end else if (close_q) begin
         close_q <= 1'b0;
         word_valid_q <= 1'b1;
+        word_start_q <= 1'b0;
         for (int lane = 0; lane < LANES; lane++) begin
           word_q.lane[lane] <= IDLE_BYTE;
         end
@@ -245,6 +254,7 @@ module qph_msd2_dec65
 
   assign word_valid_o = word_valid_q;
   assign word_o = word_q;
+  assign word_start_o = word_start_q;
   assign sb_start_o = word_marks_q.sb_start;
   assign sb_end_o = word_marks_q.sb_end;
   assign blk_err_count_o = blk_err_count_q;
