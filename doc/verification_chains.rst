@@ -181,8 +181,9 @@ and ``psw_set_i``. The model receiver is armed when it decodes the first
 header with a countdown. ``qph_link`` runs with ``locked_i`` and
 ``force_data_i`` high, and its phase output drives ``qph_msd2``. The model
 receiver takes the phase from the first good header, as the RTL does. The rx
-clock runs at 325 MHz and the client clock at 125 MHz, offset by
-``+client_ppm``.
+clock runs at 325 MHz and the client clock at 125 MHz, or with
+``+client_match`` at the line's byte rate of the block size (109.756 MHz at
+``CW_PER_SB`` = 1), offset by ``+client_ppm``.
 
 Checks
 ~~~~~~
@@ -236,10 +237,16 @@ A start that arrives inside a frame ends that frame with ``rx_er`` and begins
 the next one, at the model and at the RTL. The bench counts the frames
 delivered intact right after a lost terminate.
 
-At ``CW_PER_SB`` = 1 the client side reads 1 Gb/s from a line that delivers
-0.878 Gb/s, so frames stay below 200 bytes with gaps of up to 200 bytes. A
-frame marked by the elastic buffer fails a run without failed codewords. With
-failed codewords the count is printed instead, because a frame that the
+At ``CW_PER_SB`` = 1 the line delivers 0.878 Gb/s. Against a 125 MHz client
+the rate command of the elastic buffer has to insert about 54 idle bytes in
+every data sub-block, and the sampled fill settles at 32 to 34 entries instead
+of the set point of 40. A frame that spans the long gap then runs the buffer
+empty and arrives marked, although the model delivers it intact. With frames
+of up to 208 bytes this happened on 6 of 60 seeds of ``m15_weak_headers`` and
+on 3 of 40 seeds of ``m15_snr``. The cases at this size therefore run the
+client at the line's byte rate (``+client_match``), as the top-level cases do.
+A frame marked by the elastic buffer fails a run without failed codewords.
+With failed codewords the count is printed instead, because a frame that the
 buffer marks there is bad already.
 
 .. list-table:: ``tb_rxchain`` plusargs
@@ -282,6 +289,10 @@ buffer marks there is bad already.
    * - ``+client_ppm``
      - 0
      - client clock offset
+   * - ``+client_match``
+     - off
+     - client clock at the line's byte rate of the block size, with
+       ``+client_ppm`` on top
    * - ``+expect_fail``
      - off
      - the run must see failed codewords
@@ -359,7 +370,9 @@ Results
 -------
 
 All 12 transmit cases and all 12 receive cases pass, each in under 15 seconds.
-No unit boundary of either chain differed from the model.
+No unit boundary of either chain differed from the model. The receive results
+below are from ``python3 dv/run_tests.py --make rxchain`` after the cases at
+``CW_PER_SB`` = 1 moved to ``+client_match``.
 
 .. list-table:: Transmit results
    :header-rows: 1
@@ -403,38 +416,39 @@ No unit boundary of either chain differed from the model.
    * - ``ideal_snr``
      - 279 (0)
      - 10 (10)
-     - 374 and 0
+     - 370 and 0
    * - ``m15_snr``
      - 279 (0)
      - 10 (10)
-     - 374 and 0
+     - 381 and 0
    * - ``m50_snr``
      - 279 (0)
      - 10 (10)
-     - 378 and 0
+     - 371 and 0
    * - ``m15_weak_headers``
      - 279 (0)
      - 10 (6)
      - 330 and 0
    * - ``m15_failures``
-     - 279 (92)
+     - 279 (82)
      - 10 (10)
-     - 237 and 27
+     - 244 and 24
    * - ``m15_full``
      - 581 (0)
      - 2 (2)
-     - 142 and 0
+     - 137 and 0
    * - ``m50_full_failures``
-     - 480 (111)
+     - 480 (112)
      - 2 (2)
-     - 57 and 27
+     - 49 and 27
    * - ``m50_full_merge``
-     - 480 (78)
+     - 480 (67)
      - 2 (2)
-     - 720 and 23
+     - 736 and 25
 
-In ``m50_full_merge`` 7 frames and in ``m50_full_failures`` 1 frame arrive
-intact right after a lost terminate, at the RTL and at the model alike.
+In ``m50_full_merge`` 2 frames, in ``m50_full_failures`` 1 frame and in
+``m15_failures`` 16 frames arrive intact right after a lost terminate, at the
+RTL and at the model alike.
 
 Notes for the model and the design
 ----------------------------------

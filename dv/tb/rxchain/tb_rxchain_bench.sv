@@ -28,6 +28,7 @@ module tb_rxchain_bench #(
   real blocks;
   real tail;
   real client_ppm;
+  real client_rate;
   int pilot_amp;
   int hdr_amp;
   int offset;
@@ -468,6 +469,11 @@ module tb_rxchain_bench #(
     if (!$value$plusargs("tail=%f", tail)) tail = CW_PER_SB == 1 ? 0.5 : 0.15;
     if (!$value$plusargs("offset=%d", offset)) offset = 5;
     if (!$value$plusargs("client_ppm=%f", client_ppm)) client_ppm = 0.0;
+
+    // Run the client at the line's byte rate of the block size if asked
+    client_rate = 1.0;
+    if ($test$plusargs("client_match"))
+      client_rate = real'(BlockBits) * 64.0 / 65.0 / real'(BlockLen) * 325.0 / 1000.0;
     if (!$value$plusargs("pilot_amp=%d", pilot_amp)) pilot_amp = int'(PILOT_AMP_DEFAULT);
     if (!$value$plusargs("hdr_amp=%d", hdr_amp)) hdr_amp = int'(HDR_AMP_DEFAULT);
     if (!$value$plusargs("len_min=%d", len_min)) len_min = 64;
@@ -919,10 +925,10 @@ module tb_rxchain_bench #(
     rst_client_n = 1'b0;
     read_settings();
     rx_half = 1.0e6 / 325.0 / 2.0;
-    client_half = 4000.0 / (1.0 + client_ppm * 1.0e-6);
-    $display("rxchain: CW_PER_SB %0d, profile %0d, %s, %0.2f blocks, line delay %0d, main-tap delay %0d, client %0.1f ppm",
+    client_half = 4000.0 / client_rate / (1.0 + client_ppm * 1.0e-6);
+    $display("rxchain: CW_PER_SB %0d, profile %0d, %s, %0.2f blocks, line delay %0d, main-tap delay %0d, client %0.3f MHz %0.1f ppm",
              CW_PER_SB, profile, snr_db >= 200.0 ? "no noise" : $sformatf("%0.2f dB", snr_db), blocks, offset,
-             delay[0], client_ppm);
+             delay[0], 125.0 * client_rate, client_ppm);
     if (do_switch)
       $display("rxchain: THP set 2 (main-tap delay %0d) announced with countdown %0d", delay[1], switch_len);
 
