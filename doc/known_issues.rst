@@ -362,15 +362,6 @@ the last run of ``make test`` and ``make test-long``.
        ended, and it cut that packet. The core counts the cut frame after the
        counters were cleared, while the testbench leaves out every record whose
        last beat came before the clear.
-   * - ``rxchain/m15_weak_headers``
-     - The receive chain delivers frame 255 marked bad with 181 bytes where
-       the model delivers it intact with 169. With a header amplitude of 18
-       some headers fail, and on some bench seeds the chain and the model
-       disagree on a frame: on the design before the ``rx_up`` bit at
-       ``+seed=61`` of 18 seeds tried, and now at ``+seed=39`` (the case's
-       own), 43 and 55 of 21. The random ``rx_up`` bit of the headers changed
-       the bench's random stream and moved the case's own seed onto such a
-       run. Not traced.
    * - ``top/thp_reset_tx``
      - Only 95 frames from B to A arrive intact against at least 100, and
        none is lost outside the loss window. After A's tx reset B loses block
