@@ -357,15 +357,6 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``rxchain/m15_weak_headers``
-     - The receive chain delivers frame 255 marked bad with 181 bytes where
-       the model delivers it intact with 169. With a header amplitude of 18
-       some headers fail, and on some bench seeds the chain and the model
-       disagree on a frame: on the design before the ``rx_up`` bit at
-       ``+seed=61`` of 18 seeds tried, and now at ``+seed=39`` (the case's
-       own), 43 and 55 of 21. The random ``rx_up`` bit of the headers changed
-       the bench's random stream and moved the case's own seed onto such a
-       run. Not traced.
    * - ``top/bad_pilot_15m``
      - One S2 pilot from B to A with echoes one symbol early and late. A keeps
        its timing lock and neither end relinks, but three frames from B to A
