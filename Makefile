@@ -197,6 +197,7 @@ SYNTH_TOP ?= $(if $(wildcard rtl/qph_gmii_top.f),qph_gmii_top,qph_thp)
 PNR_TOP ?= qph_thp
 PNR_PARAMS ?=
 SYN_BUILD ?= build_syn
+GATES_TOPS ?= qph_gmii_top qph_axis_top
 
 .PHONY: synth pnr gates
 
@@ -206,6 +207,6 @@ synth:
 pnr:
 	@syn/pnr.sh $(PNR_TOP) $(SYN_BUILD) '$(PNR_PARAMS)'
 
-# Gate-level checks of the synthesized GMII top, see doc/implementation.rst
+# Gate-level checks of the synthesized tops, see doc/implementation.rst
 gates:
-	@QPH_VFLAGS='$(SIM_VFLAGS)' syn/gates.sh $(SYN_BUILD)
+	@QPH_VFLAGS='$(SIM_VFLAGS)' syn/gates.sh $(SYN_BUILD) $(GATES_TOPS)

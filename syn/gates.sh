@@ -1,11 +1,44 @@
 #!/usr/bin/env bash
-# Gate-level checks of the synthesized GMII top
+# Gate-level checks of the synthesized tops
 
 set -euo pipefail
 
-top=qph_gmii_top
 build=${1:-build_syn}
+tops=("${@:2}")
+[ ${#tops[@]} -gt 0 ] || tops=(qph_gmii_top qph_axis_top)
 root=$(cd "$(dirname "$0")/.." && pwd)
+
+# Check each top in a run of its own, so that a failure of one leaves the
+# others checked
+if [ ${#tops[@]} -gt 1 ]; then
+  failed=()
+  for top in "${tops[@]}"; do
+    "$0" "$build" "$top" || failed+=("$top")
+  done
+  if [ ${#failed[@]} -gt 0 ]; then
+    echo "gates: FAILED ${failed[*]}"
+    exit 1
+  fi
+  echo "gates: PASS ${tops[*]}"
+  exit 0
+fi
+
+# Pick the reset testbench and the top-level testbench of the top
+top=${tops[0]}
+case $top in
+  qph_gmii_top)
+    bench=tb_gate_reset_gmii
+    tb=top
+    ;;
+  qph_axis_top)
+    bench=tb_gate_reset_axis
+    tb=top_axis
+    ;;
+  *)
+    echo "gates: no gate-level testbench for $top"
+    exit 1
+    ;;
+esac
 mkdir -p "$build/$top/gates"
 work=$(cd "$build/$top" && pwd)
 out=$work/gates
@@ -16,7 +49,7 @@ export TMPDIR=/tmp
 eval "vflags=($QPH_VFLAGS)"
 
 fail() {
-  echo "gates: FAILED $*"
+  echo "gates: $top FAILED $*"
   exit 1
 }
 
@@ -66,16 +99,16 @@ fi
 echo "gates: $top netlist of $(grep -c '_ASAP7_75t_R ' "$netlist") standard cells"
 
 # Reset from unknown state in Icarus
-echo "gates: reset from X in Icarus, log in $out/reset.log"
-run iverilog -g2012 -DSYNTHESIS -I "$root/rtl/common" -s tb_gate_reset -o "$out/reset.vvp" \
-  "$root/dv/gate/tb_gate_reset.sv" "$netlist" "$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v" \
+echo "gates: $top, reset from X in Icarus, log in $out/reset.log"
+run iverilog -g2012 -DSYNTHESIS -I "$root/rtl/common" -s "$bench" -o "$out/reset.vvp" \
+  "$root/dv/gate/$bench.sv" "$netlist" "$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v" \
   "$root"/rtl/macro/*.sv > "$out/reset_build.log" 2>&1 \
   || { tail -30 "$out/reset_build.log"; fail "to build the Icarus model"; }
 run vvp -n "$out/reset.vvp" > "$out/reset.log" 2>&1 || true
 grep '^gate:' "$out/reset.log" || true
 grep -q '^gate: PASS' "$out/reset.log" \
   || fail "a control output is unknown after reset or the run did not finish"
-echo "gates: PASS reset from X"
+echo "gates: $top PASS reset from X"
 
 # Top-level case with the netlist as instance A, in Verilator
 case_name=${QPH_GATE_CASE:-b2b_short}
@@ -120,7 +153,7 @@ proved=$(grep -c 'SUCCESS!' "$out/cells_check.log" || true)
 
 # Flatten and drop the wires that only rename a net, which are most of a
 # flattened netlist and most of the memory of its Verilator model
-logic=$out/qph_gmii_top_netlist.v
+logic=$out/${top}_netlist.v
 echo "gates: flattened netlist with the cells as logic, log in $out/convert.log"
 run yosys -q -l "$out/convert.log" -p "read_verilog $out/cells.v; proc; read_liberty -lib $macro_libs; \
   read_verilog $netlist; hierarchy -top $top; flatten; opt_clean -purge; \
@@ -146,12 +179,12 @@ for flag in "${vflags[@]}"; do
   esac
 done
 
-echo "gates: Verilator model of dv/tb/top with the netlist, log in $out/tb/build.log"
+echo "gates: Verilator model of dv/tb/$tb with the netlist, log in $out/tb/build.log"
 rm -rf "$out/tb"
 mkdir -p "$out/tb"
 cd "$root"
 run verilator "${verilate[@]}" \
-  -f dv/tb/top/files.f "$logic" +define+QPH_GATE_A --top-module tb_top \
+  -f "dv/tb/$tb/files.f" "$logic" +define+QPH_GATE_A --top-module tb_top \
   "-DQPH_TB_BUILD_DIR=\"$out/tb\"" -Mdir "$out/tb" -o Vtb > "$out/tb/build.log" 2>&1 \
   || { tail -30 "$out/tb/build.log"; fail "to verilate the model"; }
 run make -C "$out/tb" -f Vtb_top.mk "${make_args[@]}" >> "$out/tb/build.log" 2>&1 \
@@ -159,14 +192,14 @@ run make -C "$out/tb" -f Vtb_top.mk "${make_args[@]}" >> "$out/tb/build.log" 2>&
 [ -x "$out/tb/Vtb" ] || fail "no model at $out/tb/Vtb"
 
 # Run the case with its plusargs from the case list, without its time limit
-args=$(awk -v name="$case_name" '$1 == name { $1 = ""; print }' dv/tb/top/cases.txt | tr ' ' '\n' \
+args=$(awk -v name="$case_name" '$1 == name { $1 = ""; print }' "dv/tb/$tb/cases.txt" | tr ' ' '\n' \
   | grep -v '^timeout=' | tr '\n' ' ')
-[ -n "$args" ] || fail "no case $case_name in dv/tb/top/cases.txt"
-echo "gates: top/$case_name with instance A from the netlist, log in $out/tb/$case_name.log"
+[ -n "$args" ] || fail "no case $case_name in dv/tb/$tb/cases.txt"
+echo "gates: $tb/$case_name with instance A from the netlist, log in $out/tb/$case_name.log"
 run "$out/tb/Vtb" +verilator+seed+1 +verilator+rand+reset+2 $args > "$out/tb/$case_name.log" 2>&1 || true
 if grep -q '^%Error\|^%Fatal\|TEST FAILED' "$out/tb/$case_name.log" \
   || ! grep -q 'TEST PASSED' "$out/tb/$case_name.log"; then
   tail -20 "$out/tb/$case_name.log"
-  fail "top/$case_name"
+  fail "$tb/$case_name"
 fi
-echo "gates: PASS top/$case_name"
+echo "gates: $top PASS $tb/$case_name"

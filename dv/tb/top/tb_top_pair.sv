@@ -152,43 +152,80 @@ module tb_top_pair #(
 
 `ifdef QPH_STREAM_B
   for (genvar i = FIRST_STREAM; i < 2; i++) begin : g_axis
-    qph_axis_top #(
-        .CW_PER_SB(CW_PER_SB),
-        .PHY_ID   (i == 0 ? PHY_ID_A : PHY_ID_B)
-    ) u_top (
-        .clk_tx_i        (clk_tx_i[i]),
-        .clk_rx_i        (clk_tx_i[1-i]),
-        .clk_client_i    (clk_client_i[i]),
-        .rst_tx_n_i      (rst_tx_n[i]),
-        .rst_rx_n_i      (rst_rx_n[i]),
-        .rst_client_n_i  (rst_client_n[i]),
-        .rst_mgmt_n_i    (rst_mgmt_n[i]),
-        .dac_o           (dac_o[i]),
-        .adc_i           (adc_i[i]),
-        .pga_gain_o      (pga_gain_o[i]),
-        .pll_freq_o      (pll_freq_o[i]),
-        .mdc_i           (mdc_i[i]),
-        .mdio_i          (mdio_i[i]),
-        .mdio_o          (mdio_o[i]),
-        .mdio_oe_o       (mdio_oe_o[i]),
-        .phy_addr_i      (phy_addr_i[i]),
-        .s_axis_tdata_i  (s_axis_tdata_i[i]),
-        .s_axis_tkeep_i  (s_axis_tkeep_i[i]),
-        .s_axis_tlast_i  (s_axis_tlast_i[i]),
-        .s_axis_tuser_i  (s_axis_tuser_i[i]),
-        .s_axis_tvalid_i (s_axis_tvalid_i[i]),
-        .s_axis_tready_o (s_axis_tready_o[i]),
-        .m_axis_tdata_o  (m_axis_tdata_o[i]),
-        .m_axis_tkeep_o  (m_axis_tkeep_o[i]),
-        .m_axis_tlast_o  (m_axis_tlast_o[i]),
-        .m_axis_tuser_o  (m_axis_tuser_o[i]),
-        .m_axis_tvalid_o (m_axis_tvalid_o[i]),
-        .m_axis_tready_i (m_axis_tready_i[i]),
-        .tx_packet_dry_o (tx_packet_dry_o[i]),
-        .rx_packet_cut_o (rx_packet_cut_o[i]),
-        .rx_packet_drop_o(rx_packet_drop_o[i]),
-        .rx_frame_empty_o(rx_frame_empty_o[i])
-    );
+    if (GATE_A && i == 0) begin : g_gate
+      qph_axis_top_netlist u_a (
+          .clk_tx_i        (clk_tx_i[0]),
+          .clk_rx_i        (clk_tx_i[1]),
+          .clk_client_i    (clk_client_i[0]),
+          .rst_tx_n_i      (rst_tx_n[0]),
+          .rst_rx_n_i      (rst_rx_n[0]),
+          .rst_client_n_i  (rst_client_n[0]),
+          .rst_mgmt_n_i    (rst_mgmt_n[0]),
+          .dac_o           (dac_o[0]),
+          .adc_i           (adc_i[0]),
+          .pga_gain_o      (pga_gain_o[0]),
+          .pll_freq_o      (pll_freq_o[0]),
+          .mdc_i           (mdc_i[0]),
+          .mdio_i          (mdio_i[0]),
+          .mdio_o          (mdio_o[0]),
+          .mdio_oe_o       (mdio_oe_o[0]),
+          .phy_addr_i      (phy_addr_i[0]),
+          .s_axis_tdata_i  (s_axis_tdata_i[0]),
+          .s_axis_tkeep_i  (s_axis_tkeep_i[0]),
+          .s_axis_tlast_i  (s_axis_tlast_i[0]),
+          .s_axis_tuser_i  (s_axis_tuser_i[0]),
+          .s_axis_tvalid_i (s_axis_tvalid_i[0]),
+          .s_axis_tready_o (s_axis_tready_o[0]),
+          .m_axis_tdata_o  (m_axis_tdata_o[0]),
+          .m_axis_tkeep_o  (m_axis_tkeep_o[0]),
+          .m_axis_tlast_o  (m_axis_tlast_o[0]),
+          .m_axis_tuser_o  (m_axis_tuser_o[0]),
+          .m_axis_tvalid_o (m_axis_tvalid_o[0]),
+          .m_axis_tready_i (m_axis_tready_i[0]),
+          .tx_packet_dry_o (tx_packet_dry_o[0]),
+          .rx_packet_cut_o (rx_packet_cut_o[0]),
+          .rx_packet_drop_o(rx_packet_drop_o[0]),
+          .rx_frame_empty_o(rx_frame_empty_o[0])
+      );
+    end else begin : g_rtl
+      qph_axis_top #(
+          .CW_PER_SB(CW_PER_SB),
+          .PHY_ID   (i == 0 ? PHY_ID_A : PHY_ID_B)
+      ) u_top (
+          .clk_tx_i        (clk_tx_i[i]),
+          .clk_rx_i        (clk_tx_i[1-i]),
+          .clk_client_i    (clk_client_i[i]),
+          .rst_tx_n_i      (rst_tx_n[i]),
+          .rst_rx_n_i      (rst_rx_n[i]),
+          .rst_client_n_i  (rst_client_n[i]),
+          .rst_mgmt_n_i    (rst_mgmt_n[i]),
+          .dac_o           (dac_o[i]),
+          .adc_i           (adc_i[i]),
+          .pga_gain_o      (pga_gain_o[i]),
+          .pll_freq_o      (pll_freq_o[i]),
+          .mdc_i           (mdc_i[i]),
+          .mdio_i          (mdio_i[i]),
+          .mdio_o          (mdio_o[i]),
+          .mdio_oe_o       (mdio_oe_o[i]),
+          .phy_addr_i      (phy_addr_i[i]),
+          .s_axis_tdata_i  (s_axis_tdata_i[i]),
+          .s_axis_tkeep_i  (s_axis_tkeep_i[i]),
+          .s_axis_tlast_i  (s_axis_tlast_i[i]),
+          .s_axis_tuser_i  (s_axis_tuser_i[i]),
+          .s_axis_tvalid_i (s_axis_tvalid_i[i]),
+          .s_axis_tready_o (s_axis_tready_o[i]),
+          .m_axis_tdata_o  (m_axis_tdata_o[i]),
+          .m_axis_tkeep_o  (m_axis_tkeep_o[i]),
+          .m_axis_tlast_o  (m_axis_tlast_o[i]),
+          .m_axis_tuser_o  (m_axis_tuser_o[i]),
+          .m_axis_tvalid_o (m_axis_tvalid_o[i]),
+          .m_axis_tready_i (m_axis_tready_i[i]),
+          .tx_packet_dry_o (tx_packet_dry_o[i]),
+          .rx_packet_cut_o (rx_packet_cut_o[i]),
+          .rx_packet_drop_o(rx_packet_drop_o[i]),
+          .rx_frame_empty_o(rx_frame_empty_o[i])
+      );
+    end
   end
 `endif
 

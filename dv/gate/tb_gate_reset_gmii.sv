@@ -1,8 +1,8 @@
-// Gate-level reset from unknown state
+// Gate-level reset of the GMII top from unknown state
 
 `timescale 1ps / 1ps
 
-module tb_gate_reset;
+module tb_gate_reset_gmii;
 
   localparam int unsigned TX_HALF_PERIOD = 1538;
   localparam int unsigned RX_HALF_PERIOD = 1560;
