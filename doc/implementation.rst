@@ -163,9 +163,12 @@ roughly 9,000 cells by difference.
 Gate-level checks
 -----------------
 
-``make gates`` synthesizes ``qph_gmii_top`` with ``CW_PER_SB = 1`` and the PHY
-identifier of instance A of the top-level testbench, then runs two checks on
-the netlist. It is not part of the checks run on every change.
+``make gates`` synthesizes ``qph_gmii_top`` and ``qph_axis_top`` with
+``CW_PER_SB = 1`` and the PHY identifier of instance A of the top-level
+testbench, then runs two checks on each netlist. Each top is checked in a run
+of its own, so a failure in one top still leaves the other checked. You can
+check one top alone with ``make gates GATES_TOPS=qph_axis_top``. The gate-level
+checks are not part of the checks run on every change.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -173,25 +176,51 @@ the netlist. It is not part of the checks run on every change.
    * - Check
      - Simulator
      - Passes when
-   * - reset from unknown state (``dv/gate/tb_gate_reset.sv``)
+   * - reset from unknown state (``dv/gate/tb_gate_reset_gmii.sv``,
+       ``dv/gate/tb_gate_reset_axis.sv``)
      - Icarus Verilog with the ASAP7 RVT cell models of the platform and the
        macro models
-     - ``mdio_oe_o``, ``gmii_rx_dv_o`` and ``gmii_rx_er_o`` are known at every
-       rx cycle from 16 client cycles after the resets are released, for 4,000
-       rx cycles
-   * - one top-level case (``top/b2b_short`` unless ``QPH_GATE_CASE`` names
-       another)
+     - every control output of the top is known at every rx cycle from 16
+       client cycles after the resets are released, for 4,000 rx cycles, and
+       the stream data of ``qph_axis_top`` is known in every sample with
+       ``m_axis_tvalid_o`` high
+   * - one top-level case (``b2b_short`` of ``dv/tb/top`` or
+       ``dv/tb/top_axis``, unless ``QPH_GATE_CASE`` names another)
      - Verilator, with the cells turned into logic from their Liberty functions
      - the case passes with instance A of the short pair taken from the
        netlist (``+define+QPH_GATE_A``) and instance B from the RTL
 
+The outputs of the reset check are split as below. The line outputs are
+counted and reported but do not decide the result.
+
+.. list-table:: Outputs of the reset check
+   :header-rows: 1
+
+   * - Top
+     - Must be known in every sample
+     - Must be known while ``m_axis_tvalid_o`` is high
+     - Reported only
+   * - ``qph_gmii_top``
+     - ``mdio_oe_o``, ``gmii_rx_dv_o``, ``gmii_rx_er_o``
+     - (none)
+     - ``dac_o``, ``pga_gain_o``, ``pll_freq_o``, ``mdio_o``, ``gmii_rxd_o``
+   * - ``qph_axis_top``
+     - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``,
+       ``m_axis_tuser_o``, ``mdio_oe_o``, ``tx_packet_dry_o``,
+       ``rx_packet_cut_o``, ``rx_packet_drop_o``, ``rx_frame_empty_o``
+     - ``m_axis_tdata_o``, ``m_axis_tkeep_o``
+     - ``dac_o``, ``pga_gain_o``, ``pll_freq_o``, ``mdio_o``
+
 Every flop and every macro word starts unknown in Icarus, and the clocks start
 unknown for the first 2 ps. All four resets are asserted from time zero for 40
-client cycles and released together. The data outputs (``dac_o``,
-``pga_gain_o``, ``pll_freq_o``, ``mdio_o``, ``gmii_rxd_o``) are counted and
-reported but do not decide the result. The Verilator run starts from random
-flop values, as every testbench does. The case runs without its time limit
-from ``dv/tb/top/cases.txt``.
+client cycles and released together. The other inputs are held at their idle
+values from time zero: ``adc_i`` at 0, ``mdc_i`` low, ``mdio_i`` high,
+``phy_addr_i`` at 1, no GMII byte or stream beat offered and
+``m_axis_tready_i`` high. No partner is on the line, so the link does not come
+up and ``m_axis_tvalid_o`` stays low through the reset check. The stream data
+is therefore checked in the top-level case, not in the reset check. The
+Verilator run starts from random flop values, as every testbench does. The case
+runs without its time limit from the ``cases.txt`` of its testbench.
 
 The cell models of the platform have no delays, so a flop and the logic it
 drives change in the time step of the clock edge. The testbench therefore gives
@@ -209,10 +238,10 @@ function by SAT on a miter. The flop and latch cells are kept as read, less
 the inverted state that Yosys builds for them and nothing reads. The netlist
 is then flattened, and ``opt_clean -purge`` removes the wires that only rename
 a net at a former cell port and any gate that drives nothing. No cell of the
-netlist is changed. The flattened netlist is renamed ``qph_gmii_top_netlist``
-and verilated with the flags of the ``Makefile``, and the C++ is compiled in a
-second step so that Verilator has freed its memory before the compiler
-starts.
+netlist is changed. The flattened netlist is renamed after the top with the
+suffix ``_netlist`` (``qph_axis_top_netlist``) and verilated with the flags of
+the ``Makefile``, and the C++ is compiled in a second step so that Verilator
+has freed its memory before the compiler starts.
 
 Every step runs with its address space capped at ``QPH_GATE_MEM_KB`` (6,300,000
 kB unless you set it), so that a step that runs short fails on its own. Note
@@ -1090,10 +1119,34 @@ at commit fdfc9bb, whose RTL is that of 34cfb69.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized ``qph_gmii_top`` of commit b2c23e4 with
-``CW_PER_SB = 1`` to 298,373 cells and 44,929.0 um2, with 6
-``fakeram7_128x64`` and 3 ``fakeram7_256x32`` macros. The synthesis took
-15.6 min on the shared machine, and Yosys used at most 1.32 GB.
+``make gates`` synthesized both tops with ``CW_PER_SB = 1`` on the shared
+machine. The cell counts are standard cells without the macros, and the area
+includes the macros.
+
+.. list-table:: Netlists of ``make gates``
+   :header-rows: 1
+
+   * - Top
+     - Commit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Synthesis (min)
+     - Yosys memory (GB)
+   * - ``qph_gmii_top``
+     - b2c23e4
+     - 298,373
+     - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``
+     - 44,929.0
+     - 15.6
+     - 1.32
+   * - ``qph_axis_top``
+     - 05a5c3f
+     - 302,474
+     - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``, 2 ``fakeregfile_64x64``
+     - 46,146.8
+     - 12.7
+     - 1.31
 
 .. list-table:: Gate-level checks, ``make gates``
    :header-rows: 1
@@ -1101,61 +1154,99 @@ Gate-level results
    * - Check
      - Target
      - Result
-   * - reset from unknown state in Icarus
+   * - ``qph_gmii_top``, reset from unknown state in Icarus
      - every control output known after reset
      - pass: control and data outputs known in all 4,000 samples. A copy of
        the testbench that forces ``gmii_rx_dv_o`` to ``x`` for 20 ns fails
        with 6 unknown samples.
-   * - ``top/b2b_short`` with instance A from the netlist
+   * - ``qph_gmii_top``, ``top/b2b_short`` with instance A from the netlist
      - the case passes
      - pass: 51 frames from A to B and 55 from B to A, all intact, and 15
        blocks of A's line words equal to the C model. A copy of the
        converted netlist in which the flop of ``u_dec65.data_q[20]`` takes
        its data inverted, built and run by hand with the commands of the
        script, fails the case with all 55 frames from B to A corrupted.
+   * - ``qph_axis_top``, reset from unknown state in Icarus
+     - every control output known after reset
+     - pass: control and line outputs known in all 4,000 samples, and
+       ``m_axis_tvalid_o`` low in all of them. A copy of the testbench with
+       ``rst_client_n_i`` left unconnected fails with all 4,000 samples
+       unknown (``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
+       and the four status pulses). A copy with only ``mdc_i`` left
+       unconnected passes, because the unknown ``mdc_i`` reaches none of the
+       outputs in the run.
+   * - ``qph_axis_top``, ``top_axis/b2b_short`` with instance A from the
+       netlist
+     - the case passes
+     - pass: 56 frames from A to B and 76 from B to A, all intact, and 11
+       blocks of each end's line words (333,872 words) equal to the C model.
+       A copy of the converted netlist in which the flop of
+       ``u_rx_adapter.m_axis_tdata_o[20]`` takes its data inverted, built and
+       run by hand with the commands of the script, fails the case with all
+       76 frames from B to A corrupted.
 
-The steps of ``make gates`` after synthesis took the time and memory below
-(second full run, netlist reused), each under the default cap of
-``QPH_GATE_MEM_KB``. The flattened netlist has 671,031 gates and flops. The
-earlier conversion kept the sums of minterms and a wire at every cell port,
-and its Verilator model grew past 9.7 GB. On the netlist of ``qph_msd2``
-alone (37,180 cells from ``make synth SYNTH_TOP=qph_msd2``) Verilator took
-1,205 MB with that conversion and 357 MB with this one.
+The steps of ``make gates`` after synthesis took the time and memory below,
+each under the default cap of ``QPH_GATE_MEM_KB``. The figures of
+``qph_gmii_top`` are from its second full run, with the netlist reused. The
+flattened netlists have 671,031 gates and flops (``qph_gmii_top``) and 686,516
+(``qph_axis_top``). The earlier conversion kept the sums of minterms and a
+wire at every cell port, and its Verilator model grew past 9.7 GB. On the
+netlist of ``qph_msd2`` alone (37,180 cells from
+``make synth SYNTH_TOP=qph_msd2``) Verilator took 1,205 MB with that
+conversion and 357 MB with this one.
 
-.. list-table:: Steps of ``make gates`` on the netlist of 298,373 cells
+.. list-table:: Steps of ``make gates`` after synthesis
    :header-rows: 1
 
    * - Step
-     - Time (s)
-     - Largest process (MB)
+     - ``qph_gmii_top`` time (s)
+     - ``qph_gmii_top`` largest process (MB)
+     - ``qph_axis_top`` time (s)
+     - ``qph_axis_top`` largest process (MB)
    * - Icarus build (``iverilog``)
      - 41
      - 3,407
+     - 26
+     - 3,463
    * - reset run (``vvp``)
      - 628
      - 1,272
+     - 688
+     - 1,299
    * - cells reduced and proved (three Yosys runs)
      - 13
+     - 88
+     - 19
      - 88
    * - netlist flattened (Yosys)
      - 110
      - 4,323
-   * - verilation of ``dv/tb/top`` with the netlist
+     - 109
+     - 4,385
+   * - verilation with the netlist
      - 227
      - 3,612
+     - 241
+     - 3,765
    * - C++ compile, two jobs
      - 343
      - 858
-   * - ``top/b2b_short`` (2.4 ms of simulated time)
+     - 511
+     - 1,025
+   * - ``b2b_short`` (2.4 ms and 1.8 ms of simulated time)
      - 225
      - 20
+     - 128
+     - 21
 
-Sampled every 10 s, the processes of the run never used more than 4.4 GB
-together, during the flattening in Yosys. The first run built the model with
-``--binary``, in which Verilator holds its 3.6 GB while the compiler runs,
-and reached 4.5 GB together. The synthesized netlist is reused while it is
-newer than every file of ``rtl/``, ``syn/config.mk`` and
-``syn/constraints.sdc``, so a run without changes there takes about 26 min.
+For ``qph_gmii_top``, sampled every 10 s, the processes of the run never used
+more than 4.4 GB together, during the flattening in Yosys. The first run built
+the model with ``--binary``, in which Verilator holds its 3.6 GB while the
+compiler runs, and reached 4.5 GB together. The synthesized netlist is reused
+while it is newer than every file of ``rtl/``, ``syn/config.mk`` and
+``syn/constraints.sdc``, so a run without changes there takes about 26 min
+for each top, and about 53 min for ``make gates`` with both tops. A run that
+synthesizes both tops takes about 30 min more.
 
 THP loop
 ~~~~~~~~

@@ -287,12 +287,15 @@ Layout and gate-level coverage
        only gained new definitions, and ``rtl/common`` changed only in
        ``qph_reset_sync``, which none of them uses.
    * - Gate-level coverage
-     - ``make gates`` runs one top-level case (``top/b2b_short``) with
-       instance A taken from the netlist of ``qph_gmii_top`` at
-       ``CW_PER_SB = 1``, and it passes. ``qph_axis_top``, the full size and
-       the other cases are not simulated at gate level. The cells have no
-       delays, so the gate-level runs check function and reset, and timing is
-       left to STA.
+     - ``make gates`` checks the reset of both tops at ``CW_PER_SB = 1``
+       from unknown state and runs one top-level case on each with instance
+       A taken from the netlist (``top/b2b_short`` for ``qph_gmii_top``,
+       ``top_axis/b2b_short`` for ``qph_axis_top``). All four checks pass.
+       The full size and the other cases are not simulated at gate level. No
+       partner is on the line in the reset check, so the stream data of
+       ``qph_axis_top`` is checked at gate level only in its top-level case.
+       The cells have no delays, so the gate-level runs check function and
+       reset, and timing is left to STA.
    * - Wiring between units
      - The tops are laid out unit by unit, so the wiring between units and the
        glue logic of ``qph_core``, ``qph_eq`` and ``qph_bch_dec`` around their

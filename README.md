@@ -85,8 +85,8 @@ hit by no case and the counters about double the CPU time of the cases
 (`doc/known_issues.rst`).
 
 `make synth` and `make pnr PNR_TOP=<unit>` run the OpenROAD flow on ASAP7, and
-`make gates` checks the synthesized GMII top from unknown state and runs one
-top-level case with it in place of one end. The design is
+`make gates` checks both synthesized tops from unknown state and runs one
+top-level case with each in place of one end. The design is
 too large for one layout, so it is laid out unit by unit from one
 configuration and one constraint file (see `doc/implementation.rst`). None of
 these runs in CI.
@@ -114,6 +114,8 @@ these runs in CI.
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit | `make pnr PNR_TOP=<unit>` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 298,373 cells, commit b2c23e4 | `make gates` |
 | One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells (run 225 s, model built in 10 min, at most 4.4 GB in use at a time), commit b2c23e4 | `make gates` |
+| Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 302,474 cells, commit 05a5c3f | `make gates` |
+| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 302,474 cells (run 128 s, model built in 13 min), commit 05a5c3f | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
