@@ -1119,29 +1119,26 @@ at commit fdfc9bb, whose RTL is that of 34cfb69.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized both tops with ``CW_PER_SB = 1`` on the shared
-machine. The cell counts are standard cells without the macros, and the area
-includes the macros.
+``make gates`` synthesized both tops of commit 05a5c3f with ``CW_PER_SB = 1``
+on the shared machine. The cell counts are standard cells without the macros,
+and the area includes the macros.
 
 .. list-table:: Netlists of ``make gates``
    :header-rows: 1
 
    * - Top
-     - Commit
      - Cells
      - Macros
      - Area (um2)
      - Synthesis (min)
      - Yosys memory (GB)
    * - ``qph_gmii_top``
-     - b2c23e4
-     - 298,373
+     - 297,199
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``
-     - 44,929.0
-     - 15.6
-     - 1.32
+     - 44,933.6
+     - 15.5
+     - 1.26
    * - ``qph_axis_top``
-     - 05a5c3f
      - 302,474
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``, 2 ``fakeregfile_64x64``
      - 46,146.8
@@ -1156,16 +1153,17 @@ includes the macros.
      - Result
    * - ``qph_gmii_top``, reset from unknown state in Icarus
      - every control output known after reset
-     - pass: control and data outputs known in all 4,000 samples. A copy of
-       the testbench that forces ``gmii_rx_dv_o`` to ``x`` for 20 ns fails
-       with 6 unknown samples.
+     - pass: control and data outputs known in all 4,000 samples. At commit
+       b2c23e4, a copy of the testbench that forces ``gmii_rx_dv_o`` to ``x``
+       for 20 ns failed with 6 unknown samples.
    * - ``qph_gmii_top``, ``top/b2b_short`` with instance A from the netlist
      - the case passes
-     - pass: 51 frames from A to B and 55 from B to A, all intact, and 15
-       blocks of A's line words equal to the C model. A copy of the
-       converted netlist in which the flop of ``u_dec65.data_q[20]`` takes
-       its data inverted, built and run by hand with the commands of the
-       script, fails the case with all 55 frames from B to A corrupted.
+     - pass: 51 frames from A to B and 55 from B to A, all intact, and 12
+       blocks of each end's line words (364,224 words) equal to the C model.
+       At commit b2c23e4, a copy of the converted netlist in which the flop
+       of ``u_dec65.data_q[20]`` takes its data inverted, built and run by
+       hand with the commands of the script, failed the case with all 55
+       frames from B to A corrupted.
    * - ``qph_axis_top``, reset from unknown state in Icarus
      - every control output known after reset
      - pass: control and line outputs known in all 4,000 samples, and
@@ -1186,9 +1184,8 @@ includes the macros.
        76 frames from B to A corrupted.
 
 The steps of ``make gates`` after synthesis took the time and memory below,
-each under the default cap of ``QPH_GATE_MEM_KB``. The figures of
-``qph_gmii_top`` are from its second full run, with the netlist reused. The
-flattened netlists have 671,031 gates and flops (``qph_gmii_top``) and 686,516
+each under the default cap of ``QPH_GATE_MEM_KB``. The flattened netlists
+have 672,487 gates and flops (``qph_gmii_top``) and 686,516
 (``qph_axis_top``). The earlier conversion kept the sums of minterms and a
 wire at every cell port, and its Verilator model grew past 9.7 GB. On the
 netlist of ``qph_msd2`` alone (37,180 cells from
@@ -1204,49 +1201,51 @@ conversion and 357 MB with this one.
      - ``qph_axis_top`` time (s)
      - ``qph_axis_top`` largest process (MB)
    * - Icarus build (``iverilog``)
-     - 41
-     - 3,407
+     - 21
+     - 3,399
      - 26
      - 3,463
    * - reset run (``vvp``)
-     - 628
-     - 1,272
+     - 639
+     - 1,275
      - 688
      - 1,299
    * - cells reduced and proved (three Yosys runs)
-     - 13
+     - 14
      - 88
      - 19
      - 88
    * - netlist flattened (Yosys)
-     - 110
-     - 4,323
+     - 84
+     - 4,305
      - 109
      - 4,385
    * - verilation with the netlist
-     - 227
-     - 3,612
+     - 217
+     - 3,623
      - 241
      - 3,765
    * - C++ compile, two jobs
-     - 343
-     - 858
+     - 317
+     - 619
      - 511
      - 1,025
-   * - ``b2b_short`` (2.4 ms and 1.8 ms of simulated time)
-     - 225
+   * - ``b2b_short`` (1.8 ms of simulated time)
+     - 117
      - 20
      - 128
      - 21
 
-For ``qph_gmii_top``, sampled every 10 s, the processes of the run never used
-more than 4.4 GB together, during the flattening in Yosys. The first run built
-the model with ``--binary``, in which Verilator holds its 3.6 GB while the
-compiler runs, and reached 4.5 GB together. The synthesized netlist is reused
-while it is newer than every file of ``rtl/``, ``syn/config.mk`` and
-``syn/constraints.sdc``, so a run without changes there takes about 26 min
-for each top, and about 53 min for ``make gates`` with both tops. A run that
-synthesizes both tops takes about 30 min more.
+In a run on ``qph_gmii_top`` at commit b2c23e4, sampled every 10 s, the
+processes never used more than 4.4 GB together, during the flattening in
+Yosys. An earlier version of the script built the model with ``--binary``, in
+which Verilator holds its 3.6 GB while the compiler runs, and reached 4.5 GB
+together.
+
+The synthesized netlist is reused while it is newer than every file of
+``rtl/``, ``syn/config.mk`` and ``syn/constraints.sdc``. A run without
+changes there takes about 24 min for ``qph_gmii_top`` and 29 min for
+``qph_axis_top``, and synthesis adds 15.5 and 12.7 min.
 
 THP loop
 ~~~~~~~~

@@ -112,8 +112,8 @@ these runs in CI.
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit | `make pnr PNR_TOP=<unit>` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 298,373 cells, commit b2c23e4 | `make gates` |
-| One top-level case on the synthesized netlist | passes | `top/b2b_short` passes with instance A from the netlist of 298,373 cells (run 225 s, model built in 10 min, at most 4.4 GB in use at a time), commit b2c23e4 | `make gates` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,199 cells, commit 05a5c3f | `make gates` |
+| One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,199 cells (run 117 s, model built in 9 min), commit 05a5c3f | `make gates` |
 | Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 302,474 cells, commit 05a5c3f | `make gates` |
 | One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 302,474 cells (run 128 s, model built in 13 min), commit 05a5c3f | `make gates` |
 
