@@ -1203,37 +1203,37 @@ conversion and 357 MB with this one.
    * - Icarus build (``iverilog``)
      - 21
      - 3,399
-     - 26
+     - 24
      - 3,463
    * - reset run (``vvp``)
      - 639
      - 1,275
-     - 688
+     - 659
      - 1,299
    * - cells reduced and proved (three Yosys runs)
      - 14
      - 88
-     - 19
+     - 16
      - 88
    * - netlist flattened (Yosys)
      - 84
      - 4,305
-     - 109
+     - 99
      - 4,385
    * - verilation with the netlist
      - 217
      - 3,623
-     - 241
-     - 3,765
+     - 237
+     - 3,766
    * - C++ compile, two jobs
      - 317
      - 619
-     - 511
-     - 1,025
+     - 335
+     - 1,026
    * - ``b2b_short`` (1.8 ms of simulated time)
      - 117
      - 20
-     - 128
+     - 144
      - 21
 
 In a run on ``qph_gmii_top`` at commit b2c23e4, sampled every 10 s, the
@@ -1244,8 +1244,10 @@ together.
 
 The synthesized netlist is reused while it is newer than every file of
 ``rtl/``, ``syn/config.mk`` and ``syn/constraints.sdc``. A run without
-changes there takes about 24 min for ``qph_gmii_top`` and 29 min for
-``qph_axis_top``, and synthesis adds 15.5 and 12.7 min.
+changes there takes about 24 min for ``qph_gmii_top`` and 25 min for
+``qph_axis_top``, and synthesis adds 15.5 and 12.7 min. The run above
+synthesized ``qph_gmii_top``, reused the netlist of ``qph_axis_top`` and took
+64 min.
 
 THP loop
 ~~~~~~~~

@@ -115,7 +115,7 @@ these runs in CI.
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,199 cells, commit 05a5c3f | `make gates` |
 | One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,199 cells (run 117 s, model built in 9 min), commit 05a5c3f | `make gates` |
 | Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 302,474 cells, commit 05a5c3f | `make gates` |
-| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 302,474 cells (run 128 s, model built in 13 min), commit 05a5c3f | `make gates` |
+| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 302,474 cells (run 144 s, model built in 10 min), commit 05a5c3f | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
