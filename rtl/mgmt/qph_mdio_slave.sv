@@ -5,22 +5,23 @@
 module qph_mdio_slave
   import qph_mgmt_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic      [ 4:0] phy_addr_i,
-    input  logic             mdc_i,
-    input  logic             mdio_i,
-    output logic             mdio_o,
-    output logic             mdio_oe_o,
-    output mdio_req_t        req_o,
-    input  logic             rsp_valid_i,
-    input  logic      [15:0] rsp_data_i
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  phy_addr_t phy_addr_i,
+    input  logic      mdc_i,
+    input  logic      mdio_i,
+    output logic      mdio_o,
+    output logic      mdio_oe_o,
+    output mdio_req_t req_o,
+    input  logic      rsp_valid_i,
+    input  reg_word_t rsp_data_i
 );
 
   localparam int unsigned PREAMBLE_LEN = 32;
   localparam int unsigned PREAMBLE_W = $clog2(PREAMBLE_LEN + 1);
   localparam int unsigned ADDR_BITS = 10;
-  localparam int unsigned DATA_BITS = 16;
+  localparam int unsigned DATA_BITS = REG_WORD_W;
+  localparam int unsigned BIT_W = $clog2(DATA_BITS);
 
   logic mdc_sync;
   logic mdio_sync;
@@ -29,7 +30,7 @@ module qph_mdio_slave
 
   mdio_state_e state_q;
   logic [PREAMBLE_W-1:0] preamble_q;
-  logic [3:0] bit_q;
+  logic [BIT_W-1:0] bit_q;
   logic op_first_q;
   logic [ADDR_BITS-2:0] addr_q;
   logic [DATA_BITS-2:0] data_q;
@@ -75,7 +76,7 @@ module qph_mdio_slave
 
   assign addr_next = {addr_q, mdio_sync};
   assign data_next = {data_q, mdio_sync};
-  assign addr_match = addr_next[ADDR_BITS-1:5] == phy_addr_i;
+  assign addr_match = addr_next[ADDR_BITS-1:C22_ADDR_W] == phy_addr_i;
 
   // Follow the frame, one bit per MDC rising edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,7 +106,7 @@ module qph_mdio_slave
         MDIO_OP: begin
           op_first_q <= mdio_sync;
           bit_q      <= bit_q + 1'b1;
-          if (bit_q == 4'd1) begin
+          if (bit_q == BIT_W'(1)) begin
             bit_q <= '0;
             case ({
               op_first_q, mdio_sync
@@ -125,7 +126,7 @@ module qph_mdio_slave
         MDIO_ADDR: begin
           addr_q <= addr_next[ADDR_BITS-2:0];
           bit_q  <= bit_q + 1'b1;
-          if (bit_q == 4'(ADDR_BITS - 1)) begin
+          if (bit_q == BIT_W'(ADDR_BITS - 1)) begin
             bit_q   <= '0;
             match_q <= addr_match;
             state_q <= MDIO_TURN;
@@ -133,7 +134,7 @@ module qph_mdio_slave
         end
         MDIO_TURN: begin
           bit_q <= bit_q + 1'b1;
-          if (bit_q == 4'd1) begin
+          if (bit_q == BIT_W'(1)) begin
             bit_q   <= '0;
             state_q <= MDIO_DATA;
           end
@@ -141,7 +142,7 @@ module qph_mdio_slave
         MDIO_DATA: begin
           data_q <= data_next[DATA_BITS-2:0];
           bit_q  <= bit_q + 1'b1;
-          if (bit_q == 4'(DATA_BITS - 1)) begin
+          if (bit_q == BIT_W'(DATA_BITS - 1)) begin
             bit_q   <= '0;
             state_q <= MDIO_IDLE;
           end
@@ -156,10 +157,11 @@ module qph_mdio_slave
     if (!rst_ni) begin
       req_q <= '0;
     end else begin
-      req_q.rd <= rise && state_q == MDIO_ADDR && bit_q == 4'(ADDR_BITS - 1) && read_q && addr_match;
-      req_q.wr <= rise && state_q == MDIO_DATA && bit_q == 4'(DATA_BITS - 1) && !read_q && match_q;
-      if (rise && state_q == MDIO_ADDR && bit_q == 4'(ADDR_BITS - 1)) req_q.addr <= addr_next[4:0];
-      if (rise && state_q == MDIO_DATA && bit_q == 4'(DATA_BITS - 1)) req_q.wdata <= data_next;
+      req_q.rd <= rise && state_q == MDIO_ADDR && bit_q == BIT_W'(ADDR_BITS - 1) && read_q && addr_match;
+      req_q.wr <= rise && state_q == MDIO_DATA && bit_q == BIT_W'(DATA_BITS - 1) && !read_q && match_q;
+      if (rise && state_q == MDIO_ADDR && bit_q == BIT_W'(ADDR_BITS - 1))
+        req_q.addr <= addr_next[C22_ADDR_W-1:0];
+      if (rise && state_q == MDIO_DATA && bit_q == BIT_W'(DATA_BITS - 1)) req_q.wdata <= data_next;
     end
   end
 
@@ -182,13 +184,13 @@ module qph_mdio_slave
       oe_q  <= 1'b0;
       out_q <= 1'b1;
     end else if (rise && read_q && match_q) begin
-      if (state_q == MDIO_TURN && bit_q == 4'd0) begin
+      if (state_q == MDIO_TURN && bit_q == '0) begin
         oe_q  <= 1'b1;
         out_q <= 1'b0;
       end else if (state_q == MDIO_TURN) begin
         out_q <= rsp_q[DATA_BITS-1];
-      end else if (state_q == MDIO_DATA && bit_q != 4'(DATA_BITS - 1)) begin
-        out_q <= rsp_q[4'(DATA_BITS-2)-bit_q];
+      end else if (state_q == MDIO_DATA && bit_q != BIT_W'(DATA_BITS - 1)) begin
+        out_q <= rsp_q[BIT_W'(DATA_BITS-2)-bit_q];
       end else begin
         oe_q  <= 1'b0;
         out_q <= 1'b1;
@@ -202,7 +204,7 @@ module qph_mdio_slave
 
   `QPH_ASSERT_NEVER(
       a_read_data_late, clk_i, rst_ni,
-      rise && read_q && match_q && state_q == MDIO_TURN && bit_q == 4'd1 && !rsp_ready_q)
+      rise && read_q && match_q && state_q == MDIO_TURN && bit_q == BIT_W'(1) && !rsp_ready_q)
   `QPH_ASSERT_NEVER(a_read_and_write, clk_i, rst_ni, req_q.rd && req_q.wr)
   `QPH_ASSERT_NEVER(a_drive_outside_read, clk_i, rst_ni,
                     oe_q && !(read_q && match_q && (state_q == MDIO_TURN || state_q == MDIO_DATA)))

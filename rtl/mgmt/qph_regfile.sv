@@ -13,9 +13,9 @@ module qph_regfile
     input logic rst_ni,
 
     // MDIO frame engine
-    input  mdio_req_t        req_i,
-    output logic             rsp_valid_o,
-    output logic      [15:0] rsp_data_o,
+    input  mdio_req_t req_i,
+    output logic      rsp_valid_o,
+    output reg_word_t rsp_data_o,
 
     // Settings and software reset
     output settings_t settings_o,
@@ -23,11 +23,11 @@ module qph_regfile
 
     // Register blocks of the extended map, each answering one cycle after
     // the request
-    output ext_req_t        coef_req_o,
-    input  logic     [15:0] coef_rdata_i,
-    input  logic     [15:0] adapt_rdata_i,
-    input  logic     [15:0] timing_rdata_i,
-    input  logic     [15:0] stats_rdata_i,
+    output ext_req_t  coef_req_o,
+    input  reg_word_t coef_rdata_i,
+    input  reg_word_t adapt_rdata_i,
+    input  reg_word_t timing_rdata_i,
+    input  reg_word_t stats_rdata_i,
 
     // Status and counters
     input tx_status_t tx_status_i,
@@ -53,28 +53,28 @@ module qph_regfile
   };
 
   settings_t settings_q;
-  logic [15:0] freq_lo_q;
+  reg_word_t freq_lo_q;
   logic sw_reset_q;
   logic [SW_RESET_W-1:0] sw_count_q;
   logic link_ll_q;
   logic [LINK_DROPS_W-1:0] drops_seen_q;
-  logic [15:0] ind_addr_q;
+  ext_addr_t ind_addr_q;
   tx_fill_t tx_fill_q;
 
   logic window;
   logic status_read;
   logic link_drop;
-  logic [15:0] c22_rdata;
-  logic [15:0] c22_rdata_q;
+  reg_word_t c22_rdata;
+  reg_word_t c22_rdata_q;
   logic c22_sel_q;
   logic c22_sel2_q;
   ext_req_t ext_q;
   logic [READ_LAT-1:0] rd_pipe_q;
 
-  logic [15:0] settings_rdata;
-  logic [15:0] status_rdata;
-  logic [15:0] link_rdata;
-  logic [15:0] local_rdata_q;
+  reg_word_t settings_rdata;
+  reg_word_t status_rdata;
+  reg_word_t link_rdata;
+  reg_word_t local_rdata_q;
   ext_target_e target;
   ext_target_e target_q;
   logic counter_hit;
@@ -84,9 +84,9 @@ module qph_regfile
   counter_e counter_idx_q;
   logic counter_high_q;
   count_t counter_q;
-  logic [NUM_COUNTERS-1:0][15:0] high_latch_q;
-  logic [15:0] counter_rdata;
-  logic [15:0] rsp_q;
+  reg_word_t [NUM_COUNTERS-1:0] high_latch_q;
+  reg_word_t counter_rdata;
+  reg_word_t rsp_q;
 
   // Clause 22 registers
   assign window = req_i.addr == C22_IND_DATA || req_i.addr == C22_IND_DATA_INC;

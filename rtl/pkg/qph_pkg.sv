@@ -388,6 +388,10 @@ package qph_pkg;
   typedef logic [BLK_COUNT_W-1:0] blk_count_t;
   typedef logic [COUNTDOWN_W-1:0] countdown_t;
 
+  // Bits corrected in one header codeword
+  localparam int unsigned HDR_CORRECTED_W = 2;
+  typedef logic [HDR_CORRECTED_W-1:0] hdr_corrected_t;
+
   // Header fields and THP load from the link controller to its own transmitter
   typedef struct packed {
     logic          offer_valid;

@@ -3,18 +3,18 @@
 `include "qph_assert.svh"
 
 module qph_hdr_bch_dec (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       clear_i,
-    input  logic       start_i,
-    input  logic       bit_valid_i,
-    input  logic       bit_i,
-    output logic       busy_o,
-    output logic       info_valid_o,
-    output logic       info_bit_o,
-    output logic       done_o,
-    output logic       ok_o,
-    output logic [1:0] corrected_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    input  logic                    start_i,
+    input  logic                    bit_valid_i,
+    input  logic                    bit_i,
+    output logic                    busy_o,
+    output logic                    info_valid_o,
+    output logic                    info_bit_o,
+    output logic                    done_o,
+    output logic                    ok_o,
+    output qph_pkg::hdr_corrected_t corrected_o
 );
 
   import qph_pkg::*;
@@ -60,7 +60,7 @@ module qph_hdr_bch_dec (
   logic [1:0] roots_q;
   logic done_q;
   logic ok_q;
-  logic [1:0] corrected_q;
+  qph_pkg::hdr_corrected_t corrected_q;
 
   logic take_bit;
   logic last_bit;

@@ -13,7 +13,7 @@ module qph_hdr_receiver (
     output qph_pkg::hdr_msg_t       hdr_msg_o,
     output logic                    hdr_fail_o,
     output logic                    phs_done_o,
-    output logic              [1:0] phs_corrected_o
+    output qph_pkg::hdr_corrected_t phs_corrected_o
 );
 
   import qph_pkg::*;
@@ -54,7 +54,7 @@ module qph_hdr_receiver (
   logic dec_info_bit;
   logic dec_done;
   logic dec_ok;
-  logic [1:0] dec_corrected;
+  hdr_corrected_t dec_corrected;
 
   // Message assembly
   logic [MSG_BIT_W-1:0] msg_bit_q;

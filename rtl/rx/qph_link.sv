@@ -18,10 +18,10 @@ module qph_link #(
     input logic              pilots_i,
 
     // Codewords released by the decoder, flagged on their first point
-    input logic       cw_valid_i,
-    input logic       cw_fail_i,
-    input logic [4:0] cw_corrected_i,
-    input logic [1:0] cw_num_lsb_i,
+    input logic                        cw_valid_i,
+    input logic                        cw_fail_i,
+    input qph_bch_dec_pkg::bch_count_t cw_corrected_i,
+    input qph_pkg::cw_slot_t           cw_num_lsb_i,
 
     // Own transmitter out of reset, synchronized to clk_i
     input logic tx_up_i,
@@ -81,7 +81,7 @@ module qph_link #(
   import qph_pkg::*;
 
   localparam phase65_t PHASE_LIMIT = phase65_t'(65);
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_W = CW_SLOT_W;
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam int unsigned LOUD_W = 9;
   localparam ffe_out_t LOUD_LEVEL = ffe_out_t'(2 << FFE_OUT_F);
@@ -98,11 +98,11 @@ module qph_link #(
   hdr_msg_t hdr_msg;
   logic hdr_fail;
   logic phs_done;
-  logic [1:0] phs_corrected;
+  hdr_corrected_t phs_corrected;
   logic blk_start;
 
-  logic [3:0] psw_count_q;
-  logic [3:0] psw_count_base;
+  countdown_t psw_count_q;
+  countdown_t psw_count_base;
   thp_set_num_t psw_set_q;
   thp_set_num_t psw_set_base;
   logic psw_pending;
@@ -206,7 +206,7 @@ module qph_link #(
         partner_state_q <= hdr_msg.state;
         partner_rx_up_q <= hdr_msg.rx_up;
       end
-      if (locked_i && blk_start && psw_count_base == 4'd1) begin
+      if (locked_i && blk_start && psw_count_base == countdown_t'(1)) begin
         partner_tx_set_q <= psw_set_base;
       end else if (hdr_valid) begin
         partner_tx_set_q <= hdr_msg.tx_set;
@@ -522,7 +522,7 @@ module qph_link #(
   assign hdr_fail_o = hdr_fail;
   assign psw_pending = psw_count_q != '0;
   assign psw_pending_o = psw_pending;
-  assign psw_next_o = psw_count_q == 4'd1;
+  assign psw_next_o = psw_count_q == countdown_t'(1);
   assign psw_set_o = psw_set_q;
   assign phase_valid_o = hdr_valid && hdr_msg.phase65 < PHASE_LIMIT;
   assign phase65_o = hdr_msg.phase65;

@@ -630,7 +630,7 @@ module qph_core
       .cw_valid_i           (cw_released),
       .cw_fail_i            (dec_fail),
       .cw_corrected_i       (dec_count),
-      .cw_num_lsb_i         (dec_tag.cw_num[1:0]),
+      .cw_num_lsb_i         (dec_tag.cw_num[CW_SLOT_W-1:0]),
       .tx_up_i              (tx_up_rx),
       .eq_mode_o            (eq_mode),
       .train_restart_o      (eq_train_restart),

@@ -1,4 +1,5 @@
 rtl/pkg/qph_pkg.sv
+rtl/rx/qph_bch_dec_pkg.sv
 rtl/tx/qph_pilot_gen.sv
 rtl/tx/qph_hdr_builder.sv
 rtl/tx/qph_tx_framer.sv
