@@ -243,8 +243,8 @@ module qph_eq
 
   // Find the S2 positions whose window holds only pilot and guard samples
   assign s2_window = valid_q[TAP_STAGE] && tag_q[TAP_STAGE].kind == SB_S2
-      && tag_q[TAP_STAGE].sym + 13'(main_delay) >= 13'(GUARD_LEN + NUM_TAPS - 1)
-      && tag_q[TAP_STAGE].sym + 13'(main_delay) <= 13'(LAST_SYM);
+      && tag_q[TAP_STAGE].sym + sym_index_t'(main_delay) >= sym_index_t'(GUARD_LEN + NUM_TAPS - 1)
+      && tag_q[TAP_STAGE].sym + sym_index_t'(main_delay) <= sym_index_t'(LAST_SYM);
 
   assign upd_ctl = '{
           train: pos_ctl_q.train && s2_window,

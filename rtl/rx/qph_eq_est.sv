@@ -56,9 +56,9 @@ module qph_eq_est
 
   // Pick the pilots whose lags all stay in the S2 sub-block. Skip a sub-block
   // that the partner did not send, so that a block with one never completes.
-  assign use_sym = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym >= 13'(FIRST_SYM)
-      && tag_i.sym <= 13'(LAST_SYM);
-  assign s2_done = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym == 13'(LAST_SYM);
+  assign use_sym = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym >= sym_index_t'(FIRST_SYM)
+      && tag_i.sym <= sym_index_t'(LAST_SYM);
+  assign s2_done = sym_valid_i && pilots_i && tag_i.kind == SB_S2 && tag_i.sym == sym_index_t'(LAST_SYM);
   assign at_start = sym_valid_i && tag_i.blk_start;
 
   // Correlate at 16 lags

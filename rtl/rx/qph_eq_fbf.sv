@@ -83,14 +83,14 @@ module qph_eq_fbf
   endfunction
 
   // Classify the symbol
-  assign in_small   = sym_valid_i && kind_i != SB_DATA;
-  assign is_active  = in_small && sym_i >= 13'(ACTIVE_FIRST) && sym_i <= 13'(ACTIVE_LAST);
-  assign s1_restart = sym_i == 13'(ACTIVE_FIRST);
+  assign in_small = sym_valid_i && kind_i != SB_DATA;
+  assign is_active  = in_small && sym_i >= sym_index_t'(ACTIVE_FIRST) && sym_i <= sym_index_t'(ACTIVE_LAST);
+  assign s1_restart = sym_i == sym_index_t'(ACTIVE_FIRST);
   assign s2_restart = s1_restart && small_index_i == '0;
 
   // Run the pilot generators, whose registers hold r[0] in the top bit
-  assign s1_state   = s1_restart ? S1_LFSR_SEED : s1_q;
-  assign s2_state   = s2_restart ? S2_LFSR_SEED : s2_q;
+  assign s1_state = s1_restart ? S1_LFSR_SEED : s1_q;
+  assign s2_state = s2_restart ? S2_LFSR_SEED : s2_q;
 
   always_comb begin
     pilot_bit = 1'b0;
@@ -195,6 +195,6 @@ module qph_eq_fbf
   assign out_o = out_q;
 
   `QPH_ASSERT_KNOWN(a_amp_known, clk_i, rst_ni, amp_q)
-  `QPH_ASSERT_NEVER(a_small_sym_range, clk_i, rst_ni, in_small && sym_i >= 13'(SMALL_LEN))
+  `QPH_ASSERT_NEVER(a_small_sym_range, clk_i, rst_ni, in_small && sym_i >= sym_index_t'(SMALL_LEN))
 
 endmodule

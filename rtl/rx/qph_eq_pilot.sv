@@ -28,9 +28,9 @@ module qph_eq_pilot
   endfunction
 
   // Find the active S2 symbols
-  assign active = sym_valid_i && kind_i == SB_S2 && sym_i >= 13'(ACTIVE_FIRST)
-      && sym_i <= 13'(ACTIVE_LAST);
-  assign restart = sym_i == 13'(ACTIVE_FIRST) && small_index_i == '0;
+  assign active = sym_valid_i && kind_i == SB_S2 && sym_i >= sym_index_t'(ACTIVE_FIRST)
+      && sym_i <= sym_index_t'(ACTIVE_LAST);
+  assign restart = sym_i == sym_index_t'(ACTIVE_FIRST) && small_index_i == '0;
 
   // Run the generator, which holds r[0] in its top bit
   assign state = restart ? S2_LFSR_SEED : state_q;

@@ -99,7 +99,7 @@ module qph_eq_train
   // Classify the mode and the position
   assign trains_mode = mode_i == EQ_MODE_TRAIN || mode_i == EQ_MODE_FALLBACK;
   assign at_start = sym_valid_i && blk_start_i;
-  assign s2_end = sym_valid_i && kind_i == SB_S2 && sym_i == 13'(LAST_SYM);
+  assign s2_end = sym_valid_i && kind_i == SB_S2 && sym_i == sym_index_t'(LAST_SYM);
 
   // Place the main tap after the lag in use
   assign lead_sum = {1'b0, lag_i} + {1'b0, cfg_i.train_lead};
