@@ -153,12 +153,6 @@ Limits of the design as built
    * - Receive restart
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
-   * - Frames in flight toward an end whose transmitter resets
-     - A tx reset leaves the own receive path up, so the frames that the
-       partner sent before it noticed the reset are delivered
-       (``link/tx_hold``). At the top level ``link_rx_tx_reset`` of both
-       variants checks it, with every frame of the partner received or
-       counted (see :doc:`verification`).
    * - Frames sent before the partner's report
      - An end sends until a header reports that the partner's receive path
        went down, which takes one to two blocks. Frames sent in that time are
@@ -182,15 +176,13 @@ Limits of the design as built
        ``qph_timing`` in their place. ``make mutants`` on the design as it
        stands kills 25 rows, proves M05, M16 and M29 equivalent and waives
        M01 and M02.
-   * - Offer taken back at the end of the offer step
+   * - Late countdown after a withdrawn offer
      - After an abandoned offer step the withdrawn set is held for four
-       receive blocks, which covers a countdown that starts up to three blocks
-       after the last header that offered it (``link/abandon_late``, offer
-       timeout 2). A countdown that starts later would not be followed and
-       codewords would fail until the partner's next switch. The switch back is
-       checked in ``eq/fallback_back_15m`` and by the bank stand-in of
-       ``link/abandon_late``, but no top-level case makes the partner's
-       countdown arrive late.
+       receive blocks, which covers every countdown that the specification
+       allows (one that starts at the latest three blocks after the last
+       header that offered the set). ``link/abandon_late`` (offer timeout 2)
+       and ``eq/fallback_back_15m`` check the switches, but no top-level case
+       makes the partner's countdown arrive late.
    * - Weak partner headers and the pilot flag
      - A partner whose ``HDR_AMP`` is below a quarter of its ``PILOT_AMP`` is
        found by its S2 sub-blocks from its second S2 sub-block on
