@@ -289,7 +289,10 @@
         join_none
       end
 
-      limit = release_time[1] + (acquire_limit + 4.0) * block_time;
+      // Wait past the acquisition limit for the link, which follows Data by the
+      // run of clean codewords, the partner's precoded data and the partner's
+      // report of its receive path
+      limit = release_time[1] + (acquire_limit + 6.0) * block_time;
       up = 1'b0;
       while ($realtime < limit && !up) begin
         up = in_data_up(0) && in_data_up(1);
