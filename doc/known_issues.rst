@@ -30,14 +30,13 @@ Features not built or not joined up
        the ``+auto`` runs write no register of the startup path except in
        ``top/abandon_fallback``, which sets the fallback up by its registers.
    * - Acquisition and tracking targets at the top level
-     - Met at full size on the changed timing loop (``make test-long``): all
-       eight ``top_full/acq_*`` seeds have both ends in Data at 10.02 blocks
-       with no relink, an RMS timing error of 0.0033 to 0.0045 symbol and the
-       mean phase steady within 0.005 symbol into Data, and
-       ``top_full/track40_*`` hold every block mean within 0.0031 symbol for 40
-       blocks. What is still missed is listed under *Missed targets* (the
-       20 ppm step at full size on 15 m) and *Limits of the design as built*
-       (large clock steps and bad pilots).
+     - Met at full size (``make test-long``): all eight ``top_full/acq_*``
+       seeds pass, with both ends in Data at 10.02 blocks (one end at 11.02 in
+       one seed) and the link up at 16.01 to 17.01 blocks in the last run, an
+       RMS timing error of 0.0034 to 0.0042 symbol over 4 blocks of A, and
+       ``top_full/track40_*`` pass. What is left is listed under *Limits of
+       the design as built* (the margin of the 20 ppm step, large clock steps
+       and bad pilots).
    * - Equalizer adaptation at the top level
      - ``qph_eq`` trains, tracks, estimates the channel and keeps the second
        bank for fallback, and the unit testbench checks it bit for bit against
@@ -110,22 +109,31 @@ Limits of the design as built
        level would end this, but it changes the loop's arithmetic and is not
        built. Found in the model's link run and in ``top/ppm_step_auto``.
    * - Return after a large clock step
-     - After a step of 100 to 200 ppm the ends relink and come back, but in
-       ``top_full/ppm_step_relink_full``, ``top_full/ppm_sweep_full`` and in
-       ``top/ppm_step_auto`` with other seeds (11 to 13) the link is lost again
-       4 to 5 blocks after it returned, on cause 6. In one run the gain word of
-       the AGC stepped by 0.5 dB in Data just before the first error, which
-       the tracking FFE at ``EQ_TRACK.SHIFT`` 14 follows only slowly. The
-       other runs were not traced, so the cause is not settled.
-       ``top/ppm_step_auto`` passes at its own seed in ``make test-long``.
-   * - Bad pilot in Data at the shortened size
+     - After a step of 100 to 200 ppm the ends relink and come back. In the
+       last ``make test-long`` ``top_full/ppm_step_relink_full`` relinked once
+       (cause 2) and had both ends in Data 14.9 blocks after the step, and no
+       step of ``top_full/ppm_sweep_full`` was followed by a second relink.
+       Earlier trees lost the link again on cause 6 4 to 5 blocks after it
+       returned, and ``top/ppm_step_auto`` with seeds 11 to 13 did so too. That
+       was not traced, and those seeds were not run again.
+   * - Margin of the 20 ppm step at full size
+     - The last ``make test-long`` tracked every 20 ppm step without a lost
+       or marked frame, ``top_full/ppm_step_20_hi_full`` (15 m, +100 to
+       +80 ppm) included, with 402 of 402 frames intact. On earlier trees the
+       same case marked one frame at the step in one run and passed in
+       another, so the margin is small. The loop and the two earlier attempts
+       are described in :doc:`acquisition`, section *Loop and tracking
+       equalizer in Data*.
+   * - Bad pilot in Data
      - One pilot that passes the detector's tests but reads about +5,400
        moves the decision-directed offset by up to ``DD_LIMIT`` and the
-       phase by about 0.01 symbol. At full size no frame is lost
-       (``top_full/bad_pilot_15m``), but at the shortened size, with nine
+       phase by about 0.01 symbol. Whether codewords fail then depends on
+       where the traffic stands against the pilot. At full size no frame was
+       lost before the receive path was added, and 4 frames are marked and 2
+       lost now (``top_full/bad_pilot_15m``). At the shortened size, with nine
        decision-directed errors a pilot interval, three frames are lost
-       (``top/bad_pilot_15m``), and the unit cases
-       ``acq/dd_bad_pilot_*`` move the block mean by more than 0.005 symbol.
+       (``top/bad_pilot_15m``), and the unit cases ``acq/dd_bad_pilot_*``
+       move the block mean by more than 0.005 symbol.
    * - Coarse phase load
      - The phase pulse moves the sampling instant by exactly the loaded amount
        (``acq/phase_load_15m``, ``acq/phase_load_50m``), but the coarse phase
@@ -204,19 +212,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Timing loop: a 20 ppm clock step at full size on 15 m
-     - Missed after three attempts, by one frame. The third loop (pull-in
-       gears, pilot limit, S1 hold errors and, in Data, an offset that the
-       pilots set to every decision-directed error, see :doc:`acquisition`)
-       meets the acquisition, RMS and lock targets at full size and tracks the
-       20 ppm steps of ``top/ppm_step_20_mid``, ``top/ppm_step_20_hi``,
-       ``top/ppm_sweep``, ``top_full/ppm_step_20_mid_full`` and
-       ``top_full/ppm_sweep_full`` without a lost frame. In
-       ``top_full/ppm_step_20_hi_full`` (15 m, +100 to +80 ppm) one frame of
-       402 arrives marked bad at the step, with no relink. A run of the same
-       case on the tree before the named-width change passed. The two earlier
-       attempts and why they walked are described in :doc:`acquisition`,
-       section *Loop and tracking equalizer in Data*.
    * - Trained sets against the MMSE design
      - The trained sets leave the slicer 0.1 to 0.3 dB below the MMSE design
        at the same channel noise (floating point at 25.01 dB: 24.91 dB on
@@ -358,17 +353,21 @@ the last run of ``make test`` and ``make test-long``.
        are lost just after the bad pilot, and A's block mean moves to -0.0083
        symbol. The tree before the decision-directed hold gives the same
        result, and no run of three failed codewords holds the path here.
-   * - ``top_full/ppm_step_20_hi_full``
-     - The 20 ppm step from +100 to +80 ppm on 15 m is tracked without a
-       relink, but one frame from A to B arrives marked bad at the step (401 of
-       402 intact).
-   * - ``top_full/ppm_step_relink_full``
-     - After the step from -100 to +100 ppm both ends relink on cause 6 but
-       are not both in Data 16 blocks after the step, and once the link is
-       back each end relinks again on cause 6, so only 102 frames from A to B
-       arrive intact against 200 (see *Return after a large clock step*).
+   * - ``top_full/bad_pilot_15m``
+     - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
+       from B to A fail, so 4 frames arrive marked and 2 are lost, with no
+       relink and timing lock kept. The design before the decision-directed
+       hold (a7a4872) and the present design with the hold switched off (a
+       copy with ``HOLD_FAILS`` at 1000, run by hand) give the same frames.
+       The case passed before the receive path was added, which brings the
+       link up 1.7 blocks later and so moves the traffic against the pilot.
+       The effect of one bad pilot at full size is therefore marginal (see
+       *Bad pilot in Data*).
    * - ``top_full/ppm_sweep_full``
-     - The 20 ppm step is tracked without a lost frame. The 40 and 60 ppm
-       steps lose 2 frames each and relink, and the link is not back within 24
-       blocks of the 60 ppm step because it relinks again on cause 6 after it
-       returned.
+     - The 20 ppm step is tracked without a lost frame. Every larger step
+       relinks and returns with at most 2 frames lost or marked, and no second
+       relink on cause 6 follows a return any more. The sweep ends on the
+       case's watchdog of 16 million cycles after the 140 ppm step, because
+       every return now also waits for the partner's report of its receive
+       path. A run by hand with 28 million cycles reached the relink of the
+       200 ppm step and ended on the watchdog before the link returned.
