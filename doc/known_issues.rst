@@ -131,7 +131,8 @@ Limits of the design as built
        where the traffic stands against the pilot. At full size no frame was
        lost before the receive path was added, and 4 frames are marked and 2
        lost now (``top_full/bad_pilot_15m``). At the shortened size, with nine
-       decision-directed errors a pilot interval, three frames are lost
+       decision-directed errors a pilot interval, three frames were lost
+       before the receive path was added and none now
        (``top/bad_pilot_15m``), and the unit cases ``acq/dd_bad_pilot_*``
        move the block mean by more than 0.005 symbol.
    * - Coarse phase load
@@ -226,15 +227,14 @@ Missed targets
        sets only.
    * - CI within 30 minutes with coverage
      - ``bash .ci/run`` with ``make test COVERAGE=1`` and ``make coverage``
-       is estimated at about 36 minutes on two cores of its own, from the CPU
-       time of every build and case of one full instrumented run
-       (:doc:`verification`, *Run time*). The counters make the top-level
-       cases about 1.8 times slower and the builds about 1.4 times. Two
-       rounds of moves of repeated kinds to ``make test-long`` took the
-       estimate of ``make test`` from 34.5 to 32.8 minutes, and every other
-       case of ``make test`` is the only one of its kind or the only one
-       that checks something. The whole run has not been measured on two
-       free cores.
+       took 41.4 minutes on two cores (a599731, ``taskset -c 6,7`` with no
+       other job of ours running, :doc:`verification`, *Run time*), of which
+       ``make test`` took 37.9. The counters make the top-level cases about
+       1.8 times slower and the builds about 1.2 to 1.4 times. Two rounds of
+       moves of repeated kinds to ``make test-long`` took the estimate from
+       34.5 to 32.8 minutes before the seven receive path cases were added,
+       and every other case of ``make test`` is the only one of its kind or
+       the only one that checks something. The run stays under 60 minutes.
    * - Equalizer convergence within 4 blocks
      - On 50 m training takes 5 full-size blocks from the restart
        (``eq/converge_50m``), and on 15 m it takes 4. The reset gears that
@@ -347,12 +347,6 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``top/bad_pilot_15m``
-     - One S2 pilot from B to A with echoes one symbol early and late. A keeps
-       its timing lock and neither end relinks, but three frames from B to A
-       are lost just after the bad pilot, and A's block mean moves to -0.0083
-       symbol. The tree before the decision-directed hold gives the same
-       result, and no run of three failed codewords holds the path here.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no

@@ -2771,8 +2771,50 @@ own. That is over the aim of 30 minutes and under 60 (see
 builds have the flags of the instrumented models and ccache serves them, and
 its unchanged-design runs reuse the passes of ``make test``. With the cache
 of an instrumented ``thp`` model, each of the two ``qph_thp`` rows took 3.7 s
-to build and run, against 15.3 s with an empty cache. The whole of
-``bash .ci/run`` with coverage has not been run on two cores alone.
+to build and run, against 15.3 s with an empty cache.
+
+``bash .ci/run`` with coverage was then measured on a clean clone of commit
+a599731 with an empty HOME, started as ``taskset -c 6,7 bash .ci/run`` with
+no other job of ours on the machine. It passed in 2,481 s (41.4 minutes).
+That commit adds the seven receive path cases (about 250 s of CPU time without
+counters) to the estimate above.
+
+.. list-table:: Parts of ``bash .ci/run`` with coverage on two cores (a599731)
+   :header-rows: 1
+
+   * - Part
+     - Wall-clock (s)
+     - CPU (s)
+   * - packages
+     - 1
+     - 1
+   * - ``make lint elab``
+     - 23
+     - 38
+   * - ``make test COVERAGE=1``, 19 models and 354 cases on two jobs
+     - 2,273
+     - 4,523 (1,000 in the builds, 3,521 in the cases)
+   * - ``make coverage``
+     - 3
+     - 4
+   * - ``make formal``
+     - 27
+     - 51
+   * - ``make mutants``, 30 rows
+     - 154
+     - 280
+   * - ``bash .ci/run``
+     - 2,481
+     - 4,897
+
+346 cases passed, 0 failed, the eight listed ``acq`` failures failed as
+listed and ``top/bad_pilot_15m`` passed while listed. ``make coverage``
+merged 346 data files (the eight listed ``acq`` failures stop on
+``$fatal``) and passed with 99.4 % of the lines and 98.3 % of the branches
+and every cover point of the table hit. ``make formal`` proved or covered
+all 17, and ``make mutants`` ended with 25 killed, 3 proved equivalent and
+2 waived. The run is over the aim of 30 minutes and under 60 (see
+:doc:`known_issues`).
 
 ``bash .ci/run`` before coverage joined it, on a clean clone of commit
 9c5e1de with an empty HOME, started as ``taskset -c 6,7 bash .ci/run`` while

@@ -71,12 +71,9 @@ SymbiYosys proofs of `dv/formal` (see `doc/verification.rst`, *Formal
 proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
 `make lint elab`, `make test COVERAGE=1`, `make coverage`, `make formal` and
 `make mutants`.
-On two cores, with `make test-long` running on the machine's other six
-cores, `bash .ci/run` took 27.1 minutes with `make formal` in it and
-without coverage. With `make test COVERAGE=1` and `make coverage` it is
-estimated at about 36 minutes on two cores from the CPU time of each build
-and case, over the aim of 30 minutes (`doc/verification.rst`, *Run time*,
-and `doc/known_issues.rst`).
+On two cores of its own, `bash .ci/run` with coverage took 41.4 minutes and
+passed (`make test COVERAGE=1` 37.9 minutes), over the aim of 30 minutes
+(`doc/verification.rst`, *Run time*, and `doc/known_issues.rst`).
 
 `make test COVERAGE=1` builds every model with counters of the lines and
 branches of the RTL and the cover points of the test plan, and each case
