@@ -339,8 +339,8 @@ comparison.
   block after it is sent as in S1-only, the set that was live stays live, a
   pending switch is dropped, the queued client bytes are flushed, and the block
   counter and the 65-bit phase start again at 0. The S1-only block takes no
-  payload, so the block after it starts at phase 0 as well, a point that the
-  specification leaves open.
+  payload but counts for the phase, so block ``n`` after the restart starts at
+  ``n`` times the phase step and the bit stream starts there.
 * Pilot and header amplitudes above the DAC range are sent as +255 and -256.
   The receiver takes the same saturated level as the known pilot and header
   symbol.

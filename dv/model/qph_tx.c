@@ -107,8 +107,8 @@ void qph_tx_announce(qph_tx_t *tx, int next_set, const int taps[QPH_NUM_TAPS], c
 
 /* Restart after a reset of the transmit domain alone. The first block is sent as in S1-only, the live THP set
    stays and a pending switch is dropped. The client bytes and the partial 65-bit block are flushed, and the
-   block counter and the bit stream start again at 0. The S1-only block takes no payload, so the phase stays 0
-   for the block after it. */
+   block counter and the phase start again at 0. The S1-only block sends no payload but advances the phase, so
+   block n after the restart starts at n times the phase step. */
 void qph_tx_restart(qph_tx_t *tx) {
   qph_enc65_free(&tx->enc);
   qph_enc65_init(&tx->enc);
@@ -256,7 +256,13 @@ double qph_tx_pull(qph_tx_t *tx, qph_tx_sym_t *info) {
   if (++tx->index == tx->block_len) {
     tx->index = 0;
     tx->block++;
-    if (!tx->s1_only) tx->phase = (tx->phase + qph_phase65_step(tx->cfg.cw_per_sb)) % 65;
+    tx->phase = (tx->phase + qph_phase65_step(tx->cfg.cw_per_sb)) % 65;
+
+    /* Start the bit stream at the phase of the block after an S1-only one */
+    if (tx->s1_only) {
+      tx->current_bit = tx->phase ? tx->phase : 65;
+      tx->current.ctrl = -1;
+    }
   }
   return dac;
 }

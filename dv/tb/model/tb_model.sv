@@ -649,8 +649,12 @@ module tb_model;
           $sformatf("first header after the restart carries set %0d, next %0d, countdown %0d", fields[3], fields[4],
                     fields[5]));
 
-    // Data and pilots of the same block from a transmitter started fresh with the live set
-    fresh = qph_dpi_tx_create(1, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), 0, 2, taps[1]);
+    // Block n after the restart starts at phase n * 60 (geometry table at CW_PER_SB = 1), S1-only block included
+    check(fields[2] == (2 * 60) % 65, $sformatf("header of block 1 after the restart carries phase %0d", fields[2]));
+
+    // Data and pilots of the same block from a transmitter started fresh with the live set at phase 60
+    fresh = qph_dpi_tx_create(1, int'(PILOT_AMP_DEFAULT), int'(HDR_AMP_DEFAULT), int'(DATA_SCALE_UNIT), 60, 2,
+                              taps[1]);
     pull_tx_block(fresh, 1, expected, fields);
     differ = 0;
     foreach (dac[n]) begin
