@@ -759,7 +759,8 @@ reset).
      - 0x0214
      - 0x0215
      - tx
-     - idle bytes inserted by the transmitter
+     - idle bytes that the transmitter sends without reading the client FIFO
+       (the wait for the start level, gap padding and rate corrections)
    * - ``TX_IDLE_DELETE``
      - 0x0216
      - 0x0217
@@ -868,7 +869,9 @@ sample that the rate adaptation took.
      - ``NEXT_SET``
      - ro
      - 0
-     - Set number of the partner's announced switch
+     - Set number of the partner's last announced switch, kept after that
+       switch or a cancelled countdown, so it is meaningful while
+       ``SWITCH_PENDING`` is set
    * -
      -
      - 8
@@ -931,7 +934,8 @@ sample that the rate adaptation took.
      - ``VALUE``
      - ro
      - 0x0
-     - Last client FIFO fill sample of the transmitter in entries
+     - Last client FIFO fill sample of the transmitter in entries, taken in
+       every data sub-block, with or without frames and before the link is up
    * - 0x0306
      - ``EBUF_FILL``
      - 6:0
@@ -1439,7 +1443,8 @@ variant A.
      - ``TX_ENABLE``
      - rw
      - 0x0
-     - Sends the payload PRBS in place of client data from the next block
+     - Sends the payload PRBS in place of client data, from the first payload
+       bit of a block (see `Payload test`_)
    * -
      -
      - 1
@@ -1764,7 +1769,8 @@ framer puts on the DAC, and ``PRBS_CONTROL`` replaces the payload.
      - PAM2
      - the S1 generator on every symbol at the pilot amplitude, restarted at the
        first block in the mode and then free-running, first output at block
-       position 1
+       position 1. Position 0 of that block carries plus or minus
+       ``PILOT_AMP``, its sign free.
    * - 4
      - zeros
      - 0 on every symbol
@@ -1778,9 +1784,11 @@ Payload test
 
 With ``PRBS_CONTROL.TX_ENABLE`` set, the transmitter sends the PRBS31 sequence
 of the specification (Payload PRBS) in every payload bit position in place of
-the scrambled PCS stream, starting at the first payload bit of the next block.
-Clearing the bit returns to the PCS stream at the next block start in the same
-way. The PCS keeps running and discards client frames as usual.
+the scrambled PCS stream. The encoder takes the bit when it takes the first
+payload point of a block, so every block carries either the PCS stream or the
+PRBS from its first payload bit, and setting or clearing the bit applies from
+the block given under `Requests that meet`_. The PCS keeps running and discards
+client frames as usual.
 
 With ``PRBS_CONTROL.RX_ENABLE`` set, the receiver compares the merged payload
 bits ahead of its descrambler with the PRBS. The checker is self-synchronizing:
@@ -1892,9 +1900,11 @@ Where two requests meet on one resource, the outcome is fixed as follows.
    * - Read of the bank while a snapshot is taken
      - Taken in order of arrival at the register file. A read that follows the
        command sees the new bank.
-   * - ``PRBS_CONTROL.TX_ENABLE`` written in the cycle of a block start
-     - Taken as arriving after the block start, so the change applies at the
-       next block.
+   * - ``PRBS_CONTROL.TX_ENABLE`` written near a block start
+     - Count the ``clk_tx_i`` cycles from the block's first DAC word (block
+       position 0) to the MDC rising edge that samples the last data bit of the
+       write. A write at up to 140 cycles applies from the first payload bit of
+       that block, and a write at 141 cycles or more from the next block.
    * - Register write in the first cycle after a domain reset ends
      - Taken. A tx setting applies at once, and the rx handshake sends the new
        value.
