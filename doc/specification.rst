@@ -318,8 +318,8 @@ The receiver resolves the remaining cases as follows:
 
 A frame shorter than 8 bytes that would start and end in one block cannot be
 coded. The transmitter sends it as a start block with ``bad`` set followed by a
-terminate in lane 0 of the next block, and holds the next start back by one
-block. Frames of Ethernet size never meet this case.
+terminate in lane 0 of the next block with ``bad`` clear, and holds the next
+start back by one block. Frames of Ethernet size never meet this case.
 
 Failed codewords
 ~~~~~~~~~~~~~~~~
@@ -359,10 +359,11 @@ generator, which restarts at the first payload bit of every block, so a
 residual bit error never multiplies. The phase of a block is the position,
 within its 65-bit block, of the block's first payload bit (0 when a 65-bit
 block starts there). The phase advances by the figure in the geometry table
-every block. The header of block ``j`` carries the phase of block ``j + 1``.
-A receiver takes the phase from the first good header after it starts, and
-afterwards checks every good header against its own count. A mismatch is
-counted and the header's value is taken.
+every block. After a tx reset the phase of block ``n`` is ``n`` times that
+figure, modulo 65, the S1-only block included. The header of block ``j``
+carries the phase of block ``j + 1``. A receiver takes the phase from the
+first good header after it starts, and afterwards checks every good header
+against its own count. A mismatch is counted and the header's value is taken.
 
 Payload PRBS
 ~~~~~~~~~~~~
@@ -775,9 +776,9 @@ demand on the decision-directed detector inside its linear range (about
 +-90, 0.025 symbol) while the FFE follows, and it must leave room for the
 largest bias that the offset has to absorb. ``dd_enable`` is asserted only while
 the startup machine is in Data and the equalizer mode is not Train (see
-Startup machine), so the mean
-and the offset are learnt on the partner's precoded data and never on the zero
-data sub-blocks before the announced block.
+Startup machine). The partner sends codewords precoded with its live set from
+its entry to Data, and the equalizer stays in Train until the announced block,
+so the mean and the offset are never learnt on the codewords before it.
 
 Around a fallback the decision-directed path is held (``dd_hold``). While it
 is held, the detector forms no error and restarts its sum, an error that
@@ -1024,7 +1025,7 @@ handshake. The framer owns the switch countdown.
      - waits for the partner's offer
      - the partner's offer is received, THP is loaded and the countdown started
    * - Data
-     - THP-precoded codewords from the announced block
+     - codewords precoded with its live set from the entry to Data
      - switches to data mode at the block the partner named
      - see fallback and relink
 
