@@ -115,9 +115,8 @@ taken in every cycle.
        the event (bias, bad pilot), or every sample within 0.02 symbol of the
        phase before the step
 
-The 15 m sweep at +100 ppm and the 50 m sweep at -100 ppm run in
-``make test``. The other four shortened sweeps and the six full-size sweeps
-(``+cw=8``) run in ``make test-long``. A shortened sweep of 32 phases takes
+The 15 m sweep at +100 ppm runs in ``make test``. The other five shortened
+sweeps and the six full-size sweeps (``+cw=8``) run in ``make test-long``. A shortened sweep of 32 phases takes
 about 20 s of CPU time. On the loop as it stands every sweep and lock case
 passes except ``acq/sweep_full_15m_p100`` (one phase at 0.0513 symbol), the
 S1-only hold keeps block timing, and at the Data-path reset values the 20 ppm
@@ -1314,10 +1313,12 @@ are marked ``suite=long`` too: ``ch15_clean``, ``ch15_snr``, ``ch50_clean``,
 ``hdr_crc_50m``, ``reset_rx_a``, ``thp_change_a``, ``thp_change_c``,
 ``thp_reset_tx``, ``apart_8``, ``auto_partner_reset``, ``silence_b_to_a``,
 ``fallback_channel``, ``thp_exchange``, ``thp_exchange_mdio``,
-``ppm_step_auto`` and ``snr_drop_relink`` of ``top``, ``reset_rx_a``,
-``thp_change_b``, ``apart_4``, ``fallback_snr``, ``prbs_errors``,
-``framer_patterns`` and ``snr_drop_relink`` of ``top_axis``, and
-``dec_stats_50m`` of ``top_mixed``. The README lists every top-level case with
+``ppm_step_auto``, ``ppm_step_20_hi``, ``ppm_sweep``, ``link_down_mute`` and
+``snr_drop_relink`` of ``top``, ``ideal_random``, ``short_frames``,
+``reset_tx``, ``reset_rx_a``, ``link_down_mute``, ``thp_change_b``,
+``apart_4``, ``fallback_snr``, ``prbs_errors``, ``framer_patterns`` and
+``snr_drop_relink`` of ``top_axis``, and ``dec_stats_50m`` of
+``top_mixed``. The README lists every top-level case with
 the target that runs it.
 
 The variant B cases in ``dv/tb/top_axis/cases.txt`` take the plusargs of the

@@ -109,7 +109,7 @@ these runs in CI.
 | Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | met: all eight seeds have both ends in Data at 10.02 blocks and the link up at 14.32 blocks, with no relink | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
 | RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | met: 15 m 0.38% to 0.45%, 50 m 0.33% to 0.36% at both ends of every seed, the mean phase steady within 0.005 symbol into Data | `make test-long`, `top_full/acq_*` |
 | RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met: 15 m 0.41% at both ends, 50 m 0.34% and 0.36%, every block mean within 0.0031 symbol, about 4,060 to 4,110 frames intact each way | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
-| Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in all 12 sweeps and the lock cases: timing lock one block after block timing, worst sample after lock 0.047 symbol | `make test`, `acq/sweep_15m_p100`, `acq/sweep_50m_m100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
+| Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in all 12 sweeps and the lock cases: timing lock one block after block timing, worst sample after lock 0.047 symbol | `make test`, `acq/sweep_15m_p100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
 | Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | met at the shortened size (`top/ppm_step_20_mid`, `top/ppm_step_20_hi`, the 20 ppm step of `top/ppm_sweep`) and at full size on 50 m (`top_full/ppm_step_20_mid_full`, the 20 ppm step of `top_full/ppm_sweep_full`); missed at full size on 15 m by one frame marked bad at the step from +100 to +80 ppm (`top_full/ppm_step_20_hi_full`) | `make test`, `make test-long` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
@@ -135,17 +135,17 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 
 | Kind | `make test` | `make test-long` |
 |---|---|---|
-| Random frames, 3% sent with an error | `top/ideal_random`, `top_axis/ideal_random` | |
+| Random frames, 3% sent with an error | `top/ideal_random` | `top_axis/ideal_random` |
 | Variant A linked with variant B, random frames, error marks both ways | `top_mixed/ideal_random` | `top_mixed/dec_stats_50m` |
-| 64-byte frames at 125 MHz client clocks | `top/short_frames`, `top_axis/short_frames` | |
+| 64-byte frames at 125 MHz client clocks | `top/short_frames` | `top_axis/short_frames` |
 | Packets of 6 to 72 bytes with backpressure, `tuser` on 20% of the packets | `top_axis/small_packets`, `top_axis/tuser_random` | |
 | Frames with `tx_er` followed back to back by a frame in the same group | `top/er_pairs` | |
 | Back-to-back 64 and 1,522-byte frames | `top/b2b_short`, `top_axis/b2b_short` | `top_full/throughput_*`, `top_axis_full/throughput_*` |
 | 15 m and 50 m channels, counters read as zero | `top/ch50_snr` | `top/ch15_clean`, `top/ch15_snr`, `top/ch50_clean`, `top/hdr_crc_50m` |
 | Frames straddling pilots, headers and block boundaries | `top/straddle`, `top_axis/straddle` | |
-| Each domain reset alone in mid-traffic, with a first-cycle access, and every frame taken at the reset end delivered or counted as dropped | `reset_tx`, `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top/reset_rx_a`, `top_axis/reset_rx_a` |
+| Each domain reset alone in mid-traffic, with a first-cycle access, and every frame taken at the reset end delivered or counted as dropped | `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top_axis/reset_tx`, `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | Every register after power-on, writes, each domain reset, the software reset and a management reset, against `sw/qph_regs.csv` | `top/reg_resets`, `top_axis/reg_resets` | |
-| Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
+| Link down with a frame open at the client | `top/link_down_relink`, `top_axis/link_down_relink` | `top/link_down_mute`, `top_axis/link_down_mute` |
 | SNR drop until every codeword fails, with a frame open at the client, short of a relink and until the relink | `top/snr_drop`, `top_axis/snr_drop` | `top/snr_drop_relink`, `top_axis/snr_drop_relink` |
 | Receive path and link up (`RX_UP`, `LINK_UP` and the header's `rx_up`): a tx reset with and without block timing, a failed-block run with Data forced, power-up and a management reset, with every lost frame counted at its sender | `top/link_rx_tx_reset`, `top/link_rx_blind_reset`, `top/link_rx_snr_drop`, `top/link_rx_power_up`, `top/link_rx_mgmt_reset`, `top_axis/link_rx_tx_reset`, `top_axis/link_rx_snr_drop` | |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
