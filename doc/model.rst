@@ -333,7 +333,7 @@ comparison.
 * The transmitter keeps at least 8 idle bytes between two frames on the line
   (``MIN_GAP_BYTES``). A frame shorter than 8 bytes that starts and ends in one
   group is sent as a start block with ``bad`` set followed by a terminate in
-  lane 0 of the next block, which the model also sends with ``bad`` set.
+  lane 0 of the next block, both with ``bad`` set.
   ``tx_er`` outside a frame is ignored.
 * While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
   is 0.
