@@ -35,6 +35,8 @@ module msd2_client_prove
       .gmii_rxd_o            (gmii_rxd),
       .gmii_rx_dv_o          (gmii_rx_dv),
       .gmii_rx_er_o          (gmii_rx_er),
+      .run_o                 (),
+      .run_gen_o             (),
       .idle_insert_count_o   (insert_count),
       .idle_delete_count_o   (delete_count),
       .ebuf_bad_frame_count_o(bad_frame_count)

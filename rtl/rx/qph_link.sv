@@ -26,6 +26,9 @@ module qph_link #(
     // Own transmitter out of reset, synchronized to clk_i
     input logic tx_up_i,
 
+    // Receive PCS phase taken and elastic buffer at its set point
+    input logic pcs_ready_i,
+
     // Equalizer and timing loop
     output qph_pkg::eq_mode_e   eq_mode_o,
     output logic                train_restart_o,
@@ -311,7 +314,7 @@ module qph_link #(
     end
   end
 
-  assign rx_up_d = data_ok && fail_run_q < fail_limit && silent_q == '0 &&
+  assign rx_up_d = data_ok && pcs_ready_i && fail_run_q < fail_limit && silent_q == '0 &&
       (rx_up_q || cw_run_q >= link_up_run_i);
 
   // Hold the link down after a tx reset until a good partner header reports
@@ -543,5 +546,6 @@ module qph_link #(
   `QPH_ASSERT(a_down_after_tx_reset, clk_i, rst_ni, !tx_up_i |=> !link_up_q)
   `QPH_ASSERT(a_link_needs_partner_rx_up, clk_i, rst_ni, link_up_q |-> $past(partner_rx_up_q))
   `QPH_ASSERT(a_rx_down_at_fail_run, clk_i, rst_ni, blocks_failed |=> !rx_up_q)
+  `QPH_ASSERT(a_rx_up_needs_pcs, clk_i, rst_ni, rx_up_q |-> $past(pcs_ready_i))
 
 endmodule

@@ -40,6 +40,7 @@ module qph_msd2
     output logic       gmii_rx_er_o,
     // Status, rx domain
     output logic       phase_locked_o,
+    output logic       ready_o,
     output count_t     cw_fail_count_o,
     output count_t     bits_corrected_count_o,
     output count_t     blk_err_count_o,
@@ -102,6 +103,15 @@ module qph_msd2
   fill_t        rd_fill;
   logic         rd_flushed;
 
+  logic         phase_locked;
+  logic         locked_prev_q;
+  logic         gen_q;
+  logic         ready_q;
+  logic         run;
+  logic         run_gen;
+  logic         run_rx;
+  logic         run_gen_rx;
+
   qph_msd2_detect #(
       .CW_PER_SB(CW_PER_SB)
   ) u_detect (
@@ -146,7 +156,7 @@ module qph_msd2
       .blk_cut_o             (blk_cut),
       .sb_start_o            (align_sb_start),
       .sb_end_o              (align_sb_end),
-      .phase_locked_o        (phase_locked_o),
+      .phase_locked_o        (phase_locked),
       .phase_mismatch_count_o(phase_mismatch_count_o)
   );
 
@@ -239,7 +249,22 @@ module qph_msd2
     end
   end
 
+  // Start a new generation of entries with every phase taken after reset or a
+  // break, so that the reader refills from the first of them
+  always_ff @(posedge clk_rx_i or negedge rst_rx_ni) begin
+    if (!rst_rx_ni) begin
+      locked_prev_q <= 1'b0;
+      gen_q <= 1'b0;
+    end else begin
+      locked_prev_q <= phase_locked;
+      if (phase_locked && !locked_prev_q) begin
+        gen_q <= !gen_q;
+      end
+    end
+  end
+
   always_comb begin
+    wr_entry.gen = gen_q;
     wr_entry.lost = lost_q;
     wr_entry.adj_valid = adj_valid_q;
     wr_entry.adj = adj_q;
@@ -280,10 +305,45 @@ module qph_msd2
       .gmii_rxd_o            (gmii_rxd_o),
       .gmii_rx_dv_o          (gmii_rx_dv_o),
       .gmii_rx_er_o          (gmii_rx_er_o),
+      .run_o                 (run),
+      .run_gen_o             (run_gen),
       .idle_insert_count_o   (idle_insert_count_o),
       .idle_delete_count_o   (idle_delete_count_o),
       .ebuf_bad_frame_count_o(ebuf_bad_frame_count_o)
   );
+
+  // Bring the reader state to the rx domain
+  qph_sync u_run_to_rx (
+      .clk_i (clk_rx_i),
+      .rst_ni(rst_rx_ni),
+      .d_i   (run),
+      .q_o   (run_rx)
+  );
+
+  qph_sync u_run_gen_to_rx (
+      .clk_i (clk_rx_i),
+      .rst_ni(rst_rx_ni),
+      .d_i   (run_gen),
+      .q_o   (run_gen_rx)
+  );
+
+  // Report the PCS ready once the phase is taken and the reader runs on the
+  // entries written since. The reader sets its generation a cycle before it
+  // reports running, so a skew between the two synchronizers shows a stale
+  // generation only while running still reads low.
+  always_ff @(posedge clk_rx_i or negedge rst_rx_ni) begin
+    if (!rst_rx_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= phase_locked && locked_prev_q && run_rx && run_gen_rx == gen_q;
+    end
+  end
+
+  assign phase_locked_o = phase_locked;
+  assign ready_o = ready_q;
+
+  `QPH_ASSERT(a_ready_needs_phase, clk_rx_i, rst_rx_ni, ready_q |-> $past(phase_locked))
+  `QPH_ASSERT(a_no_ready_at_take, clk_rx_i, rst_rx_ni, phase_locked && !locked_prev_q |=> !ready_q)
 
   // The elastic buffer never overflows while both sides run
   `QPH_ASSERT_NEVER(a_ebuf_overflow, clk_rx_i, rst_rx_ni, overflow)

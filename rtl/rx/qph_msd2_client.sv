@@ -21,6 +21,9 @@ module qph_msd2_client
     output logic        [7:0] gmii_rxd_o,
     output logic              gmii_rx_dv_o,
     output logic              gmii_rx_er_o,
+    // Reader running, and the phase generation it started on
+    output logic              run_o,
+    output logic              run_gen_o,
     // Status
     output count_t            idle_insert_count_o,
     output count_t            idle_delete_count_o,
@@ -44,6 +47,8 @@ module qph_msd2_client
   logic         [GAP_W-1:0] gap_q;
   gmii_byte_t               out_q;
   logic                     marked_q;
+  logic                     run_q;
+  logic                     run_gen_q;
   count_t                   insert_count_q;
   count_t                   delete_count_q;
   count_t                   bad_frame_count_q;
@@ -65,6 +70,9 @@ module qph_msd2_client
   logic                     xrun_mark;
   gmii_byte_t               out_d;
   pending_t                 adj_bytes;
+  logic                     gen_change;
+  logic                     refill;
+  logic                     start;
 
   // Bytes at the read position and behind it
   assign byte_here = cur_q.lane[pos_q];
@@ -93,7 +101,15 @@ module qph_msd2_client
   // End a frame with an error byte ahead of a client reset, unless its last
   // byte already carries the mark
   assign stop_cut = stop_i && out_q.en && !out_q.er;
-  assign rd_ready_o = running && (!cur_valid_q || !nxt_valid_q);
+
+  // Stop at the first entry of a new phase generation, and once the window
+  // has run out refill to the start level as after a flush. The writer found
+  // a new phase at a block start after a break, so the refill lands the fill
+  // on the set point again without waiting for the rate command.
+  assign gen_change = rd_valid_i && rd_data_i.gen != run_gen_q;
+  assign refill = running && gen_change && !cur_valid_q;
+  assign start = !rd_flushed_i && !stop_i && rd_fill_i >= FILL_W'(START_FILL);
+  assign rd_ready_o = running && (!cur_valid_q || !nxt_valid_q) && !gen_change;
   assign pop = rd_ready_o && rd_valid_i;
 
   // Mark a frame that runs into or out of a lost entry
@@ -134,12 +150,18 @@ module qph_msd2_client
       nxt_lost_q <= 1'b0;
       pos_q <= '0;
       pending_q <= '0;
+      run_gen_q <= 1'b0;
     end else if (rd_flushed_i || stop_i || mode_q == RD_WAIT) begin
       cur_valid_q <= 1'b0;
       nxt_valid_q <= 1'b0;
       pos_q <= '0;
       pending_q <= '0;
-      mode_q <= !rd_flushed_i && !stop_i && rd_fill_i >= FILL_W'(START_FILL) ? RD_RUN : RD_WAIT;
+      mode_q <= start ? RD_RUN : RD_WAIT;
+      if (start) begin
+        run_gen_q <= rd_data_i.gen;
+      end
+    end else if (refill) begin
+      mode_q <= RD_WAIT;
     end else begin
       // Move the window
       if (!cur_valid_q) begin
@@ -185,8 +207,10 @@ module qph_msd2_client
       out_q <= IDLE_BYTE;
       gap_q <= '0;
       marked_q <= 1'b0;
+      run_q <= 1'b0;
     end else begin
       out_q <= out_d;
+      run_q <= running;
       if (out_d.en) begin
         gap_q <= '0;
       end else if (gap_q != GAP_MAX) begin
@@ -203,6 +227,8 @@ module qph_msd2_client
   assign gmii_rxd_o   = out_q.data;
   assign gmii_rx_dv_o = out_q.en;
   assign gmii_rx_er_o = out_q.er;
+  assign run_o        = run_q;
+  assign run_gen_o    = run_gen_q;
 
   // Count inserted and deleted idle bytes, and frames cut by a lost entry
   // or by an empty buffer
@@ -236,5 +262,12 @@ module qph_msd2_client
   `QPH_ASSERT(a_cut_ends_frame, clk_i, rst_ni, cut |=> gmii_rx_dv_o && gmii_rx_er_o)
   `QPH_ASSERT(a_stop_ends_frame, clk_i, rst_ni, stop_i |=> !gmii_rx_dv_o || gmii_rx_er_o)
   `QPH_ASSERT_NEVER(a_stop_no_pop, clk_i, rst_ni, stop_i && pop)
+
+  // Refill handshake: the generation changes only at a start, and no entry of
+  // another generation is taken while running
+  `QPH_ASSERT(a_gen_at_start, clk_i, rst_ni,
+              !$stable(run_gen_q) |-> $past(mode_q == RD_WAIT && start))
+  `QPH_ASSERT_NEVER(a_pop_same_gen, clk_i, rst_ni, pop && rd_data_i.gen != run_gen_q)
+  `QPH_ASSERT(a_refill_waits, clk_i, rst_ni, refill |=> mode_q == RD_WAIT)
 
 endmodule

@@ -71,8 +71,10 @@ package qph_msd2_pkg;
   localparam int unsigned EBUF_DEADBAND = 1;
   localparam int unsigned EBUF_START_FILL = 26;
 
-  // Buffer entry: the decoded group with the loss mark and the rate command
+  // Buffer entry: the decoded group with the phase generation, the loss mark
+  // and the rate command
   typedef struct packed {
+    logic         gen;
     logic         lost;
     logic         adj_valid;
     adj_t         adj;

@@ -176,6 +176,7 @@ module qph_core
   logic rx_up;
   logic link_up;
   logic phase_locked;
+  logic pcs_ready;
   eq_mode_e eq_mode;
   logic eq_train_restart;
   logic timing_dd_enable;
@@ -575,6 +576,7 @@ module qph_core
       .gmii_rx_dv_o          (gmii_rx_dv_o),
       .gmii_rx_er_o          (gmii_rx_er_o),
       .phase_locked_o        (phase_locked),
+      .ready_o               (pcs_ready),
       .cw_fail_count_o       (cw_fail_count),
       .bits_corrected_count_o(bits_corrected_count),
       .blk_err_count_o       (blk_err_count),
@@ -632,6 +634,7 @@ module qph_core
       .cw_corrected_i       (dec_count),
       .cw_num_lsb_i         (dec_tag.cw_num[CW_SLOT_W-1:0]),
       .tx_up_i              (tx_up_rx),
+      .pcs_ready_i          (pcs_ready),
       .eq_mode_o            (eq_mode),
       .train_restart_o      (eq_train_restart),
       .eq_report_i          (eq_report),

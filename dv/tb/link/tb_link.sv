@@ -122,6 +122,7 @@ module tb_link;
   logic [3:0] hdr_fail_limit;
   logic [3:0] fail_blocks;
   logic own_tx_up;
+  logic pcs_ready;
   logic [7:0] link_up_run;
   logic [7:0] quality_threshold;
   logic [7:0] train_timeout;
@@ -166,6 +167,7 @@ module tb_link;
       .cw_corrected_i       (cw_corrected),
       .cw_num_lsb_i         (cw_num_lsb),
       .tx_up_i              (own_tx_up),
+      .pcs_ready_i          (pcs_ready),
       .eq_mode_o            (eq_mode),
       .train_restart_o      (train_restart),
       .eq_report_i          (eq_report),
@@ -472,7 +474,7 @@ module tb_link;
       end
       "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback",
           "abandon", "partner_train", "silent_return", "tx_reset", "fail_run", "rx_report",
-          "tx_hold", "fail_forced": begin
+          "tx_hold", "fail_forced", "pcs_ready": begin
         // A partner in S1-only sends no header, and a scripted run of headers fails
         if (p_state[b] == 0) p_outcome[b] = OutFail;
         if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from &&
@@ -689,6 +691,7 @@ module tb_link;
     cw_fail = 1'b0;
     cw_corrected = '0;
     cw_num_lsb = '0;
+    pcs_ready = 1'b1;
     machine_checks = 0;
     link_ups_seen = 0;
     model_reset();

@@ -104,6 +104,7 @@ module tb_rxchain_bench #(
   logic gmii_rx_dv;
   logic gmii_rx_er;
   logic phase_locked;
+  logic pcs_ready;
   qph_msd2_pkg::count_t cw_fail_count;
   qph_msd2_pkg::count_t bits_corrected_count;
   qph_msd2_pkg::count_t blk_err_count;
@@ -162,6 +163,7 @@ module tb_rxchain_bench #(
       .cw_fail_i            (dec_fail),
       .cw_corrected_i       (dec_count),
       .cw_num_lsb_i         (dec_tag.cw_num[1:0]),
+      .pcs_ready_i          (pcs_ready),
       .eq_mode_o            (),
       .train_restart_o      (),
       .eq_report_i          ('0),
@@ -272,6 +274,7 @@ module tb_rxchain_bench #(
       .gmii_rx_dv_o          (gmii_rx_dv),
       .gmii_rx_er_o          (gmii_rx_er),
       .phase_locked_o        (phase_locked),
+      .ready_o               (pcs_ready),
       .cw_fail_count_o       (cw_fail_count),
       .bits_corrected_count_o(bits_corrected_count),
       .blk_err_count_o       (blk_err_count),
