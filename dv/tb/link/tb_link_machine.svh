@@ -7,6 +7,7 @@ localparam int CheckPos = MidPos + 500;
 localparam int LoudLimit = 256;
 localparam int HoldBlocks = 4;
 localparam int TxDownLimit = 3;
+localparam int PcsLag = 1000;
 
 typedef enum int {
   MsFixed,
@@ -110,7 +111,7 @@ int link_ups_seen;
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
                            "fallback", "abandon", "partner_train", "silent_return", "tx_reset",
-                           "fail_run", "rx_report", "tx_hold", "fail_forced"};
+                           "fail_run", "rx_report", "tx_hold", "fail_forced", "pcs_ready"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -138,7 +139,7 @@ function automatic bit data_ok();
 endfunction
 
 function automatic bit expect_rx_up();
-  return data_ok() && x_fail_run < fail_limit() && (x_rx_up || x_run >= int'(link_up_run)) &&
+  return data_ok() && pcs_ready && x_fail_run < fail_limit() && (x_rx_up || x_run >= int'(link_up_run)) &&
       x_silent[0] + x_silent[1] + x_silent[2] + x_silent[3] == 0;
 endfunction
 
@@ -640,7 +641,7 @@ bit tx_reset_rx_drop;
 
 task automatic machine_setup();
   int value;
-  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced"});
+  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced", "pcs_ready"});
   force_data = !auto_start;
   fallback_enable = 1'b1;
   hdr_fail_limit = 4'd3;
@@ -677,6 +678,7 @@ task automatic machine_setup();
   tx_reset_rx_drop = 1'b0;
   fail_blocks = 4'd2;
   for (int b = 0; b < MaxBlocks; b++) begin
+    s_pcs_down[b] = 0;
     s_lock[b] = 1;
     s_block_lock[b] = 1;
     for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) begin
@@ -823,6 +825,17 @@ task automatic machine_setup();
         for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) s_fail[b][k] = 1;
       end
     end
+    "pcs_ready": begin
+      // Forced Data: the receive PCS drops its report with the receive path up,
+      // briefly, across codeword releases, after a failed codeword and for a
+      // block and a half, and block timing is lost once
+      s_pcs_down[8] = 300;
+      s_pcs_down[11] = 3000;
+      s_fail[14][13] = 1;
+      s_pcs_down[14] = 3000;
+      s_pcs_down[17] = BlkLen + MidPos;
+      s_block_lock[22] = 0;
+    end
     default: ;
   endcase
   if ($value$plusargs("offer_timeout=%d", value)) offer_timeout = 8'(value);
@@ -888,6 +901,12 @@ endtask
 // Stand-ins and model steps of one cycle, after the link's inputs are set
 int link_drops;
 bit last_link_up;
+int s_pcs_down[MaxBlocks];
+int pcs_lag = PcsLag;
+int pcs_window = 0;
+int pcs_drops = 0;
+int pcs_returns = 0;
+bit pcs_was_down = 1'b0;
 
 task automatic machine_cycle(int lb, int lp);
   int num;
@@ -920,6 +939,17 @@ task automatic machine_cycle(int lb, int lp);
   // Timing lock: absent in block 0 and for 400 cycles where the script drops it
   timing_lock = lb > 0 && !(s_lock[lb] == 0 && lp >= MidPos && lp < MidPos + 400);
   lock_lost = lb > 0 && s_lock[lb] == 0 && lp == MidPos;
+
+  // Receive PCS: not ready without block timing and for PcsLag cycles after it
+  // returns, as the phase is taken and the buffer refilled, and not ready in
+  // the windows that the script asks for, from MidPos + 100
+  if (!locked) pcs_lag = PcsLag;
+  else if (pcs_lag > 0) pcs_lag--;
+  if (s_pcs_down[lb] > 0 && lp == MidPos + 100) pcs_window = s_pcs_down[lb];
+  else if (pcs_window > 0) pcs_window--;
+  if (pcs_ready && pcs_window > 0 && rx_up) pcs_drops++;
+  pcs_ready = locked && pcs_lag == 0 && pcs_window == 0;
+  if (!pcs_ready) x_rx_up = 0;
 
   // Equalizer: clear the report after a restart, and report an offer some blocks later
   if (rep_clear_in > 0) begin
@@ -997,6 +1027,13 @@ task automatic machine_cycle(int lb, int lp);
 
   if (last_link_up && !link_up) link_drops++;
   last_link_up = link_up;
+  // Count a return of the receive path after a window of the script
+  if (pcs_window > 0) begin
+    pcs_was_down = 1'b1;
+  end else if (pcs_was_down && rx_up) begin
+    pcs_was_down = 1'b0;
+    pcs_returns++;
+  end
   if (lb > 0 && (lp == WindowPos || lp == CheckPos)) begin
     check_machine(lb, lp == WindowPos ? "start" : "middle");
     if (dut_restarts != x_restarts)
@@ -1051,6 +1088,9 @@ task automatic machine_final();
     end
     "fail_forced": if (x_fail_drops == 0 || x_relinks != 0 || !link_up || !rx_up)
       fail("no receive path drop on failed blocks in forced Data with a return to link up");
+    "pcs_ready": if (pcs_drops < 4 || pcs_returns < 4 || !link_up || !rx_up)
+      fail($sformatf("receive path dropped %0d times with the PCS and returned %0d times, against 4",
+                     pcs_drops, pcs_returns));
     default: ;
   endcase
 endtask
