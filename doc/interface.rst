@@ -840,7 +840,8 @@ sample that the rate adaptation took.
      - ``RX_UP``
      - ro
      - 0
-     - Receive path up
+     - Receive path up (specification, section *Link up*). It is set only
+       after ``PHASE_LOCKED`` and once the elastic buffer has refilled.
    * -
      -
      - 7

@@ -175,7 +175,12 @@ sub-block.
 
 The writer starts at the first point of a data sub-block, after reset and
 after every flush, and the reader starts once its own fill reaches 26
-entries. That lands the first long gap on the set point. If you move the set
+entries. That lands the first long gap on the set point. The same start
+follows every new phase. Each entry carries a generation bit, which the
+writer flips when the aligner takes a phase while it had none, always at a
+block start. The reader stops at the first entry of a new generation, sends
+idle bytes once the entries ahead of it are out, and starts again at the
+same level. If you move the set
 point with ``SET_FILL``, move ``START_FILL`` with it: each entry of start
 level adds about 0.45 entries at the first long gap.
 
@@ -230,11 +235,19 @@ The 64B/65B decoder releases the group it holds as soon as the mark arrives.
 If a frame is open, the frame's last byte in that group gets ``rx_er`` and a
 group of eight idle bytes follows, so the reader ends the frame instead of
 sending error bytes until the stream returns. The buffer then runs empty
-between frames, and the reader sends idle bytes. Because the reader keeps
-running, the fill is low when codewords flow again, and the rate command
-brings it back to the set point by idle insertion within a few data
-sub-blocks. At the top level this happens while the link is still down after
-the relink.
+between frames, and the reader sends idle bytes. The first group after the
+next phase starts a new generation, so the reader refills to its start level
+before it reads on (see Elastic buffer), and the fill is at the set point at
+the first long gap.
+
+``ready_o`` tells the link controller that the unit can deliver. It is high
+while the phase is locked and the reader runs on the generation that the
+writer is writing. The reader's running flag and generation reach the rx
+domain through two ``qph_sync`` stages each. The reader sets its generation
+one client cycle before it reports running, so a skew between the two
+synchronizers can only hold ``ready_o`` low for a cycle longer. ``ready_o``
+falls in the cycle after a phase is taken from scratch and two to three rx
+cycles after the reader stops, which includes a client reset.
 
 Resets
 ------
@@ -399,6 +412,12 @@ Ports
      - 1
      - rx
      - 65-bit phase known
+   * - ``ready_o``
+     - out
+     - 1
+     - rx
+     - phase known and the reader running from its start level on the
+       entries written since (see Breaks in block timing)
    * - ``cw_fail_count_o``
      - out
      - 32

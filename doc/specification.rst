@@ -992,8 +992,12 @@ break until a new header phase has been taken at a block start, and the first
 scrambler).
 
 A break changes no counter. The elastic buffer runs empty while the stream is
-broken and refills by idle insertion once codewords flow again. While the link
-is down, which it is after every relink, those codewords carry no client data.
+broken. The first group written after the new phase has been taken starts the
+buffer again as after reset: the client-side reader stops at it, sends idle
+bytes until the fill reaches its start level, and then runs on, which puts
+the fill at its set point at the first long gap. The receive path stays down
+until the reader runs again (see Link up), so the link is still down while the
+buffer refills and the codewords of that time carry no client data.
 
 Link controller and startup
 ---------------------------
@@ -1180,6 +1184,10 @@ The receive path is up while every one of these conditions holds:
 * the header failure run (see below) is below ``RELINK.HDR_FAIL``;
 * the failed-block run (see below) is below ``RELINK.FAIL_BLOCKS``;
 * no silent codeword is waiting in the decoder;
+* the receive PCS can deliver: it has taken the 65-bit phase from a header,
+  and its elastic buffer has been refilled to its start level since the last
+  break in block timing, rx reset or client reset, with the reader running
+  from there;
 * the receive path is already up, or at least ``LINK_UP_RUN`` codewords in a
   row have been released by the decoder without failure while the first three
   conditions held.
@@ -1189,7 +1197,17 @@ failed codeword does not take a receive path that is up down. Its 65-bit
 blocks are lost instead, so the frame that it cuts ends at once with ``rx_er``
 and nothing is delivered until the next start in a codeword that decoded (see
 Failed codewords). The receive path goes down in the cycle after any of the
-first five conditions stops holding, and it comes back only with a new run.
+first six conditions stops holding. It comes back once all of them hold again
+and the run is complete, so a run that no failed or silent codeword broke
+while the receive PCS refilled needs no restart.
+
+The receive PCS condition is what makes the partner's first frames safe. The
+header that first reports ``rx_up`` is sent only once the phase is known and
+the buffer is back at its set point, so every frame that the partner sends in
+answer arrives intact, and none meets an empty buffer at nominal clocks. After
+a break in block timing, with a partner that answers at once, the receive path
+comes up a little over one block after block timing returns, because the
+phase of a block is sent in the header of the block before it.
 
 The link is up while every one of these conditions holds:
 
@@ -1493,7 +1511,9 @@ undefined before that edge.
      - Both client buffers are flushed. Frames lost whole with the client FIFO
        are counted as for a tx reset. A frame in flight on the line ends with an
        error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
-       variant) until both sides of each buffer are out of reset. A frame that the
+       variant) until both sides of each buffer are out of reset. The receive
+       path is down from the reset until the elastic buffer has refilled (see
+       Link up), and the partner stops sending frames once a header reports it. A frame that the
        GMII receive port is still delivering when the reset takes hold ends with a
        byte that has ``gmii_rx_er_o`` set. From the fifth rising edge of
        ``clk_client_i`` after ``rst_client_n_i`` falls until it rises again,
