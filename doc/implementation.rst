@@ -405,7 +405,7 @@ flop version of the wrapper does.
      - 4,736 of 8,192 (58 %)
    * - ``qph_msd2``
      - elastic buffer in ``qph_async_fifo``
-     - 64 x 87
+     - 64 x 88
      - flops
      - all
 
@@ -419,7 +419,7 @@ most.
 The elastic buffer of ``qph_msd2`` has a write and a read clock and an
 unregistered read, which no platform macro offers, so it stays in flops as the
 architecture places it. ``syn/config.mk`` raises ``SYNTH_MEMORY_MAX_BITS`` to
-5,568 for ``qph_msd2`` and the two tops, and for no other block.
+5,632 for ``qph_msd2`` and the two tops, and for no other block.
 
 Results
 -------

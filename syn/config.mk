@@ -36,11 +36,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(QPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# The elastic buffer of qph_msd2 (64 x 87 bits in qph_async_fifo) has two
+# The elastic buffer of qph_msd2 (64 x 88 bits in qph_async_fifo) has two
 # clocks and a read without a register, which no macro offers, so it stays in
 # flops. Raise the flow limit for the blocks that contain it.
 ifneq ($(filter qph_msd2 qph_gmii_top qph_axis_top,$(DESIGN_NAME)),)
-  export SYNTH_MEMORY_MAX_BITS = 5568
+  export SYNTH_MEMORY_MAX_BITS = 5632
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
