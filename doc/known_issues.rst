@@ -280,7 +280,7 @@ Layout and gate-level coverage
        edge to return the old word. The macro model does so, but the Liberty
        view of the register file does not state it.
    * - Elastic buffer in flops
-     - The 64 x 87 elastic buffer of ``qph_msd2`` is over the flow limit of
+     - The 64 x 88 elastic buffer of ``qph_msd2`` is over the flow limit of
        4,096 bits and stays in flops, because no platform macro has two clocks
        and an unregistered read. ``syn/config.mk`` raises the limit for the
        blocks that contain it.
