@@ -761,6 +761,7 @@ module tb_top;
       // Stop the startup machine, which runs from reset, before forcing anything
       ext_write(inst, EXT_LINK_CTRL, 16'h0002);
       ext_write(inst, EXT_MODE, mode_word(1'b0));
+      write_plusarg_regs(inst);
       if (acq_threshold >= 0) ext_write(inst, EXT_ACQ_THRESHOLD, 16'(acq_threshold));
 
       // Tell acquisition where the main cursor of the incoming channel lies
@@ -915,7 +916,7 @@ module tb_top;
 
     static task automatic run_traffic(int inst);
       while (traffic_on) begin
-        if (driver_pending(inst) < 3) make_frame(inst);
+        if (driver_pending(inst) < 3 && !traffic_held[inst]) make_frame(inst);
         else @(posedge clk_client[inst]);
       end
     endtask
@@ -1464,7 +1465,8 @@ module tb_top;
         $display("TEST FAILED");
         $finish;
       end
-      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures && drop_snr < 0.0;
+      clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures && drop_snr < 0.0 &&
+          !rx_silence;
 
       block_cycles = int'(block_len(cw_per_sb));
       if (client_match)
@@ -1612,7 +1614,17 @@ module tb_top;
         event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else if (reset_kind != "none") begin
+        if (rx_return) begin
+          fork
+            mark_reset_event();
+            watch_return(reset_inst);
+          join_none
+        end
         reset_under_traffic();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
+      end else if (rx_silence) begin
+        rx_silence_under_traffic();
         event_over = 1'b1;
         #(traffic_blocks * block_time);
       end else if (link_event != "none") begin

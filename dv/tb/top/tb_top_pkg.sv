@@ -127,6 +127,7 @@ package tb_top_pkg;
     // Receive state reported in each header, and when a header reported it clear
     int sent_rx_up = -1;
     realtime rx_up_clear_times[$];
+    realtime rx_up_set_times[$];
     realtime left_data_times[$];
 
     // Payload PRBS31 decoded from the DAC words, checked as the specification defines it
@@ -179,6 +180,18 @@ package tb_top_pkg;
     function bit reported_clear(realtime from, realtime to);
       foreach (rx_up_clear_times[k]) if (rx_up_clear_times[k] > from && rx_up_clear_times[k] <= to) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Last symbol of the first header after a time that reported rx_up clear
+    function realtime first_clear_after(realtime from);
+      foreach (rx_up_clear_times[k]) if (rx_up_clear_times[k] > from) return rx_up_clear_times[k];
+      return 1.0e30;
+    endfunction
+
+    // Start of the first block after a time whose header reported rx_up set
+    function realtime first_set_after(realtime from);
+      foreach (rx_up_set_times[k]) if (rx_up_set_times[k] > from) return rx_up_set_times[k];
+      return 1.0e30;
     endfunction
 
     function int pilot_level(int bit_value);
@@ -425,6 +438,7 @@ package tb_top_pkg;
         $display("%0t: line %s: block %0d reports rx_up %0d", $realtime, name, block_seq, msg[HDR_RX_UP_BIT]);
       sent_rx_up = msg[HDR_RX_UP_BIT];
       if (sent_rx_up == 0) rx_up_clear_times.push_back(time0 + (block_length - 1) * period);
+      else rx_up_set_times.push_back(time0);
 
       // Check S2
       differ = 0;

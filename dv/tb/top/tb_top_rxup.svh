@@ -6,11 +6,17 @@
   bit rx_drop;
   real tx_after = 0.25;
   int partner_relink = -1;
+  bit rx_return;
+  bit rx_silence;
+  bit silence_keep;
 
   initial begin
     void'($value$plusargs("rx_up_bit=%d", rx_up_bit));
     rx_checks = $test$plusargs("rx_checks");
     rx_drop = $test$plusargs("rx_drop");
+    rx_return = $test$plusargs("rx_return");
+    rx_silence = $test$plusargs("rx_silence");
+    silence_keep = $test$plusargs("silence_keep");
     void'($value$plusargs("tx_after=%f", tx_after));
     void'($value$plusargs("partner_relink=%h", partner_relink));
   end
@@ -34,6 +40,14 @@
   realtime drop_free_to = -1.0;
   realtime rx_fall[2] = '{-1.0, -1.0};
   realtime mgmt_fall[2] = '{-1.0, -1.0};
+
+  // Return of the receive path after a silence or a reset of one end
+  int up_without_phase[2];
+  bit traffic_held[2];
+  realtime event_from = -1.0;
+  realtime event_to = -1.0;
+  realtime return_report = 1.0e30;
+  longint ebuf_base = -1;
 
   for (genvar i = 0; i < 2; i++) begin : g_rx_resets
     always @(negedge rst_rx_n[i]) rx_fall[i] = $realtime;
@@ -82,6 +96,13 @@
         fail($sformatf("%s LINK_STATUS reads 0x%04h, LINK_UP set with RX_UP (bit %0d) clear", inst_name(inst), value,
                        rx_up_bit));
     end
+    // The receive path needs the 65-bit phase
+    if (rx_return && (value[3] || value[rx_up_bit]) && !value[5]) begin
+      up_without_phase[inst]++;
+      if (up_without_phase[inst] <= 3)
+        fail($sformatf("%s LINK_STATUS reads 0x%04h, RX_UP or LINK_UP set with PHASE_LOCKED clear", inst_name(inst),
+                       value));
+    end
     if (!rose) return;
     link_rises[inst]++;
     $display("[rx] %0t: LINK_UP of %s read set after a read without it, LINK_STATUS 0x%04h", $realtime,
@@ -101,4 +122,9 @@
     if (tx_rise[inst] >= 0.0 && tx_rise[inst] < from && !line[other].reported_clear(tx_rise[inst], to))
       fail($sformatf("LINK_UP of %s rose with no header of %s reporting rx_up clear since the tx reset ended at %0t",
                      inst_name(inst), inst_name(other), tx_rise[inst]));
+  endfunction
+
+  // Start of the first block of an end after the event whose header reports its receive path up
+  function automatic realtime first_report_up(int inst);
+    return line[inst].first_set_after(event_to);
   endfunction

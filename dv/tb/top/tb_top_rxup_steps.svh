@@ -292,6 +292,134 @@
       check_counted(other, loss_at - lead_time, status_reads[other][down].to, "before its link was read down");
     endtask
 
+    // Wait until the DAC of one end reaches a point of its block, given as a fraction of the block
+    static task automatic wait_block_point(int inst, real fraction);
+      int point = int'(fraction * block_cycles) % block_cycles;
+      realtime limit = $realtime + 2.0 * block_time;
+      do @(posedge clk_tx[inst]);
+      while (!(line[inst].locked && line[inst].fill == point) && $realtime < limit);
+    endtask
+
+    // Times of a reset of the end under test for the return checks
+    static task automatic mark_reset_event();
+      wait (reset_end >= 0.0);
+      event_from = reset_kind == "client" ? client_fall : rx_fall[reset_inst];
+      event_to = reset_end;
+    endtask
+
+    // Wait for the first header of an end after the event that reports its
+    // receive path up, then take the elastic-buffer count. The partner can
+    // send a frame only once it has that header, so every frame that it marks
+    // arrives after this read.
+    static task automatic watch_return(int inst);
+      realtime limit;
+      wait (event_to >= 0.0);
+      limit = event_to + link_blocks * block_time;
+      while (first_report_up(inst) >= 1.0e30 && $realtime < limit) #(block_time / 64);
+      return_report = first_report_up(inst);
+      read_counter(inst, EXT_EBUF_BAD_FRAME_LO, ebuf_base);
+      if (return_report < 1.0e30)
+        $display("[rx] %0t: header of %s reporting rx_up left at %0t, %0.2f blocks after the event ended, EBUF_BAD_FRAME %0d",
+                 $realtime, inst_name(inst), return_report, (return_report - event_to) / block_time, ebuf_base);
+    endtask
+
+    // The line into one end falls silent in the middle of a block of the
+    // partner and returns at a later block start of the partner. Unless
+    // +silence_keep is given, the partner's client sends no new frame while
+    // the line is silent.
+    static task automatic rx_silence_under_traffic();
+      int inst = event_inst;
+      int sender = 1 - inst;
+      realtime lead_time = 60_000.0 * TX_PERIOD_PS;
+      bit up;
+
+      #(event_at * block_time);
+      wait_block_point(sender, 0.5);
+      for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
+      fork
+        watch_return(inst);
+      join_none
+      traffic_held[sender] = !silence_keep;
+      qph_chan_mute(chan[sender], 1);
+      event_from = $realtime;
+      $display("[rx] %0t: line from %s to %s silent in mid-block, client of %s %s", $realtime, inst_name(sender),
+               inst_name(inst), inst_name(sender), silence_keep ? "keeps sending" : "holds its frames");
+
+      // Give the line back at a block start of the sender
+      #((silence_blocks - 0.5) * block_time);
+      wait_block_point(sender, 0.0);
+      qph_chan_mute(chan[sender], 0);
+      traffic_held[sender] = 1'b0;
+      event_to = $realtime;
+      $display("[rx] %0t: line from %s to %s back at a block start after %0.2f blocks", $realtime, inst_name(sender),
+               inst_name(inst), (event_to - event_from) / block_time);
+
+      wait_link_up(up, link_blocks);
+      if (!up) begin
+        fail($sformatf("link did not return within %0d blocks after the silence", link_blocks));
+      end else begin
+        for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
+        $display("[rx] %0t: loss windows close at %0t", $realtime, $realtime + block_time);
+      end
+    endtask
+
+    // Every frame that the partner put on the line from the start of the
+    // first block of this end after the event whose header reports its
+    // receive path up must arrive intact, and no frame may be marked by the
+    // elastic buffer from that header on
+    static task automatic judge_return(int inst);
+      int sender = 1 - inst;
+      int sent = 0;
+      int intact = 0;
+      int marked = 0;
+      int lost = 0;
+      int reads;
+      int set;
+      longint ebuf_rise;
+
+      count_reads(inst, event_from, traffic_stop, 5, reads, set);
+      $display("[rx] RESULT %s: %0d LINK_STATUS reads from the event, %0d with RX_UP or LINK_UP set and PHASE_LOCKED clear",
+               inst_name(inst), reads, up_without_phase[inst]);
+      if (reads == 0) fail($sformatf("%s not read after the event", inst_name(inst)));
+
+      if (return_report >= 1.0e30) begin
+        fail($sformatf("no header of %s reported rx_up within %0d blocks after the event", inst_name(inst),
+                       link_blocks));
+        return;
+      end
+      foreach (scoreboard[sender].frames[k]) begin
+        qph_frame frame = scoreboard[sender].frames[k];
+        if (!frame.on_line || frame.line_time < return_report) continue;
+        sent++;
+        if (!frame.delivered) begin
+          lost++;
+          if (lost <= 3)
+            fail($sformatf("frame %0d of %s (%0d bytes) sent on the line at %0t, %0.3f blocks after the header of %s reporting rx_up, never arrived",
+                           k, inst_name(sender), frame.length(), frame.line_time,
+                           (frame.line_time - return_report) / block_time, inst_name(inst)));
+        end else if (frame.marked) begin
+          marked++;
+          if (marked <= 3)
+            fail($sformatf("frame %0d of %s (%0d bytes) sent on the line at %0t, %0.3f blocks after the header of %s reporting rx_up, arrived with rx_er",
+                           k, inst_name(sender), frame.length(), frame.line_time,
+                           (frame.line_time - return_report) / block_time, inst_name(inst)));
+        end else begin
+          intact++;
+        end
+      end
+      $display("[rx] RESULT %s: %0d frames of %s on the line after the header reporting rx_up: %0d intact, %0d marked, %0d lost",
+               inst_name(inst), sent, inst_name(sender), intact, marked, lost);
+      if (sent == 0) fail($sformatf("no frame of %s on the line after the header of %s reporting rx_up",
+                                    inst_name(sender), inst_name(inst)));
+
+      ebuf_rise = counters[inst]["EBUF_BAD_FRAME"] - ebuf_base;
+      $display("[rx] RESULT %s: EBUF_BAD_FRAME rose by %0d from the header reporting rx_up", inst_name(inst), ebuf_rise);
+      if (ebuf_base < 0) fail("EBUF_BAD_FRAME not read at the return");
+      else if (ebuf_rise != 0)
+        fail($sformatf("%s counted %0d frames marked by the elastic buffer after its receive path returned",
+                       inst_name(inst), ebuf_rise));
+    endtask
+
     // Checks after the counters have been read
     static task automatic check_rx_rules();
       realtime lead_time = 60_000.0 * TX_PERIOD_PS;
@@ -306,12 +434,23 @@
         if (scoreboard[inst].intact_after_windows < min_after)
           fail($sformatf("%s: only %0d intact frames after the loss window", scoreboard[inst].name,
                          scoreboard[inst].intact_after_windows));
+      end else if (rx_silence) begin
+        int inst = event_inst;
+        int down = first_read(1 - inst, event_from, 3, 1'b0);
+        realtime free_to = down < 0 ? return_report : status_reads[1-inst][down].to;
+        if (link_rises[inst] == 0) fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
+        check_counted(1 - inst, event_from - lead_time, free_to, "before its link was read down");
+        check_counted(inst, 1.0, 0.0, "without a count");
       end else if (reset_kind != "none") begin
         int inst = reset_inst;
-        if (link_rises[inst] == 0) fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
+        // A client reset alone need not take the link down
+        if (reset_kind != "client" && link_rises[inst] == 0)
+          fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
         if (resets_tx(reset_kind) || reset_kind == "rx_tx") check_tx_reset_states(inst, traffic_stop);
-        check_partner_of_reset(inst);
+        if (reset_kind == "client") check_counted(1 - inst, client_fall - lead_time, return_report, "before the return");
+        else check_partner_of_reset(inst);
       end
+      if (rx_return) judge_return(rx_silence ? event_inst : reset_inst);
     endtask
 
     // Traffic from the reset release on, so that frames meet the link coming
