@@ -319,7 +319,14 @@
       // Release the domains one by one
       rst_mgmt_n = '{1'b1, !hold_b_reset};
       #(3 * CLIENT_PERIOD_PS);
-      rst_tx_n = '{1'b1, !hold_b_reset};
+      rst_tx_n = '{tx_lag_a <= 0.0, !hold_b_reset};
+
+      // Start the block schedule of A a fraction of a block behind that of B
+      if (tx_lag_a > 0.0) begin
+        fork
+          #(tx_lag_a * block_time) rst_tx_n[0] = 1'b1;
+        join_none
+      end
       #(3 * CLIENT_PERIOD_PS);
       rst_rx_n = '{1'b1, !hold_b_reset};
       #(3 * CLIENT_PERIOD_PS);

@@ -9,6 +9,8 @@
   bit rx_return;
   bit rx_silence;
   bit silence_keep;
+  real silence_at = 0.5;
+  real tx_lag_a = 0.0;
 
   initial begin
     void'($value$plusargs("rx_up_bit=%d", rx_up_bit));
@@ -17,6 +19,8 @@
     rx_return = $test$plusargs("rx_return");
     rx_silence = $test$plusargs("rx_silence");
     silence_keep = $test$plusargs("silence_keep");
+    void'($value$plusargs("silence_at=%f", silence_at));
+    void'($value$plusargs("tx_lag_a=%f", tx_lag_a));
     void'($value$plusargs("tx_after=%f", tx_after));
     void'($value$plusargs("partner_relink=%h", partner_relink));
   end

@@ -323,8 +323,9 @@
                  $realtime, inst_name(inst), return_report, (return_report - event_to) / block_time, ebuf_base);
     endtask
 
-    // The line into one end falls silent in the middle of a block of the
-    // partner and returns at a later block start of the partner. Unless
+    // The line into one end falls silent at a point of a block of the partner
+    // (+silence_at, mid-block by default) and returns at a block start of the
+    // partner about +silence_blocks later. Unless
     // +silence_keep is given, the partner's client sends no new frame while
     // the line is silent.
     static task automatic rx_silence_under_traffic();
@@ -334,7 +335,7 @@
       bit up;
 
       #(event_at * block_time);
-      wait_block_point(sender, 0.5);
+      wait_block_point(sender, silence_at);
       for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
       fork
         watch_return(inst);
@@ -342,11 +343,12 @@
       traffic_held[sender] = !silence_keep;
       qph_chan_mute(chan[sender], 1);
       event_from = $realtime;
-      $display("[rx] %0t: line from %s to %s silent in mid-block, client of %s %s", $realtime, inst_name(sender),
-               inst_name(inst), inst_name(sender), silence_keep ? "keeps sending" : "holds its frames");
+      $display("[rx] %0t: line from %s to %s silent at %0.2f of a block of %s, client of %s %s", $realtime,
+               inst_name(sender), inst_name(inst), silence_at, inst_name(sender), inst_name(sender),
+               silence_keep ? "keeps sending" : "holds its frames");
 
       // Give the line back at a block start of the sender
-      #((silence_blocks - 0.5) * block_time);
+      #((silence_blocks - 1.0 + silence_at) * block_time);
       wait_block_point(sender, 0.0);
       qph_chan_mute(chan[sender], 0);
       traffic_held[sender] = 1'b0;
@@ -436,11 +438,19 @@
                          scoreboard[inst].intact_after_windows));
       end else if (rx_silence) begin
         int inst = event_inst;
-        int down = first_read(1 - inst, event_from, 3, 1'b0);
-        realtime free_to = down < 0 ? return_report : status_reads[1-inst][down].to;
         if (link_rises[inst] == 0) fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
-        check_counted(1 - inst, event_from - lead_time, free_to, "before its link was read down");
-        check_counted(inst, 1.0, 0.0, "without a count");
+
+        // An end without block timing sends S1-only blocks, which the partner
+        // finds silent, and a partner whose receive path returns may take an
+        // earlier header's rx_up, so either end may lose frames without a
+        // count until its link is read down for the last time
+        for (int i = 0; i < 2; i++) begin
+          int down = -1;
+          foreach (status_reads[i][k])
+            if (status_reads[i][k].from <= traffic_stop && !status_reads[i][k].value[3]) down = k;
+          check_counted(i, event_from - lead_time, down < 0 ? 0.0 : status_reads[i][down].to,
+                        "before its link was last read down");
+        end
       end else if (reset_kind != "none") begin
         int inst = reset_inst;
         // A client reset alone need not take the link down

@@ -148,6 +148,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Link down with a frame open at the client | `link_down_relink` and `link_down_mute` of `top` and `top_axis` | |
 | SNR drop until every codeword fails, with a frame open at the client, short of a relink and until the relink | `top/snr_drop`, `top_axis/snr_drop` | `top/snr_drop_relink`, `top_axis/snr_drop_relink` |
 | Receive path and link up (`RX_UP`, `LINK_UP` and the header's `rx_up`): a tx reset with and without block timing, a failed-block run with Data forced, power-up and a management reset, with every lost frame counted at its sender | `top/link_rx_tx_reset`, `top/link_rx_blind_reset`, `top/link_rx_snr_drop`, `top/link_rx_power_up`, `top/link_rx_mgmt_reset`, `top_axis/link_rx_tx_reset`, `top_axis/link_rx_snr_drop` | |
+| Return of the receive path after a silent line, an rx reset and a client reset of A: every frame that B sends from the first header of A that reports `rx_up` arrives intact, `EBUF_BAD_FRAME` stays put, and `RX_UP` never reads set with `PHASE_LOCKED` clear | `top/link_rx_silence_2`, `top/link_rx_silence_16`, `top/link_rx_silence_keep_16`, `top/link_rx_rx_reset_a`, `top/link_rx_client_reset_a` | `top_full/link_rx_silence_full_2`, `top_full/link_rx_silence_full_64` |
 | Partner reset | `top/partner_reset`, `top_axis/partner_reset` | `top/auto_partner_reset` |
 | THP change under traffic | `top/thp_change_b` | `top/thp_change_a`, `top/thp_change_c`, `top/thp_reset_tx`, `top_axis/thp_change_b` |
 | Clock step under traffic | `top/ppm_step`, `top_axis/ppm_step`, `top/ppm_step_20_mid` | `top/ppm_step_auto`, `top/ppm_step_20_hi`, `top/ppm_sweep`, `top_full/ppm_step_*`, `top_full/ppm_sweep_full` |
