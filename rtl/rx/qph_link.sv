@@ -115,6 +115,7 @@ module qph_link #(
   link_state_e state;
   logic rx_up_d;
   logic rx_up_q;
+  logic rx_fall;
   logic link_up_q;
   link_count_t fail_count_q;
   logic seen_good_q;
@@ -207,6 +208,14 @@ module qph_link #(
       end
       if (hdr_valid) begin
         partner_state_q <= hdr_msg.state;
+      end
+
+      // Drop the partner's report when the own receive path goes down. A header
+      // from before the fall can predate the partner's loss of this end's
+      // blocks, so the link waits for a report received after the fall.
+      if (rx_fall) begin
+        partner_rx_up_q <= 1'b0;
+      end else if (hdr_valid) begin
         partner_rx_up_q <= hdr_msg.rx_up;
       end
       if (locked_i && blk_start && psw_count_base == countdown_t'(1)) begin
@@ -316,6 +325,7 @@ module qph_link #(
 
   assign rx_up_d = data_ok && pcs_ready_i && fail_run_q < fail_limit && silent_q == '0 &&
       (rx_up_q || cw_run_q >= link_up_run_i);
+  assign rx_fall = rx_up_q && !rx_up_d;
 
   // Hold the link down after a tx reset until a good partner header reports
   // its receive path down. The reset moved the block schedule, and a partner
@@ -546,6 +556,9 @@ module qph_link #(
   `QPH_ASSERT(a_down_after_tx_reset, clk_i, rst_ni, !tx_up_i |=> !link_up_q)
   `QPH_ASSERT(a_link_needs_partner_rx_up, clk_i, rst_ni, link_up_q |-> $past(partner_rx_up_q))
   `QPH_ASSERT(a_rx_down_at_fail_run, clk_i, rst_ni, blocks_failed |=> !rx_up_q)
+  `QPH_ASSERT(a_partner_clear_at_rx_fall, clk_i, rst_ni, rx_fall |=> !partner_rx_up_q)
+  `QPH_ASSERT(a_partner_set_by_header, clk_i, rst_ni,
+              !partner_rx_up_q ##1 partner_rx_up_q |-> $past(hdr_valid && hdr_msg.rx_up && !rx_fall))
   `QPH_ASSERT(a_rx_up_needs_pcs, clk_i, rst_ni, rx_up_q |-> $past(pcs_ready_i))
 
 endmodule
