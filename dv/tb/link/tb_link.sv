@@ -474,7 +474,7 @@ module tb_link;
       end
       "linkup", "startup", "apart", "partner", "relink", "timeout", "fallback",
           "abandon", "partner_train", "silent_return", "tx_reset", "fail_run", "rx_report",
-          "tx_hold", "fail_forced", "pcs_ready": begin
+          "tx_hold", "fail_forced", "pcs_ready", "stale_report": begin
         // A partner in S1-only sends no header, and a scripted run of headers fails
         if (p_state[b] == 0) p_outcome[b] = OutFail;
         if (ps_fail_hdr_from >= 0 && b >= ps_fail_hdr_from &&

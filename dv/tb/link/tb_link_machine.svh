@@ -64,6 +64,7 @@ link_state_e x_partner_state;
 int x_silent[4];
 int x_run;
 bit x_rx_up;
+bit x_rx_before;
 bit x_partner_rx_up;
 bit x_tx_hold;
 bit x_blk_released;
@@ -111,7 +112,8 @@ int link_ups_seen;
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
                            "fallback", "abandon", "partner_train", "silent_return", "tx_reset",
-                           "fail_run", "rx_report", "tx_hold", "fail_forced", "pcs_ready"};
+                           "fail_run", "rx_report", "tx_hold", "fail_forced", "pcs_ready",
+                           "stale_report"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -189,6 +191,7 @@ task automatic model_reset();
   x_blind_returns = 0;
   x_tx_hold = 0;
   x_partner_rx_up = 0;
+  x_rx_before = 0;
   x_blk_released = 0;
   x_blk_good = 0;
   x_fail_run = 0;
@@ -641,7 +644,7 @@ bit tx_reset_rx_drop;
 
 task automatic machine_setup();
   int value;
-  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced", "pcs_ready"});
+  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced", "pcs_ready", "stale_report"});
   force_data = !auto_start;
   fallback_enable = 1'b1;
   hdr_fail_limit = 4'd3;
@@ -836,6 +839,16 @@ task automatic machine_setup();
       s_pcs_down[17] = BlkLen + MidPos;
       s_block_lock[22] = 0;
     end
+    "stale_report": begin
+      // Forced Data: the partner sends one S1-only block, as after its rx
+      // reset, and later reports its receive path down for two blocks after
+      // block timing of this end is lost. Both times the own receive path
+      // returns before the partner's next header.
+      ps_gap_at = 10;
+      s_block_lock[18] = 0;
+      ps_rx_clear_from = 19;
+      ps_rx_clear_to = 21;
+    end
     default: ;
   endcase
   if ($value$plusargs("offer_timeout=%d", value)) offer_timeout = 8'(value);
@@ -849,7 +862,7 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
   if (case_name == "linkup") begin
     state_now = (b >= 2 && b % 7 == 5) ? 0 : (b >= 2 && b % 7 == 6) ? 1 : 3;
   end else if (!auto_start) begin
-    state_now = 3;
+    state_now = b == ps_gap_at ? 0 : 3;
   end else begin
     if (b == ps_reset_at) begin
       $display("partner: reset before block %0d", b);
@@ -900,6 +913,7 @@ endtask
 
 // Stand-ins and model steps of one cycle, after the link's inputs are set
 int link_drops;
+int x_stale_clears = 0;
 bit last_link_up;
 int s_pcs_down[MaxBlocks];
 int pcs_lag = PcsLag;
@@ -1034,6 +1048,14 @@ task automatic machine_cycle(int lb, int lp);
     pcs_was_down = 1'b0;
     pcs_returns++;
   end
+  // Forget the partner's report of its receive path when the own one goes down
+  if (x_rx_before && !expect_rx_up()) begin
+    x_partner_rx_up = 0;
+    k_rx_up = 1'b0;
+    x_stale_clears++;
+  end
+  x_rx_before = expect_rx_up();
+
   if (lb > 0 && (lp == WindowPos || lp == CheckPos)) begin
     check_machine(lb, lp == WindowPos ? "start" : "middle");
     if (dut_restarts != x_restarts)
@@ -1086,6 +1108,8 @@ task automatic machine_final();
       if (!$test$plusargs("unlock") && (!tx_reset_rx_up || tx_reset_rx_drop))
         fail("the receive path did not stay up across the tx reset");
     end
+    "stale_report": if (x_stale_clears < 2 || link_drops < 2 || rx_only_seen == 0 || !link_up || !rx_up)
+      fail("the receive path did not fall twice and return ahead of the link, or no return to link up");
     "fail_forced": if (x_fail_drops == 0 || x_relinks != 0 || !link_up || !rx_up)
       fail("no receive path drop on failed blocks in forced Data with a return to link up");
     "pcs_ready": if (pcs_drops < 4 || pcs_returns < 4 || !link_up || !rx_up)
