@@ -386,7 +386,10 @@ on the client side. ``link_up_o`` is the link, which gates the transmit side.
 Both are registered from the same next value of the receive path, so the link
 is never up without it. The receive path goes into the header through
 ``tx_o.rx_up``, and ``partner_rx_up_o`` holds the ``rx_up`` bit of the
-partner's last good header. ``tx_up_i`` is the tx datapath reset of the own
+partner's last good header. It is cleared in the cycle in which the receive
+path goes down, so the link returns only on a header received after the fall.
+``partner_state_o`` keeps the last good header, because the receive path only
+gates the own delivery and the decoder checks every codeword that it releases. ``tx_up_i`` is the tx datapath reset of the own
 end, synchronized to the rx clock in ``qph_core``. While it is low the link is
 held down, and the hold stays until a good header reports the partner's
 receive path down after the reset ended. The synchronizer resets high, so an
@@ -596,7 +599,7 @@ the other receive units and only range-checked.
    * - ``partner_rx_up_o``
      - out
      - ``logic``
-     - ``rx_up`` from the partner's last good header
+     - ``rx_up`` from the partner's last good header, cleared when the receive path goes down
    * - ``partner_tx_set_o``
      - out
      - ``qph_pkg::thp_set_num_t``

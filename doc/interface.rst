@@ -848,7 +848,8 @@ sample that the rate adaptation took.
      - ``PARTNER_RX_UP``
      - ro
      - 0
-     - Receive path up in the partner's last good header
+     - Receive path up in the partner's last good header, cleared when the
+       own receive path goes down (specification, section *Link up*)
    * -
      -
      - 10:8

@@ -1212,7 +1212,8 @@ phase of a block is sent in the header of the block before it.
 The link is up while every one of these conditions holds:
 
 * the receive path is up;
-* the partner's last good header reports ``rx_up``;
+* a good partner header that arrived after the own receive path last went
+  down reports ``rx_up``, and no later good header reports it clear;
 * the own transmitter is out of reset, and a good partner header that arrived
   after the last tx reset ended has reported ``rx_up`` clear.
 
@@ -1226,7 +1227,12 @@ is counted once, as cut. ``LINK_STATUS.LINK_UP`` shows the link and
 ``LINK_STATUS.RX_UP`` the receive path.
 
 An end's link comes up a little after its receive path, once the partner's
-header reports the partner's own receive path up. The header fields are taken
+header reports the partner's own receive path up. A report received before
+the own receive path last went down is not used. The cause of the fall often
+takes the partner's receive path down as well (an rx reset of the partner, or
+the S1-only blocks that this end sends without block timing), and the
+partner's headers show that only later. ``LINK_STATUS.PARTNER_RX_UP`` reads
+clear from the fall until the next good header. The header fields are taken
 at the block start of the sender, and the message is decoded after its last PHS
 arrives, so the report reaches the end between one and two blocks after the
 partner's receive path came up. Before that report the end keeps discarding
