@@ -438,19 +438,16 @@
                          scoreboard[inst].intact_after_windows));
       end else if (rx_silence) begin
         int inst = event_inst;
+        int down = first_read(1 - inst, event_from, 3, 1'b0);
+        realtime free_to = down < 0 ? return_report : status_reads[1-inst][down].to;
         if (link_rises[inst] == 0) fail($sformatf("LINK_UP of %s never read rising", inst_name(inst)));
 
-        // An end without block timing sends S1-only blocks, which the partner
-        // finds silent, and a partner whose receive path returns may take an
-        // earlier header's rx_up, so either end may lose frames without a
-        // count until its link is read down for the last time
-        for (int i = 0; i < 2; i++) begin
-          int down = -1;
-          foreach (status_reads[i][k])
-            if (status_reads[i][k].from <= traffic_stop && !status_reads[i][k].value[3]) down = k;
-          check_counted(i, event_from - lead_time, down < 0 ? 0.0 : status_reads[i][down].to,
-                        "before its link was last read down");
-        end
+        // Only the sender's frames ahead of the report of the silent end's
+        // receive path going down may be lost without a count. The silent
+        // end takes its link down with its receive path, and either link
+        // returns only on a header received after its own receive path fell.
+        check_counted(1 - inst, event_from - lead_time, free_to, "before its link was read down");
+        check_counted(inst, 1.0, 0.0, "without a count");
       end else if (reset_kind != "none") begin
         int inst = reset_inst;
         // A client reset alone need not take the link down
