@@ -365,28 +365,3 @@ the last run of ``make test`` and ``make test-long``.
        every return now also waits for the partner's report of its receive
        path. A run by hand with 28 million cycles reached the relink of the
        200 ppm step and ended on the watchdog before the link returned.
-   * - ``top/link_rx_silence_2``, ``top/link_rx_silence_16``,
-       ``top/link_rx_silence_keep_16``, ``top_full/link_rx_silence_full_64``
-     - After the line from B falls silent and returns, ``LINK_STATUS`` of A
-       reads 0x03DB or 0x0353 (``RX_UP`` set, ``PHASE_LOCKED`` clear) from
-       shortly after A has block timing again until the block start at which
-       it takes the 65-bit phase, in 2 to 4 reads at the shortened size and
-       16 at full size. The receive path comes up on its run of clean
-       codewords without the phase of the receive PCS. In these runs the
-       first header of A that reports ``rx_up`` starts after the phase is
-       taken, so every frame that B sends from it arrives intact.
-   * - ``top_full/link_rx_silence_full_2``
-     - With the schedule of A 0.026 block behind that of B, the receive path
-       of A is up 0.018 block into the block in which it has block timing
-       again, and the header of A's next block reports it. The link of B is
-       already up on A's last header from before the silence, because A sent
-       S1-only blocks while it had no block timing. Every one of the 257
-       frames that B sends from that header is lost without a count, because
-       A delivers nothing until it takes the 65-bit phase at the next block
-       start.
-   * - ``top/link_rx_rx_reset_a``
-     - After an rx reset of A, ``LINK_UP`` of B rises with ``RX_UP`` of A
-       clear in all 11 reads of the two blocks before. A sends S1-only blocks
-       while it has no block timing, so B takes ``rx_up`` from A's last
-       header before the reset. The 126 frames that B sends from A's first
-       header after the reset that reports ``rx_up`` arrive intact.
