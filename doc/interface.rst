@@ -841,14 +841,16 @@ sample that the rate adaptation took.
      - ``RX_UP``
      - ro
      - 0
-     - Receive path up
+     - Receive path up (specification, section *Link up*). It is set only
+       after ``PHASE_LOCKED`` and once the elastic buffer has refilled.
    * -
      -
      - 7
      - ``PARTNER_RX_UP``
      - ro
      - 0
-     - Receive path up in the partner's last good header
+     - Receive path up in the partner's last good header, cleared when the
+       own receive path goes down (specification, section *Link up*)
    * -
      -
      - 10:8

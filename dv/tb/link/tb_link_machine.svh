@@ -7,6 +7,7 @@ localparam int CheckPos = MidPos + 500;
 localparam int LoudLimit = 256;
 localparam int HoldBlocks = 4;
 localparam int TxDownLimit = 3;
+localparam int PcsLag = 1000;
 
 typedef enum int {
   MsFixed,
@@ -63,6 +64,7 @@ link_state_e x_partner_state;
 int x_silent[4];
 int x_run;
 bit x_rx_up;
+bit x_rx_before;
 bit x_partner_rx_up;
 bit x_tx_hold;
 bit x_blk_released;
@@ -110,7 +112,8 @@ int link_ups_seen;
 function automatic bit machine_case();
   return case_name inside {"linkup", "startup", "apart", "partner", "relink", "timeout",
                            "fallback", "abandon", "partner_train", "silent_return", "tx_reset",
-                           "fail_run", "rx_report", "tx_hold", "fail_forced"};
+                           "fail_run", "rx_report", "tx_hold", "fail_forced", "pcs_ready",
+                           "stale_report"};
 endfunction
 
 // Odd PAM16 level of a data symbol in the equalizer format, loud ones at 3 or more
@@ -138,7 +141,7 @@ function automatic bit data_ok();
 endfunction
 
 function automatic bit expect_rx_up();
-  return data_ok() && x_fail_run < fail_limit() && (x_rx_up || x_run >= int'(link_up_run)) &&
+  return data_ok() && pcs_ready && x_fail_run < fail_limit() && (x_rx_up || x_run >= int'(link_up_run)) &&
       x_silent[0] + x_silent[1] + x_silent[2] + x_silent[3] == 0;
 endfunction
 
@@ -188,6 +191,7 @@ task automatic model_reset();
   x_blind_returns = 0;
   x_tx_hold = 0;
   x_partner_rx_up = 0;
+  x_rx_before = 0;
   x_blk_released = 0;
   x_blk_good = 0;
   x_fail_run = 0;
@@ -640,7 +644,7 @@ bit tx_reset_rx_drop;
 
 task automatic machine_setup();
   int value;
-  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced"});
+  auto_start = !(case_name inside {"linkup", "tx_hold", "fail_forced", "pcs_ready", "stale_report"});
   force_data = !auto_start;
   fallback_enable = 1'b1;
   hdr_fail_limit = 4'd3;
@@ -677,6 +681,7 @@ task automatic machine_setup();
   tx_reset_rx_drop = 1'b0;
   fail_blocks = 4'd2;
   for (int b = 0; b < MaxBlocks; b++) begin
+    s_pcs_down[b] = 0;
     s_lock[b] = 1;
     s_block_lock[b] = 1;
     for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) begin
@@ -823,6 +828,27 @@ task automatic machine_setup();
         for (int k = 0; k < int'(NUM_SUBBLOCKS); k++) s_fail[b][k] = 1;
       end
     end
+    "pcs_ready": begin
+      // Forced Data: the receive PCS drops its report with the receive path up,
+      // briefly, across codeword releases, after a failed codeword and for a
+      // block and a half, and block timing is lost once
+      s_pcs_down[8] = 300;
+      s_pcs_down[11] = 3000;
+      s_fail[14][13] = 1;
+      s_pcs_down[14] = 3000;
+      s_pcs_down[17] = BlkLen + MidPos;
+      s_block_lock[22] = 0;
+    end
+    "stale_report": begin
+      // Forced Data: the partner sends one S1-only block, as after its rx
+      // reset, and later reports its receive path down for two blocks after
+      // block timing of this end is lost. Both times the own receive path
+      // returns before the partner's next header.
+      ps_gap_at = 10;
+      s_block_lock[18] = 0;
+      ps_rx_clear_from = 19;
+      ps_rx_clear_to = 21;
+    end
     default: ;
   endcase
   if ($value$plusargs("offer_timeout=%d", value)) offer_timeout = 8'(value);
@@ -836,7 +862,7 @@ task automatic plan_machine(int b, ref hdr_msg_t msg);
   if (case_name == "linkup") begin
     state_now = (b >= 2 && b % 7 == 5) ? 0 : (b >= 2 && b % 7 == 6) ? 1 : 3;
   end else if (!auto_start) begin
-    state_now = 3;
+    state_now = b == ps_gap_at ? 0 : 3;
   end else begin
     if (b == ps_reset_at) begin
       $display("partner: reset before block %0d", b);
@@ -887,7 +913,14 @@ endtask
 
 // Stand-ins and model steps of one cycle, after the link's inputs are set
 int link_drops;
+int x_stale_clears = 0;
 bit last_link_up;
+int s_pcs_down[MaxBlocks];
+int pcs_lag = PcsLag;
+int pcs_window = 0;
+int pcs_drops = 0;
+int pcs_returns = 0;
+bit pcs_was_down = 1'b0;
 
 task automatic machine_cycle(int lb, int lp);
   int num;
@@ -920,6 +953,17 @@ task automatic machine_cycle(int lb, int lp);
   // Timing lock: absent in block 0 and for 400 cycles where the script drops it
   timing_lock = lb > 0 && !(s_lock[lb] == 0 && lp >= MidPos && lp < MidPos + 400);
   lock_lost = lb > 0 && s_lock[lb] == 0 && lp == MidPos;
+
+  // Receive PCS: not ready without block timing and for PcsLag cycles after it
+  // returns, as the phase is taken and the buffer refilled, and not ready in
+  // the windows that the script asks for, from MidPos + 100
+  if (!locked) pcs_lag = PcsLag;
+  else if (pcs_lag > 0) pcs_lag--;
+  if (s_pcs_down[lb] > 0 && lp == MidPos + 100) pcs_window = s_pcs_down[lb];
+  else if (pcs_window > 0) pcs_window--;
+  if (pcs_ready && pcs_window > 0 && rx_up) pcs_drops++;
+  pcs_ready = locked && pcs_lag == 0 && pcs_window == 0;
+  if (!pcs_ready) x_rx_up = 0;
 
   // Equalizer: clear the report after a restart, and report an offer some blocks later
   if (rep_clear_in > 0) begin
@@ -997,6 +1041,21 @@ task automatic machine_cycle(int lb, int lp);
 
   if (last_link_up && !link_up) link_drops++;
   last_link_up = link_up;
+  // Count a return of the receive path after a window of the script
+  if (pcs_window > 0) begin
+    pcs_was_down = 1'b1;
+  end else if (pcs_was_down && rx_up) begin
+    pcs_was_down = 1'b0;
+    pcs_returns++;
+  end
+  // Forget the partner's report of its receive path when the own one goes down
+  if (x_rx_before && !expect_rx_up()) begin
+    x_partner_rx_up = 0;
+    k_rx_up = 1'b0;
+    x_stale_clears++;
+  end
+  x_rx_before = expect_rx_up();
+
   if (lb > 0 && (lp == WindowPos || lp == CheckPos)) begin
     check_machine(lb, lp == WindowPos ? "start" : "middle");
     if (dut_restarts != x_restarts)
@@ -1049,8 +1108,13 @@ task automatic machine_final();
       if (!$test$plusargs("unlock") && (!tx_reset_rx_up || tx_reset_rx_drop))
         fail("the receive path did not stay up across the tx reset");
     end
+    "stale_report": if (x_stale_clears < 2 || link_drops < 2 || rx_only_seen == 0 || !link_up || !rx_up)
+      fail("the receive path did not fall twice and return ahead of the link, or no return to link up");
     "fail_forced": if (x_fail_drops == 0 || x_relinks != 0 || !link_up || !rx_up)
       fail("no receive path drop on failed blocks in forced Data with a return to link up");
+    "pcs_ready": if (pcs_drops < 4 || pcs_returns < 4 || !link_up || !rx_up)
+      fail($sformatf("receive path dropped %0d times with the PCS and returned %0d times, against 4",
+                     pcs_drops, pcs_returns));
     default: ;
   endcase
 endtask
