@@ -226,9 +226,12 @@ frame on the line with an error code, as the specification describes for
 complete ends dry with an error byte.
 
 While the tx domain is in reset or the link is down, ``s_axis_tready_o`` stays
-low and the beats wait at the source. The adapter drops line ready as soon as
-``rst_tx_n_i`` falls, and up to three client cycles after a software reset or
-the loss of the link, which reach the client domain through synchronizers. A
+low and the beats wait at the source. Line ready falls at the second rising
+edge of ``clk_client_i`` after ``rst_tx_n_i`` falls, and up to three client
+cycles after a software reset or the loss of the link. All three reach the
+client domain through synchronizers, so that ``tready`` and the buffer of the
+adapter, which the tx reset does not clear, change only on clock edges. Beats
+taken at the first two edges after ``rst_tx_n_i`` falls wait in the buffer. A
 beat offered while the line is not ready is taken in the first cycle in which
 the line is ready again, if the buffer has room.
 

@@ -1516,10 +1516,16 @@ and ``client_tx_ready_o``, the second from a two-flop synchronizer of the tx
 reset and of link up), so no beat is accepted that the core would discard.
 Because the client reset of the core arrives four edges after
 ``rst_client_n_i`` falls, ``qph_axis_top`` also holds ``s_axis_tready_o`` and
-``m_axis_tvalid_o`` low from the moment ``rst_client_n_i`` falls, and
-``s_axis_tready_o`` low from the moment ``rst_tx_n_i`` falls. Both holds are
-released two client edges after their input rises. The transmit adapter's
-line ready is ``client_tx_ready_o`` with the hold of ``rst_tx_n_i``. While it is
+``m_axis_tvalid_o`` low from the moment ``rst_client_n_i`` falls. It holds
+``s_axis_tready_o`` low for ``rst_tx_n_i`` too, through a two-stage
+synchronizer that asserts and releases on ``clk_client_i`` edges, because the
+transmit adapter is not reset by the tx reset and its buffer must see every
+change of ``tready`` on a clock edge. ``s_axis_tready_o`` is therefore low from
+the second rising edge of ``clk_client_i`` after ``rst_tx_n_i`` falls. A beat
+can still be taken at the first two edges, and it waits in the adapter's
+buffer. Both holds are released two client edges after their input rises. The
+transmit adapter's line ready is ``client_tx_ready_o`` with the hold of
+``rst_tx_n_i``. While it is
 low the adapter starts no frame from its buffer, and a frame that is open when
 it falls ends in the next client cycle with an error byte, so no frame is
 started toward a transmitter in reset and none is cut short without an error.

@@ -1,5 +1,7 @@
 // Transceiver with AXI4-Stream client ports
 
+`include "qph_assert.svh"
+
 module qph_axis_top
   import qph_pkg::*;
   import qph_axis_pkg::*;
@@ -90,8 +92,13 @@ module qph_axis_top
       .rst_no  (rst_adapter_n)
   );
 
-  // Drop line ready as soon as rst_tx_n_i falls, ahead of the tx reset
-  qph_reset_sync u_rst_tx_port (
+  // Drop line ready two client edges after rst_tx_n_i falls, ahead of the core
+  // The fall is synchronized as well, because tready and the adapter's push feed
+  // flops that the tx reset does not clear. The adapter buffers the beats taken
+  // at those two edges.
+  qph_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_rst_tx_port (
       .clk_i   (clk_client_i),
       .rst_ni  (rst_tx_n_i),
       .arst_ni (1'b1),
@@ -100,6 +107,10 @@ module qph_axis_top
   );
 
   assign line_ready = tx_ready && tx_port_up;
+
+  // Take no beat from the second client edge after rst_tx_n_i falls
+  `QPH_ASSERT(a_tx_reset_hold, clk_client_i, 1'b1,
+              !rst_tx_n_i [* 3] |-> !s_axis_tready_o)
 
   // Packets to bytes
   qph_axis_tx_adapter u_tx_adapter (
