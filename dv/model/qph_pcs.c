@@ -111,7 +111,8 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
 
   /* Build the block; a frame too short to code starts bad and ends next block.
      A group inside a frame keeps its data, and its error moves to the terminate
-     of the frame, so an error byte never takes the SFD or the head with it. */
+     of the frame, so an error byte never takes the SFD or the head with it.
+     An error in the start group marks the start and the terminate. */
   carry = enc->carry;
   enc->carry = 0;
   if (start >= 0 && term >= 0) {
@@ -122,6 +123,7 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
   } else if (start >= 0) {
     for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lanes[lane].data;
     control_block(blk, QPH_CK_START, start, error, bytes, 7 - start);
+    enc->carry = error;
   } else if (term >= 0) {
     for (lane = 0; lane < term; lane++) bytes[lane] = lanes[lane].data;
     control_block(blk, QPH_CK_TERM, term, error || carry, bytes, term);

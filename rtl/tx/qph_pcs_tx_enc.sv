@@ -115,10 +115,12 @@ module qph_pcs_tx_enc
         type_byte.bad = bad;
         in_frame_d = 1'b0;
       end else begin
+        // Carry an error byte of the start group on to the terminate as well
         type_byte.kind = CK_START;
         type_byte.lane = edge_lane;
         type_byte.bad = bad;
         in_frame_d = 1'b1;
+        carry_d = bad;
       end
     end
     type_byte.parity = ^{type_byte.bad, type_byte.kind, type_byte.lane};

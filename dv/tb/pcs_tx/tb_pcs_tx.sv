@@ -24,6 +24,7 @@ module tb_pcs_tx;
   int gap_max;
   int er_pct;
   bit er_start;
+  bit er_preamble;
   int gap_er_pct;
   int runt_pct;
   int link_plan;
@@ -149,6 +150,7 @@ module tb_pcs_tx;
     if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 12;
     if (!$value$plusargs("er_pct=%d", er_pct)) er_pct = 0;
     er_start = $test$plusargs("er_start");
+    er_preamble = $test$plusargs("er_preamble");
     if (!$value$plusargs("gap_er_pct=%d", gap_er_pct)) gap_er_pct = 0;
     if (!$value$plusargs("runt_pct=%d", runt_pct)) runt_pct = 0;
     if (!$value$plusargs("link_plan=%d", link_plan)) link_plan = 0;
@@ -267,12 +269,15 @@ module tb_pcs_tx;
     return $urandom_range(gap_min, gap_max);
   endfunction
 
-  // Pick the byte that carries tx_er, favouring the start and the end, or
-  // one of the first eight bytes after the SFD with +er_start
+  // Pick the byte that carries tx_er, favouring the start and the end, one of
+  // the first eight bytes after the SFD with +er_start, or a byte of the
+  // preamble and SFD with +er_preamble, which puts it in the start block's
+  // group or in the block after it depending on the start lane
   function automatic int er_position(int len);
     int span;
     int choice;
     if (er_start && len > 16) return $urandom_range(8, 15);
+    if (er_preamble && len > 8) return $urandom_range(0, 7);
     span   = len < 8 ? len - 1 : 7;
     choice = $urandom_range(3);
     if (choice == 0) return $urandom_range(0, span);

@@ -27,6 +27,8 @@ package tb_pcs_tx_pkg;
     byte unsigned data[$];
     bit known[$];
     bit bad;
+    bit term_seen;
+    bit term_bad;
   endclass
 
   // Generator of the specification: r[0] is the output, each step moves r[i]
@@ -196,6 +198,8 @@ package tb_pcs_tx_pkg;
             return;
           end
           cur.bad |= bad;
+          cur.term_seen = 1;
+          cur.term_bad = bad;
           for (int i = 0; i < 7; i++) begin
             if (i < lane) append(p[i], 1);
             else if (p[i] != 0) error("terminate block with stray payload");
@@ -320,6 +324,11 @@ package tb_pcs_tx_pkg;
         end
       end else if (tx.expect_kind == EXP_GOOD || tx.expect_kind == EXP_WHOLE) begin
         error($sformatf("frame %0d (%0d bytes) arrived bad", q, tx.data.size()));
+      end
+
+      // Check that an error byte anywhere in the frame marks its terminate
+      if (tx.has_er && tx.expect_kind != EXP_MAY && rx.term_seen && !rx.term_bad) begin
+        error($sformatf("frame %0d has an error byte but its terminate is not bad", q));
       end
     endfunction
 
