@@ -1402,7 +1402,12 @@ The client statistics watch the byte interface of ``qph_core``, which is the
 GMII port in variant A and the bytes between the adapters and the core in
 variant B. A frame is a run of cycles with the enable high. False carrier
 (``rx_er`` with ``rx_dv`` low) is never counted. Nothing is counted in the first
-``clk_client_i`` cycle after a client reset. In variant B, a packet of ``n``
+``clk_client_i`` cycle after a client reset. A run that is open in that cycle
+began before the reset or during it, so it is not counted as a frame or as a
+bad frame, and only its bytes from the second cycle on are counted. A frame
+that began before the reset has been counted once already, and the PCS counts
+it as cut, never as dropped (see the PCS transmit path document, *Frame cuts
+and resets*). In variant B, a packet of ``n``
 bytes accepted whole on the sink therefore adds 1 to ``STAT_TX_FRAMES`` and
 ``n + 8`` to ``STAT_TX_BYTES``, and a packet ended dry after ``k`` bytes adds
 ``k + 9`` bytes and one bad frame. The three AXI4-Stream statistics stay 0 in

@@ -214,6 +214,14 @@ flight on the line and waits for the start level again. The client port accepts
 nothing until both sides are out of reset and the FIFO is up, so a frame that
 starts in the first cycles after the reset is dropped whole.
 
+A frame starts in the cycle in which ``gmii_tx_en_i`` rises. The writer samples
+the enable in reset too, so the rest of a run that is still open when the
+reset ends, because the MAC was not reset with the PHY, is neither written nor
+counted as dropped. The writer takes the next rise of the enable as the next
+start. A frame whose first byte came before the reset is therefore counted
+once as cut, by ``tx_frame_cut_o`` when the reader had begun it, and a frame
+whose first byte came while the client side was in reset is not counted.
+
 A tx reset alone restarts the encoder and the gearbox at phase 0 and flushes the
 FIFO. The writer cuts a frame in progress and drops the rest of it, and drops
 whole any frame that starts before the FIFO is up again.

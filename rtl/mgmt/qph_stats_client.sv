@@ -95,19 +95,22 @@ module qph_stats_client
   );
 
   // Track frames on both byte streams, and count nothing in reset
+  // A run that is already open when the reset ends is taken as counted, as a
+  // frame and as a bad frame, because its first byte came before the reset or
+  // while the domain was in reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q   <= 1'b0;
-      tx_en_q  <= 1'b0;
-      tx_bad_q <= 1'b0;
-      rx_dv_q  <= 1'b0;
-      rx_bad_q <= 1'b0;
+      tx_en_q  <= 1'b1;
+      tx_bad_q <= 1'b1;
+      rx_dv_q  <= 1'b1;
+      rx_bad_q <= 1'b1;
     end else begin
       live_q   <= 1'b1;
-      tx_en_q  <= tx_en_i && live_q;
-      tx_bad_q <= tx_en_i && live_q && (tx_er_i || (tx_en_q && tx_bad_q));
-      rx_dv_q  <= rx_dv_i && live_q;
-      rx_bad_q <= rx_dv_i && live_q && (rx_er_i || (rx_dv_q && rx_bad_q));
+      tx_en_q  <= tx_en_i;
+      tx_bad_q <= tx_en_i && ((live_q && tx_er_i) || (tx_en_q && tx_bad_q));
+      rx_dv_q  <= rx_dv_i;
+      rx_bad_q <= rx_dv_i && ((live_q && rx_er_i) || (rx_dv_q && rx_bad_q));
     end
   end
 

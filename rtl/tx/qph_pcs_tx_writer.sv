@@ -68,10 +68,18 @@ module qph_pcs_tx_writer
   drop_count_t                    whole_count_q;
   drop_count_t                    flush_count;
   logic                           stop_q;
+  logic                           en_q;
 
   assign client_byte = '{data: gmii_txd_i, en: 1'b1, er: gmii_tx_er_i};
   assign start_ok = link_up_i && word_ready_i && !abort_q;
   assign word_end = lane_q == LAST_LANE;
+
+  // Sample the enable in reset too, because a frame starts where it rises.
+  // The rest of a run that is open when the reset ends is then neither written
+  // nor counted as dropped.
+  always_ff @(posedge clk_i) begin
+    en_q <= gmii_tx_en_i;
+  end
 
   // Follow the frame and choose the byte for this lane
   always_comb begin
@@ -81,7 +89,9 @@ module qph_pcs_tx_writer
     cut_d = 1'b0;
     case (state_q)
       WR_GAP: begin
-        if (gmii_tx_en_i) begin
+        if (gmii_tx_en_i && en_q) begin
+          state_d = WR_DROP;
+        end else if (gmii_tx_en_i) begin
           if (start_ok) begin
             state_d   = WR_PASS;
             lane_byte = client_byte;
@@ -128,7 +138,7 @@ module qph_pcs_tx_writer
   end
 
   // Follow frame starts and ends through the word being assembled
-  assign start_here = state_q == WR_GAP && gmii_tx_en_i && start_ok;
+  assign start_here = state_q == WR_GAP && gmii_tx_en_i && !en_q && start_ok;
   assign end_here = state_q == WR_PASS && !gmii_tx_en_i;
   assign start_now = start_acc_q || start_here;
   assign end_old_now = end_old_acc_q || (end_here && !start_acc_q);

@@ -31,6 +31,7 @@ module tb_pcs_tx;
   longint client_reset_at;
   longint tx_reset_at;
   int reset_len;
+  bit client_reset_run;
   longint stall_at;
   int stall_len;
   string tx_reset_mode;
@@ -157,6 +158,7 @@ module tb_pcs_tx;
     if (!$value$plusargs("client_reset_at=%d", client_reset_at)) client_reset_at = 0;
     if (!$value$plusargs("tx_reset_at=%d", tx_reset_at)) tx_reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 20;
+    client_reset_run = $test$plusargs("client_reset_run");
     if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
     if (!$value$plusargs("tx_reset_mode=%s", tx_reset_mode)) tx_reset_mode = "restart";
@@ -339,10 +341,11 @@ module tb_pcs_tx;
       rst_client_n <= 1'b1;
       client_stop <= 1'b0;
       client_hold = 1'b0;
-      start_now = 1'b1;
+      start_now = cur_frame == null;
       release_client_cycle = client_cycle;
       whole_until = client_cycle + 64;
-      $display("[tb] client reset released, new frame in the first cycle");
+      if (start_now) $display("[tb] client reset released, new frame in the first cycle");
+      else $display("[tb] client reset released inside frame %0d, byte %0d", cur_frame.id, byte_index);
     end
 
     // Reset the client side after two cycles of the request, as the core does
@@ -370,7 +373,10 @@ module tb_pcs_tx;
     drive_en   = 1'b0;
     drive_er   = 1'b0;
     drive_data = 8'h00;
-    if (client_hold) begin
+    if (client_hold && client_reset_run && cur_frame != null) begin
+      // Run the frame on across the client reset, as a MAC that is not reset does
+      drive_en = 1'b1;
+    end else if (client_hold) begin
       if (cur_frame != null) begin
         cur_frame.last_cycle = client_cycle;
         cur_frame = null;
@@ -672,6 +678,11 @@ module tb_pcs_tx;
       if (balance < -8 || balance > 80 + (dry_check ? longint'(line_cuts) * MAX_FRAME_BYTES : 0))
         fail("insert and delete counts do not balance");
     end else begin
+      // The rest of a frame that runs on across the reset is no frame of its own
+      if (client_reset_run && drops_after_release != board.lost_whole) begin
+        fail($sformatf("%0d frames dropped after the reset against %0d lost whole", drops_after_release,
+                       board.lost_whole));
+      end
       if (board.lost_whole > drops_after_release) begin
         fail($sformatf(
              "%0d frames lost after the reset, %0d drops counted",
