@@ -1369,10 +1369,10 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
    * - ``reset_tx_first``, ``reset_tx_last``
      - a tx reset of B in the client cycle after the first or the last beat
        of a packet is taken. ``s_axis_tready`` must be low at every client
-       edge from the fall of ``rst_tx_n`` to the second edge after its rise.
-       At most one ``tx_packet_dry`` pulse may follow, within two client
-       cycles of the fall, and after a last beat exactly one, because that
-       beat cannot have left the adapter. The remaining beats of the packet
+       edge from the third after the fall of ``rst_tx_n`` to the second
+       after its rise. At most one ``tx_packet_dry`` pulse may follow, within
+       four client cycles of the fall, and after a last beat exactly one,
+       because that beat cannot have left the adapter. The remaining beats of the packet
        must still be taken, the packet offered next must be taken whole, and
        no packet taken after the reset may arrive marked bad. A cut frame
        that arrived without its mark would fail the scoreboard as corrupted

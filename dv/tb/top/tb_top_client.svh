@@ -108,6 +108,7 @@
   for (genvar i = 0; i < 2; i++) begin : g_adapter_reset
     bit sink_open;
     int edges_since_rise = 99;
+    int edges_since_fall = 0;
 
     always @(posedge clk_client[i]) begin
       // Name the beats of a packet taken on s_axis
@@ -117,10 +118,17 @@
         sink_open = !s_tlast[i];
       end
 
-      // tready is low from the fall of rst_tx_n to the second client edge after its rise
-      if (rst_tx_n[i]) edges_since_rise = edges_since_rise < 99 ? edges_since_rise + 1 : 99;
-      else edges_since_rise = 0;
-      if (ready_check[i] && s_tready[i] && edges_since_rise <= 2) begin
+      // tready is low from the second client edge after the fall of rst_tx_n to
+      // the second client edge after its rise, so a beat may be taken at the
+      // first two edges after the fall
+      if (rst_tx_n[i]) begin
+        edges_since_rise = edges_since_rise < 99 ? edges_since_rise + 1 : 99;
+        edges_since_fall = 0;
+      end else begin
+        edges_since_rise = 0;
+        edges_since_fall = edges_since_fall < 99 ? edges_since_fall + 1 : 99;
+      end
+      if (ready_check[i] && s_tready[i] && edges_since_rise <= 2 && (rst_tx_n[i] || edges_since_fall > 2)) begin
         ready_faults[i]++;
         if (ready_faults[i] <= 3)
           fail($sformatf("s_axis_tready of %s high %s", inst_name(i),

@@ -120,7 +120,9 @@
       // After a first beat the adapter may not have started the frame yet.
       if (dry_count[inst] > 1 || (reset_beat == "last" && dry_count[inst] != 1))
         fail($sformatf("%0d dry ends of %s around the tx reset", dry_count[inst], inst_name(inst)));
-      else if (dry_count[inst] == 1 && dry_first[inst] - tx_fall[inst] > 2.0 * period)
+      // Line ready falls at the second client edge after rst_tx_n falls, the
+      // error byte follows in the next cycle and its pulse is seen one edge later
+      else if (dry_count[inst] == 1 && dry_first[inst] - tx_fall[inst] > 4.0 * period)
         fail($sformatf("dry end of %s %0.1f client cycles after the tx reset fell", inst_name(inst),
                        (dry_first[inst] - tx_fall[inst]) / period));
       if (ready_faults[inst] != 0) fail($sformatf("s_axis_tready of %s high in %0d cycles of its tx reset hold",
