@@ -347,6 +347,16 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
+   * - ``mgmt/stats``
+     - After the software reset the snapshot reads ``STAT_CW_FAIL`` or
+       ``STAT_CW_CORRECTED`` below the testbench count (71,710 against
+       71,711). An rx event counted less than one cycle before the reset
+       asserts can be lost (specification, Resets), and the quiet snapshot
+       does not allow for it. Which seeds fail depends on the random initial
+       state, so the count of flops moves the case between pass and fail. The
+       design before the change of the client statistics passes with the
+       case's seed and fails with other seeds (``+verilator+seed+22`` and
+       ``+verilator+seed+33``) in the same way.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no
