@@ -122,6 +122,7 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
   } else if (start >= 0) {
     for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lanes[lane].data;
     control_block(blk, QPH_CK_START, start, error, bytes, 7 - start);
+    enc->carry = error;
   } else if (term >= 0) {
     for (lane = 0; lane < term; lane++) bytes[lane] = lanes[lane].data;
     control_block(blk, QPH_CK_TERM, term, error || carry, bytes, term);

@@ -18,6 +18,8 @@ module tb_txchain_bench #(
   localparam int InfoPoints = int'(INFO_POINTS);
   localparam int MaxCommits = 4;
   localparam int Ring = 4;
+  localparam int KindStart = 1;
+  localparam int KindTerm = 2;
 
   //--------------------------------------------------------------------------
   // Case settings
@@ -37,6 +39,7 @@ module tb_txchain_bench #(
   string taps_kind;
   bit random_fields;
   bit commit_edge;
+  int er_pct;
   longint max_cycles;
   int num_commits;
   int commit_block[MaxCommits];
@@ -291,6 +294,17 @@ module tb_txchain_bench #(
   int inserts;
   int deletes;
 
+  // Frames with tx_er and the 65-bit blocks that carry them
+  int sent_er[$];
+  int model_bytes[$];
+  int model_lengths[$];
+  int model_er[$];
+  int line_blocks[$];
+  bit line_open;
+  int er_in_start[8];
+  int er_after_start;
+  int frames_compared;
+
   //--------------------------------------------------------------------------
   // Failure reports
   //--------------------------------------------------------------------------
@@ -339,6 +353,7 @@ module tb_txchain_bench #(
     if (!$value$plusargs("taps=%s", taps_kind)) taps_kind = "chan";
     random_fields = !$test$plusargs("fixed_fields");
     commit_edge = $test$plusargs("commit_edge");
+    if (!$value$plusargs("er_start=%d", er_pct)) er_pct = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = longint'((blocks + 1.0) * BlockLen) + 10000;
     void'($urandom(seed));
 
@@ -419,6 +434,7 @@ module tb_txchain_bench #(
     end
     length = sent_lengths.pop_front();
     id = sent_ids.pop_front();
+    void'(sent_er.pop_front());
     for (int i = 0; i < length; i++) begin
       int expected = sent_bytes.pop_front();
       if (i >= frame_bytes.size())
@@ -446,17 +462,18 @@ module tb_txchain_bench #(
     end
     qph_dpi_tx_push_block(model_tx, blk);
     blocks65++;
+    collect_frame_block(blk);
 
-    // Decode and rebuild the client frames
+    // Decode and rebuild the client frames, with rx_er only in frames sent with tx_er
     qph_dpi_dec65_block(dec65, blk, 0, bytes);
-    if (qph_dpi_dec65_fix(dec65) != 0)
+    if (qph_dpi_dec65_fix(dec65) != 0 && !(sent_er.size() > 0 && sent_er[0] >= 0))
       mismatch("PCS to encoder", $sformatf("65-bit block %0d ends the frame before it with an error", blocks65 - 1),
                cycle, 0, qph_dpi_dec65_fix(dec65));
     for (int lane = 0; lane < 8; lane++) begin
       int data = bytes[3*lane];
       int dv = bytes[3*lane+1];
       int er = bytes[3*lane+2];
-      if (er)
+      if (er && !(sent_er.size() > 0 && sent_er[0] >= 0))
         mismatch("PCS to encoder", $sformatf("65-bit block %0d lane %0d has rx_er (dv %0d, data 0x%02x)",
                                              blocks65 - 1, lane, dv, data), cycle, 0, 1);
       if (dv) begin
@@ -466,6 +483,75 @@ module tb_txchain_bench #(
         in_frame = 1'b0;
         frame_done();
       end
+    end
+  endfunction
+
+  // Gather the blocks of one frame, from its start to its terminate
+  function automatic void collect_frame_block(int blk[3]);
+    int kind = (blk[0] >> 3) & 7;
+    bit control = blk[2] != 0;
+    if (control && kind == KindStart) begin
+      line_blocks.delete();
+      line_open = 1'b1;
+    end
+    if (!line_open) return;
+    for (int i = 0; i < 3; i++) line_blocks.push_back(blk[i]);
+    if (control && kind == KindTerm) begin
+      line_open = 1'b0;
+      compare_frame_blocks();
+    end
+  endfunction
+
+  // Encode the frame alone with the C model, its start in the lane the PCS
+  // chose, and compare every block from the start to the terminate
+  function automatic void compare_frame_blocks();
+    int lane = line_blocks[0] & 7;
+    int length;
+    int er_at;
+    int enc;
+    int expected[$];
+    int blk[3];
+    bit open;
+    if (model_lengths.size() == 0) begin
+      mismatch("PCS to encoder", "65-bit frame with no frame sent", cycle, 0, 1);
+      return;
+    end
+    length = model_lengths.pop_front();
+    er_at = model_er.pop_front();
+    enc = qph_dpi_enc65_create();
+    for (int i = 0; i < lane; i++) qph_dpi_enc65_push(enc, 0, 0, 0);
+    for (int i = 0; i < length; i++) qph_dpi_enc65_push(enc, model_bytes.pop_front(), 1, int'(i == er_at));
+    for (int i = 0; i < 16; i++) qph_dpi_enc65_push(enc, 0, 0, 0);
+    open = 1'b0;
+    while (qph_dpi_enc65_queued(enc) >= 8) begin
+      qph_dpi_enc65_next(enc, blk);
+      if (blk[2] != 0 && ((blk[0] >> 3) & 7) == KindStart) open = 1'b1;
+      if (open) for (int i = 0; i < 3; i++) expected.push_back(blk[i]);
+      if (blk[2] != 0 && ((blk[0] >> 3) & 7) == KindTerm) break;
+    end
+    qph_dpi_enc65_free(enc);
+    frames_compared++;
+
+    // Name the group of the error byte, which the model judges the same way
+    if (er_at >= 0 && er_at <= 7 - lane) er_in_start[lane]++;
+    else if (er_at >= 0) er_after_start++;
+    if (expected.size() != line_blocks.size()) begin
+      mismatch("PCS to encoder", $sformatf("65-bit blocks of frame %0d (start lane %0d, tx_er on byte %0d)",
+                                           frames_compared - 1, lane, er_at), cycle, expected.size() / 3,
+               line_blocks.size() / 3);
+      return;
+    end
+    for (int b = 0; b < expected.size() / 3; b++) begin
+      bit last = b == expected.size() / 3 - 1;
+      for (int i = 0; i < 3; i++)
+        if (expected[3*b+i] != line_blocks[3*b+i]) begin
+          mismatch("PCS to encoder", $sformatf(
+                   "%s block of frame %0d (start lane %0d, tx_er on byte %0d), type byte 0x%02x against 0x%02x, word %0d",
+                   b == 0 ? "start" : (last ? "terminate" : $sformatf("data %0d", b)), frames_compared - 1, lane,
+                   er_at, line_blocks[3*b] & 8'hFF, expected[3*b] & 8'hFF, i), cycle, expected[3*b+i],
+                   line_blocks[3*b+i]);
+          return;
+        end
     end
   endfunction
 
@@ -799,13 +885,20 @@ module tb_txchain_bench #(
       automatic int length = len_min + int'($urandom_range(len_max - len_min));
       automatic int gap = int'($ceil((8.0 + 2.0 * excess * real'(length + 8)) / (1.0 - 2.0 * excess)));
       automatic int drawn = traffic == "b2b" ? gap_min : gap_min + int'($urandom_range(gap_max - gap_min));
+      automatic int er_at = -1;
 
       // Make every gap long enough for the rate adapter, which deletes every other idle byte after the first 8
       if (drawn > gap) gap = drawn;
 
+      // Put tx_er on one byte of the preamble and SFD of some frames
+      if (er_pct > 0 && int'($urandom_range(99)) < er_pct) er_at = int'($urandom_range(7));
+
       // Send preamble, SFD, frame number and random bytes
       sent_lengths.push_back(length + 8);
       sent_ids.push_back(frames_sent);
+      sent_er.push_back(er_at);
+      model_lengths.push_back(length + 8);
+      model_er.push_back(er_at);
       for (int i = 0; i < length + 8; i++) begin
         automatic int value;
         if (i < 7) value = int'(GMII_PREAMBLE);
@@ -813,15 +906,18 @@ module tb_txchain_bench #(
         else if (i < 12) value = (frames_sent >> (8 * (i - 8))) & 8'hFF;
         else value = int'($urandom_range(255));
         sent_bytes.push_back(value);
+        model_bytes.push_back(value);
         @(posedge clk_client);
         gmii_txd <= 8'(value);
         gmii_tx_en <= 1'b1;
+        gmii_tx_er <= i == er_at;
       end
       frames_sent++;
       for (int i = 0; i < gap; i++) begin
         @(posedge clk_client);
         gmii_txd <= '0;
         gmii_tx_en <= 1'b0;
+        gmii_tx_er <= 1'b0;
       end
     end
   end
@@ -866,6 +962,15 @@ module tb_txchain_bench #(
              frames_sent, frames_decoded, blocks65, inserts, deletes);
     $display("txchain: %0d codewords, %0d data sub-blocks and %0d DAC words checked, %0d words left unchecked",
              codewords_checked, subblocks_checked, dac_checked, dac_queue.size());
+    if (er_pct > 0) begin
+      int lanes_hit = 0;
+      foreach (er_in_start[k]) lanes_hit += er_in_start[k] != 0;
+      $display("txchain: %0d frames compared with the model's 65-bit blocks, tx_er in the start group by lane 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d, %0d behind it",
+               frames_compared, er_in_start[0], er_in_start[1], er_in_start[2], er_in_start[3], er_in_start[4],
+               er_in_start[5], er_in_start[6], er_in_start[7], er_after_start);
+      if (lanes_hit < 4) fail($sformatf("tx_er in the start group of only %0d start lanes", lanes_hit));
+      if (er_after_start == 0) fail("no frame with tx_er behind its start group");
+    end
     if (frames_sent == 0) fail("no frame sent");
     if (sent_lengths.size() != 0 || in_frame)
       fail($sformatf("%0d frames sent but not decoded at the end", sent_lengths.size()));
