@@ -333,6 +333,9 @@ comparison.
 * The transmitter keeps at least 8 idle bytes between two frames on the line
   (``MIN_GAP_BYTES``). A frame shorter than 8 bytes that starts and ends in one
   group is sent as an error block. ``tx_er`` outside a frame is ignored.
+* A frame with ``tx_er`` on a byte keeps its data. Its terminate is sent with
+  ``bad`` set, and so is its start block when the error byte lies in the
+  start's group.
 * While no switch is pending, ``next_set`` repeats ``tx_set`` and ``countdown``
   is 0.
 * ``qph_tx_restart`` models a reset of the transmit domain alone. The first

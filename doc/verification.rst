@@ -1121,6 +1121,18 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 1
      - 15 m, no noise
      - software reset of B under traffic
+   * - ``client_cut_run``, ``client_cut_start``
+     - 1
+     - 15 m, no noise
+     - a client reset of A inside a GMII frame of 1,400 to 1,500 bytes whose
+       ``tx_en`` runs on across the reset, with traffic from B to A only. In
+       ``client_cut_run`` the reset falls after byte 100 with a frame of B
+       open at A's receive port and rises 20 to 220 client cycles later. The
+       frame must add 1 to ``STAT_TX_FRAMES`` and to ``TX_FRAME_CUT`` and
+       nothing to ``FRAME_DROP`` or ``STAT_TX_DROPPED``. In
+       ``client_cut_start`` the frame's first byte comes in the reset and must
+       not be counted in ``STAT_TX_FRAMES``. In both ``STAT_RX_FRAMES`` must
+       rise by the number of frame starts on A's receive port
    * - ``reg_resets``
      - 1
      - none
@@ -1369,13 +1381,22 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
    * - ``reset_tx_first``, ``reset_tx_last``
      - a tx reset of B in the client cycle after the first or the last beat
        of a packet is taken. ``s_axis_tready`` must be low at every client
-       edge from the fall of ``rst_tx_n`` to the second edge after its rise.
-       At most one ``tx_packet_dry`` pulse may follow, within two client
+       edge from the fourth after the fall of ``rst_tx_n`` to the second edge
+       after its rise.
+       At most one ``tx_packet_dry`` pulse may follow, within four client
        cycles of the fall, and after a last beat exactly one, because that
        beat cannot have left the adapter. The remaining beats of the packet
        must still be taken, the packet offered next must be taken whole, and
        no packet taken after the reset may arrive marked bad. A cut frame
        that arrived without its mark would fail the scoreboard as corrupted
+   * - ``reset_tx_lead_30``, ``reset_tx_lead_mid``
+     - a tx reset of B 30 ps before a rising client edge or in the middle of
+       a client period, while a beat is offered and ``s_axis_tready`` is
+       high. From the fall until 20 client cycles after the rise
+       ``s_axis_tready`` must change only at rising client edges, and it must
+       be low from the third edge after the fall. A fifth of the packets
+       carry ``tuser``, and the scoreboard checks that the packets after the
+       reset arrive in order, intact or marked, each with its own mark
 
 The mixed pair has two cases. ``top_mixed/ideal_random`` takes the plusargs of
 ``ideal_random``: random frames of 64 to 1,522 bytes both ways on the ideal

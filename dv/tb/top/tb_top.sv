@@ -984,7 +984,9 @@ module tb_top;
 
       // Wait for a frame on the client port of the instance, or for the beat named by +reset_beat
 `ifdef QPH_VARIANT_B
-      if (reset_beat != "") begin
+      if (reset_lead != "") begin
+        wait_offered_beat(inst);
+      end else if (reset_beat != "") begin
         wait_beat(inst);
       end else begin
         while (!tx_en[inst]) @(posedge clk_client[inst]);
@@ -998,8 +1000,14 @@ module tb_top;
       if (resets_tx(reset_kind)) line[inst].allow_restart(1'b1, reset_kind != "all");
       if (reset_kind != "tx" && reset_kind != "client") configured[inst] = 1'b0;
 
-      // Assert between clock edges
+      // Assert between clock edges, or at the lead named by +reset_lead before the next one
+      client_period = 2.0 * client_half[inst];
+`ifdef QPH_VARIANT_B
+      if (reset_lead != "") lead_reset(inst, client_period);
+      else #(($urandom % 997) * 1.0);
+`else
       #(($urandom % 997) * 1.0);
+`endif
       assert_time = $realtime;
 `ifdef QPH_VARIANT_B
       if (reset_beat != "") cut_frame = last_accepted(inst);
@@ -1607,6 +1615,10 @@ module tb_top;
           end
           #(traffic_blocks * block_time);
         join
+      end else if (client_cut != "") begin
+        client_cut_case();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
       end else if (reset_kind == "rx_tx") begin
         rx_tx_reset_under_traffic();
         event_over = 1'b1;
@@ -1667,6 +1679,7 @@ module tb_top;
       if (rx_checks) check_rx_rules();
 `ifdef QPH_VARIANT_B
       if (reset_beat != "") check_cut(reset_inst, cut_frame);
+      if (reset_lead != "") check_ready_edges(reset_inst);
 `endif
 
       // Final accounting

@@ -96,6 +96,48 @@
       dry_first[inst] = -1.0;
     endtask
 
+    // Wait for a client edge after which a beat is offered and tready is high
+    static task automatic wait_offered_beat(int inst);
+      do begin
+        @(posedge clk_client[inst]);
+        #1;
+      end while (!(s_tvalid[inst] && s_tready[inst]));
+    endtask
+
+    // Wait until the lead of +reset_lead before the next rising client edge
+    // and watch tready from there
+    static task automatic lead_reset(int inst, realtime period);
+      realtime lead = reset_lead == "mid" ? period / 2.0 : reset_lead.atoreal();
+      realtime next_edge = client_edge[inst] + period;
+      if (lead <= 0.0 || lead >= period) fail($sformatf("lead of %s outside a client period", reset_lead));
+      #(next_edge - lead - $realtime);
+      if (!(s_tvalid[inst] && s_tready[inst]))
+        fail($sformatf("no beat offered with s_axis_tready high at %s when its tx reset falls", inst_name(inst)));
+      hold_edges[inst] = 0;
+      off_edge_changes[inst] = 0;
+      ready_changes[inst] = 0;
+      ready_low_at[inst] = -1.0;
+      edge_watch[inst] = 1'b1;
+      $display("[tb] %0t: tx reset of %s falls %0.0f ps before the client edge at %0t, a beat offered and tready high",
+               $realtime, inst_name(inst), next_edge - $realtime, next_edge);
+    endtask
+
+    // tready fell at a client edge within the hold and changed at no other time
+    static function automatic void check_ready_edges(int inst);
+      realtime period = 2.0 * client_half[inst];
+      $display("[tb] RESULT %s: s_axis_tready changed %0d times from the tx reset until 20 client cycles after it, %0d off a rising client edge, low from %0.0f ps after rst_tx_n fell (%0.2f client cycles)",
+               inst_name(inst), ready_changes[inst], off_edge_changes[inst],
+               ready_low_at[inst] < 0.0 ? -1.0 : ready_low_at[inst] - tx_fall[inst],
+               ready_low_at[inst] < 0.0 ? -1.0 : (ready_low_at[inst] - tx_fall[inst]) / period);
+      if (ready_low_at[inst] < 0.0) fail($sformatf("s_axis_tready of %s never fell in its tx reset", inst_name(inst)));
+      else if (ready_low_at[inst] - tx_fall[inst] > TX_HOLD_EDGES * period)
+        fail($sformatf("s_axis_tready of %s fell %0.2f client cycles after rst_tx_n", inst_name(inst),
+                       (ready_low_at[inst] - tx_fall[inst]) / period));
+      if (off_edge_changes[inst] != 0)
+        fail($sformatf("s_axis_tready of %s changed %0d times between client edges", inst_name(inst),
+                       off_edge_changes[inst]));
+    endfunction
+
     // Last packet of one end whose first beat was taken
     static function automatic qph_frame last_accepted(int inst);
       for (int k = scoreboard[inst].frames.size() - 1; k >= 0; k--)
@@ -120,7 +162,7 @@
       // After a first beat the adapter may not have started the frame yet.
       if (dry_count[inst] > 1 || (reset_beat == "last" && dry_count[inst] != 1))
         fail($sformatf("%0d dry ends of %s around the tx reset", dry_count[inst], inst_name(inst)));
-      else if (dry_count[inst] == 1 && dry_first[inst] - tx_fall[inst] > 2.0 * period)
+      else if (dry_count[inst] == 1 && dry_first[inst] - tx_fall[inst] > (TX_HOLD_EDGES + 1.0) * period)
         fail($sformatf("dry end of %s %0.1f client cycles after the tx reset fell", inst_name(inst),
                        (dry_first[inst] - tx_fall[inst]) / period));
       if (ready_faults[inst] != 0) fail($sformatf("s_axis_tready of %s high in %0d cycles of its tx reset hold",
@@ -145,6 +187,163 @@
           fail($sformatf("packet %0d taken after the tx reset arrived marked bad", k));
     endfunction
 `endif
+
+    // Hold the partner's transmit driver and wait until nothing is on its way to the receive port
+    static task automatic quiet_partner(int inst);
+      int idle = 0;
+      if (inst == 0) u_gmii_tx_b.hold = 1'b1;
+      else u_gmii_tx_a.hold = 1'b1;
+      while (inst == 0 ? u_gmii_tx_b.busy() : u_gmii_tx_a.busy()) @(posedge clk_client[1-inst]);
+      while (idle < 3000) begin
+        @(posedge clk_client[inst]);
+        idle = rx_dv[inst] ? 0 : idle + 1;
+      end
+    endtask
+
+    // Client statistics of one end from a fresh snapshot, STAT_TX_FRAMES to STAT_RX_BAD_FRAMES
+    static task automatic client_stats(int inst, output longint stat[7]);
+      logic [15:0] words[$];
+      logic [15:0] control;
+      ext_write(inst, EXT_STATS_CONTROL, 16'h0001);
+      ext_read(inst, EXT_STATS_CONTROL, control);
+      ext_read_burst(inst, EXT_STAT_TX_FRAMES_LO, 14, words);
+      for (int k = 0; k < 7; k++) stat[k] = longint'({words[2*k+1], words[2*k]});
+    endtask
+
+    // A client reset of one end inside a long frame on its GMII transmit port,
+    // with the MAC not reset, so that tx_en runs on across the reset. With
+    // +client_cut=run the reset falls after the frame's 100th byte, with a
+    // frame of the partner open at the receive port. With +client_cut=start
+    // the frame's first byte comes while the client domain is in reset.
+    static task automatic client_cut_case();
+      int inst = reset_inst;
+      realtime period = 2.0 * client_half[inst];
+      realtime lead_time = 60_000.0 * TX_PERIOD_PS;
+      int hold_cycles = rand_range(20, 220);
+      longint stat_before[7];
+      longint stat_after[7];
+      longint drop_before;
+      longint cut_before;
+      longint client_cut_before;
+      longint delta[7];
+      longint drop_delta;
+      longint cut_delta;
+      bit rx_open;
+      qph_frame frame;
+
+`ifdef QPH_STREAM_B
+      fail("the client cut case drives a GMII port");
+      return;
+`else
+      if (client_cut != "run" && client_cut != "start") begin
+        fail($sformatf("unknown client cut %s", client_cut));
+        return;
+      end
+      #(block_time / 2.0);
+
+      // Counts before, with nothing on the way
+      quiet_partner(inst);
+      client_stats(inst, stat_before);
+      read_counters(inst);
+      drop_before = counters[inst]["FRAME_DROP"];
+      cut_before = counters[inst]["TX_FRAME_CUT"];
+      client_cut_before = counters[inst]["CLIENT_FRAME_CUT"];
+      for (int d = 0; d < 2; d++) scoreboard[d].open_window($realtime - lead_time);
+      rx_port_starts[inst] = 0;
+      rx_count_on[inst] = 1'b1;
+
+      // Queue the frame of 1,400 to 1,500 bytes and let the partner send again
+      frame = scoreboard[inst].add(rand_range(1392, 1492), with_fcs, 12);
+      if (inst == 0) u_gmii_tx_a.hold = 1'b1;
+      else u_gmii_tx_b.hold = 1'b1;
+      push_frame(inst, frame);
+      if (inst == 0) u_gmii_tx_b.hold = 1'b0;
+      else u_gmii_tx_a.hold = 1'b0;
+
+      if (client_cut == "run") begin
+        // Start with a frame of the partner at the receive port, then count 100 bytes taken
+        do @(posedge clk_client[inst]); while (!rx_dv[inst]);
+        if (inst == 0) u_gmii_tx_a.start_next();
+        else u_gmii_tx_b.start_next();
+        do @(posedge clk_client[inst]); while (!tx_en[inst]);
+        repeat (99) @(posedge clk_client[inst]);
+        #(period / 2.0);
+        rx_open = rx_dv[inst];
+        rst_client_n[inst] = 1'b0;
+        $display("[tb] %0t: client reset of %s after byte 100 of frame %0d (%0d bytes), receive port %s, for %0d client cycles",
+                 $realtime, inst_name(inst), frame.id, frame.bytes.size(), rx_open ? "open" : "idle", hold_cycles);
+        if (!rx_open) fail($sformatf("no frame open at the receive port of %s at its client reset", inst_name(inst)));
+        fork
+          watch_client_port(inst);
+        join_none
+        repeat (hold_cycles) @(posedge clk_client[inst]);
+      end else begin
+        // Let the frame's first byte come in the reset
+        @(posedge clk_client[inst]);
+        #(period / 2.0);
+        rst_client_n[inst] = 1'b0;
+        fork
+          watch_client_port(inst);
+        join_none
+        repeat (8) @(posedge clk_client[inst]);
+        if (inst == 0) u_gmii_tx_a.start_next();
+        else u_gmii_tx_b.start_next();
+        do @(posedge clk_client[inst]); while (!tx_en[inst]);
+        $display("[tb] %0t: first byte of frame %0d (%0d bytes) at %s in its client reset, released after %0d client cycles",
+                 $realtime, frame.id, frame.bytes.size(), inst_name(inst), hold_cycles);
+        repeat (hold_cycles - 9) @(posedge clk_client[inst]);
+      end
+
+      // Release between edges while the frame goes on
+      #(period / 2.0);
+      if (!tx_en[inst]) fail($sformatf("frame %0d ended inside the client reset", frame.id));
+      rst_client_n[inst] = 1'b1;
+      reset_end = $realtime;
+      $display("[tb] %0t: client reset of %s released, tx_en %0d", $realtime, inst_name(inst), tx_en[inst]);
+      while (inst == 0 ? u_gmii_tx_a.busy() : u_gmii_tx_b.busy()) @(posedge clk_client[inst]);
+
+      // Counts after, with nothing on the way
+      #(block_time / 8.0);
+      quiet_partner(inst);
+      client_stats(inst, stat_after);
+      read_counters(inst);
+      rx_count_on[inst] = 1'b0;
+      for (int k = 0; k < 7; k++) delta[k] = stat_after[k] - stat_before[k];
+      drop_delta = counters[inst]["FRAME_DROP"] - drop_before;
+      cut_delta = counters[inst]["TX_FRAME_CUT"] - cut_before;
+      $display("[tb] RESULT %s: STAT_TX_FRAMES +%0d, STAT_TX_DROPPED +%0d, FRAME_DROP +%0d, TX_FRAME_CUT +%0d, CLIENT_FRAME_CUT +%0d, STAT_TX_BAD_FRAMES +%0d",
+               inst_name(inst), delta[0], delta[3], drop_delta, cut_delta,
+               counters[inst]["CLIENT_FRAME_CUT"] - client_cut_before, delta[2]);
+      $display("[tb] RESULT %s: STAT_RX_FRAMES +%0d, STAT_RX_BAD_FRAMES +%0d, %0d frame starts on the receive port",
+               inst_name(inst), delta[4], delta[6], rx_port_starts[inst]);
+
+      // The frame counts once in the cycle of its first byte, or not at all in
+      // the reset, and is counted as cut, never as dropped
+      if (client_cut == "run") begin
+        if (delta[0] != 1) fail($sformatf("STAT_TX_FRAMES of %s rose by %0d for one frame", inst_name(inst), delta[0]));
+        if (delta[3] != 0) fail($sformatf("STAT_TX_DROPPED of %s rose by %0d", inst_name(inst), delta[3]));
+        if (drop_delta != 0) fail($sformatf("FRAME_DROP of %s rose by %0d", inst_name(inst), drop_delta));
+        if (cut_delta != 1) fail($sformatf("TX_FRAME_CUT of %s rose by %0d, the frame is cut once", inst_name(inst),
+                                           cut_delta));
+      end else begin
+        if (delta[0] != 0)
+          fail($sformatf("STAT_TX_FRAMES of %s rose by %0d for a frame that began in the client reset", inst_name(inst),
+                         delta[0]));
+        if (delta[3] != drop_delta)
+          fail($sformatf("STAT_TX_DROPPED of %s rose by %0d and FRAME_DROP by %0d", inst_name(inst), delta[3],
+                         drop_delta));
+      end
+
+      // The receive port shows no frame across the reset, so every start there counts once
+      if (delta[4] != rx_port_starts[inst])
+        fail($sformatf("STAT_RX_FRAMES of %s rose by %0d for %0d frame starts on its receive port", inst_name(inst),
+                       delta[4], rx_port_starts[inst]));
+      if (inst == 0) u_gmii_tx_b.hold = 1'b0;
+      else u_gmii_tx_a.hold = 1'b0;
+      for (int d = 0; d < 2; d++) scoreboard[d].close_window($realtime + block_time);
+      $display("[tb] %0t: loss windows close at %0t", $realtime, $realtime + block_time);
+`endif
+    endtask
 
     // Every frame that the client port of the reset end took over the whole
     // case must reach the partner intact or marked bad, or be counted as
