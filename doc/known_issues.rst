@@ -365,3 +365,26 @@ the last run of ``make test`` and ``make test-long``.
        every return now also waits for the partner's report of its receive
        path. A run by hand with 28 million cycles reached the relink of the
        200 ppm step and ended on the watchdog before the link returned.
+   * - ``txchain/cw1_er_start``
+     - With ``tx_er`` on the third preamble byte of a frame that starts in
+       lane 1 the terminate block is sent with ``bad`` clear (type byte 0x95
+       against 0x55 from the C model). An error byte in the start block's
+       group sets ``bad`` on the start block but is not carried to the
+       terminate, against *64B/65B code* in the specification.
+   * - ``top_axis/reset_tx_lead_30``
+     - ``s_axis_tready`` of B falls at the fall of ``rst_tx_n``, 30 ps before
+       a rising client edge, instead of at a client edge. The hold of the tx
+       reset drives ``tready`` and the push of the transmit adapter without a
+       flop. The packets after the reset arrive intact or marked.
+   * - ``top_axis/reset_tx_lead_mid``
+     - The same in the middle of a client period.
+   * - ``top/client_cut_run``
+     - A frame whose ``tx_en`` runs on across a client reset of A adds 2 to
+       ``STAT_TX_FRAMES`` and 1 to ``FRAME_DROP`` and ``STAT_TX_DROPPED``
+       against 1, 0 and 0. ``TX_FRAME_CUT`` rises by 1 as expected. The
+       statistic takes the run after the reset as a new frame, and the writer
+       drops the rest of the frame whole.
+   * - ``top/client_cut_start``
+     - A frame whose first byte comes in a client reset of A adds 1 to
+       ``STAT_TX_FRAMES`` against 0, and its rest counts 1 in ``FRAME_DROP``
+       and ``STAT_TX_DROPPED``.
