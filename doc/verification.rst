@@ -1126,9 +1126,10 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 15 m, no noise
      - a client reset of A inside a GMII frame of 1,400 to 1,500 bytes whose
        ``tx_en`` runs on across the reset, with traffic from B to A only. In
-       ``client_cut_run`` the reset falls after byte 100 with a frame of B
-       open at A's receive port and rises 20 to 220 client cycles later. The
-       frame must add 1 to ``STAT_TX_FRAMES`` and to ``TX_FRAME_CUT`` and
+       ``client_cut_run`` the reset falls after byte 400, once the
+       transmitter reads the frame, with a frame of B open at A's receive
+       port, and rises 20 to 220 client cycles later. The frame must reach B
+       marked bad and add 1 to ``STAT_TX_FRAMES`` and to ``TX_FRAME_CUT`` and
        nothing to ``FRAME_DROP`` or ``STAT_TX_DROPPED``. In
        ``client_cut_start`` the frame's first byte comes in the reset and must
        not be counted in ``STAT_TX_FRAMES``. In both ``STAT_RX_FRAMES`` must

@@ -7,6 +7,7 @@
   string reset_beat = "";
   string reset_lead = "";
   string client_cut = "";
+  int cut_byte = 100;
 
   initial begin
     void'($value$plusargs("link_event=%s", link_event));
@@ -15,6 +16,7 @@
     void'($value$plusargs("reset_beat=%s", reset_beat));
     void'($value$plusargs("reset_lead=%s", reset_lead));
     void'($value$plusargs("client_cut=%s", client_cut));
+    void'($value$plusargs("cut_byte=%d", cut_byte));
   end
 
   //--------------------------------------------------------------------------

@@ -212,7 +212,7 @@
 
     // A client reset of one end inside a long frame on its GMII transmit port,
     // with the MAC not reset, so that tx_en runs on across the reset. With
-    // +client_cut=run the reset falls after the frame's 100th byte, with a
+    // +client_cut=run the reset falls after byte +cut_byte of the frame, with a
     // frame of the partner open at the receive port. With +client_cut=start
     // the frame's first byte comes while the client domain is in reset.
     static task automatic client_cut_case();
@@ -261,17 +261,18 @@
       else u_gmii_tx_a.hold = 1'b0;
 
       if (client_cut == "run") begin
-        // Start with a frame of the partner at the receive port, then count 100 bytes taken
+        // Start with a frame of the partner at the receive port, then count the bytes taken
         do @(posedge clk_client[inst]); while (!rx_dv[inst]);
         if (inst == 0) u_gmii_tx_a.start_next();
         else u_gmii_tx_b.start_next();
         do @(posedge clk_client[inst]); while (!tx_en[inst]);
-        repeat (99) @(posedge clk_client[inst]);
+        repeat (cut_byte - 1) @(posedge clk_client[inst]);
         #(period / 2.0);
         rx_open = rx_dv[inst];
         rst_client_n[inst] = 1'b0;
-        $display("[tb] %0t: client reset of %s after byte 100 of frame %0d (%0d bytes), receive port %s, for %0d client cycles",
-                 $realtime, inst_name(inst), frame.id, frame.bytes.size(), rx_open ? "open" : "idle", hold_cycles);
+        $display("[tb] %0t: client reset of %s after byte %0d of frame %0d (%0d bytes), receive port %s, for %0d client cycles",
+                 $realtime, inst_name(inst), cut_byte, frame.id, frame.bytes.size(), rx_open ? "open" : "idle",
+                 hold_cycles);
         if (!rx_open) fail($sformatf("no frame open at the receive port of %s at its client reset", inst_name(inst)));
         fork
           watch_client_port(inst);
@@ -325,6 +326,11 @@
         if (drop_delta != 0) fail($sformatf("FRAME_DROP of %s rose by %0d", inst_name(inst), drop_delta));
         if (cut_delta != 1) fail($sformatf("TX_FRAME_CUT of %s rose by %0d, the frame is cut once", inst_name(inst),
                                            cut_delta));
+        $display("[tb] RESULT %s: frame %0d delivered %0d, marked %0d", inst_name(inst), frame.id, frame.delivered,
+                 frame.marked);
+        if (!frame.delivered || !frame.marked)
+          fail($sformatf("frame %0d cut by the client reset %s at %s", frame.id,
+                         frame.delivered ? "arrived unmarked" : "never arrived", inst_name(1 - inst)));
       end else begin
         if (delta[0] != 0)
           fail($sformatf("STAT_TX_FRAMES of %s rose by %0d for a frame that began in the client reset", inst_name(inst),
