@@ -1941,9 +1941,11 @@ Resets
        again.
    * - ``rst_client_n_i``
      - No register changes. ``FRAME_DROP`` and ``STAT_TX_DROPPED`` count the
-       frames that the flush of the client FIFO loses whole, in the two cycles
-       ahead of the client datapath reset. No other counter or statistic
-       changes.
+       frames that the flush of the client FIFO loses whole, in the first of
+       the two cycles ahead of the client datapath reset. A frame that the
+       client was still writing adds 1 to ``CLIENT_FRAME_CUT`` when the
+       transmitter had not begun it, or to ``TX_FRAME_CUT`` when it had. No
+       other counter or statistic changes.
    * - ``CONTROL.SW_RESET``
      - The tx, rx and client datapaths are reset together for 32 ``clk_tx_i``
        cycles, with the effects of the three rows above. The registers are not

@@ -202,12 +202,16 @@ that has ``bad`` set, at the point where it was cut. Inside the PCS a byte with
    * - FIFO runs dry inside a frame
      - frame ends bad, its rest is read and dropped
      - ``tx_frame_cut_o``
-   * - FIFO flushed by a client reset inside a frame
+   * - FIFO flushed by a client reset inside a frame that the reader had begun
      - frame ends bad
      - ``tx_frame_cut_o``
    * - FIFO flushed by any reset with whole frames unread
      - those frames lost
      - ``client_frame_drop_o``, one count per frame
+   * - FIFO flushed by any reset while the writer is still writing a frame
+       whose first word is unread
+     - frame lost
+     - ``client_frame_cut_o``
 
 A client reset alone flushes the FIFO on both sides. The adapter ends a frame in
 flight on the line and waits for the start level again. The client port accepts
@@ -219,8 +223,9 @@ the enable in reset too, so the rest of a run that is still open when the
 reset ends, because the MAC was not reset with the PHY, is neither written nor
 counted as dropped. The writer takes the next rise of the enable as the next
 start. A frame whose first byte came before the reset is therefore counted
-once as cut, by ``tx_frame_cut_o`` when the reader had begun it, and a frame
-whose first byte came while the client side was in reset is not counted.
+once as cut, by ``tx_frame_cut_o`` when the reader had begun it and by
+``client_frame_cut_o`` otherwise, and a frame whose first byte came while the
+client side was in reset is not counted.
 
 A tx reset alone restarts the encoder and the gearbox at phase 0 and flushes the
 FIFO. The writer cuts a frame in progress and drops the rest of it, and drops
@@ -234,12 +239,17 @@ second mark on it when the frame's end is written. The count of marked
 entries among the unread ones, which the write-side fill gives, is kept one
 cycle late. A flush seen by the write side (a tx reset) adds that count to
 ``client_frame_drop_o``. A client reset is announced on ``client_stop_i`` two
-cycles before it arrives, so the writer adds the count in the first cycle of
-the request, and adds every frame that it completes in the FIFO until the
-reset. The read position is the synchronized one, so a frame whose first word
-the reader took in the last three client cycles can be counted too. That frame
-also reaches the line, ended bad. A frame that the writer is still writing is
-counted as cut, never as dropped.
+cycles before it arrives. Counts made in the second cycle are cleared with the
+reset, so the writer settles every frame in the first cycle of the request.
+It adds the count, a frame completed in the cycle before, and a frame whose
+end it has seen but whose last word is still unwritten to
+``client_frame_drop_o``. A frame that it is still writing is counted as cut on
+``client_frame_cut_o``, never as dropped, when its first word is unread or not
+yet written. A frame that starts in the second cycle of the request is counted
+at once on the outputs, as cut or, when refused, as dropped. The read position
+is the synchronized one, so a frame whose first word the reader took in the
+last three client cycles can be counted by the writer too. That frame also
+reaches the line, ended bad.
 
 Ports
 -----

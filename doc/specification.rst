@@ -1491,7 +1491,9 @@ undefined before that edge.
        link returns with the loaded taps without any MDIO write.
    * - ``rst_client_n_i``
      - Both client buffers are flushed. Frames lost whole with the client FIFO
-       are counted as for a tx reset. A frame in flight on the line ends with an
+       are counted as for a tx reset. A frame that the client was still
+       writing counts once as cut, in ``TX_FRAME_CUT`` when the transmitter had
+       begun to send it and in ``CLIENT_FRAME_CUT`` otherwise. A frame in flight on the line ends with an
        error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
        variant) until both sides of each buffer are out of reset. A frame that the
        GMII receive port is still delivering when the reset takes hold ends with a

@@ -68,6 +68,14 @@ module qph_pcs_tx_writer
   drop_count_t                    whole_count_q;
   drop_count_t                    flush_count;
   logic                           stop_q;
+  logic                           stop_first;
+  logic                           stop_last;
+  logic                           open_unread;
+  logic                           done_unread;
+  logic                           whole_unread_q;
+  logic                           open_cut;
+  logic                           late_cut;
+  logic                           late_drop;
   logic                           en_q;
 
   assign client_byte = '{data: gmii_txd_i, en: 1'b1, er: gmii_tx_er_i};
@@ -164,17 +172,27 @@ module qph_pcs_tx_writer
     end
   end
 
-  // A flush takes the frames counted in the cycle before it, and a client
-  // reset request takes them at once and every frame completed until the
-  // reset arrives, because the FIFO stays up until then
+  // Find the frames of this word that the reader has not taken
+  assign open_unread = open_written_q && unread[open_index_q];
+  assign done_unread = (end_old_now && open_unread) || runt_now;
+  assign open_cut = open_after && (start_now || open_unread);
+
+  // Settle every frame at the first cycle of a client reset request, because
+  // counts made in the last cycle before the reset are cleared with it. Whole
+  // frames are dropped, even with their last word still unwritten, and the
+  // frame still being written is cut. A frame that starts in the last cycle
+  // is counted at once on the outputs.
+  assign stop_first = stop_i && !stop_q;
+  assign stop_last = stop_i && stop_q;
+  assign late_cut = stop_last && start_here;
+  assign late_drop = stop_last && drop_d;
+
   always_comb begin
     flush_count = '0;
-    if (stop_i && !stop_q) begin
-      flush_count = whole_count_q + drop_count_t'(whole_write);
-    end else if (stop_i) begin
-      flush_count = drop_count_t'(whole_write);
+    if (stop_first) begin
+      flush_count = whole_count_q + drop_count_t'(whole_unread_q) + drop_count_t'(done_unread);
     end else if (flush_i) begin
-      flush_count = whole_count_q;
+      flush_count = whole_count_q + drop_count_t'(whole_unread_q);
     end
   end
 
@@ -189,9 +207,11 @@ module qph_pcs_tx_writer
       end_old_acc_q <= 1'b0;
       runt_acc_q <= 1'b0;
       whole_count_q <= '0;
+      whole_unread_q <= 1'b0;
       stop_q <= 1'b0;
     end else begin
       whole_count_q <= whole_count_d;
+      whole_unread_q <= word_valid_o && done_unread && !down_q && !flush_i;
       stop_q <= stop_i;
       if (word_end) begin
         start_acc_q   <= 1'b0;
@@ -271,8 +291,9 @@ module qph_pcs_tx_writer
       lane_q     <= lane_q + 1'b1;
       abort_q    <= abort_d;
       word_cut_q <= word_cut_d;
-      drop_q     <= drop_count_t'(drop_d) + flush_count;
-      cut_q      <= cut_d || (word_lost && word_live && !(word_cut_q || cut_d));
+      drop_q     <= drop_count_t'(drop_d && !stop_last) + flush_count;
+      cut_q      <= !stop_last && (cut_d || (word_lost && word_live && !(word_cut_q || cut_d))
+                                   || (stop_first && open_cut));
     end
   end
 
@@ -282,8 +303,8 @@ module qph_pcs_tx_writer
     end
   end
 
-  assign frame_drop_o = drop_q;
-  assign frame_cut_o  = cut_q;
+  assign frame_drop_o = drop_q + drop_count_t'(late_drop);
+  assign frame_cut_o  = cut_q || late_cut;
 
   // Handshake and level checks
   `QPH_ASSERT(a_word_ready, clk_i, rst_ni, word_valid_o |-> word_ready_i)

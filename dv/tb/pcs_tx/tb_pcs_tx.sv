@@ -32,6 +32,8 @@ module tb_pcs_tx;
   longint tx_reset_at;
   int reset_len;
   bit client_reset_run;
+  int reset_byte;
+  bit exact_count;
   longint stall_at;
   int stall_len;
   string tx_reset_mode;
@@ -159,6 +161,8 @@ module tb_pcs_tx;
     if (!$value$plusargs("tx_reset_at=%d", tx_reset_at)) tx_reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 20;
     client_reset_run = $test$plusargs("client_reset_run");
+    if (!$value$plusargs("reset_byte=%d", reset_byte)) reset_byte = 0;
+    exact_count = $test$plusargs("exact_count");
     if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
     if (!$value$plusargs("tx_reset_mode=%s", tx_reset_mode)) tx_reset_mode = "restart";
@@ -324,10 +328,12 @@ module tb_pcs_tx;
     end
     link_now = link_wanted();
 
-    // Assert the client reset in the middle of a frame on both sides
+    // Assert the client reset in the middle of a frame on both sides, or with
+    // +reset_byte after that byte of a frame that the line has not begun
     if (client_reset_at != 0 && !client_reset_done && client_cycle >= client_reset_at
-        && cur_frame != null && byte_index > 16 && decoder.in_frame
-        && int'(u_dut.wr_fill) >= reset_fill) begin
+        && cur_frame != null && int'(u_dut.wr_fill) >= reset_fill
+        && (reset_byte == 0 ? byte_index > 16 && decoder.in_frame
+                            : byte_index == reset_byte && !decoder.in_frame)) begin
       client_reset_done  = 1'b1;
       reset_client_cycle = client_cycle;
       client_stop <= 1'b1;
@@ -699,6 +705,29 @@ module tb_pcs_tx;
       if (flush_drops == 0) fail("the flush dropped no whole frame");
       if (board.lost > drops + client_cuts + 1 || drops + client_cuts > board.lost + 1) begin
         fail($sformatf("%0d frames lost against %0d counted", board.lost, drops + client_cuts));
+      end
+    end
+    // Every frame lost or marked at the reset is counted exactly once, as
+    // dropped, as cut by the writer or as cut on the line
+    if (exact_count) begin
+      $display("[tb] exact count: %0d lost and %0d marked against %0d dropped, %0d cut, %0d cut on the line",
+               board.lost, board.received_bad, drops, client_cuts, line_cuts);
+      if (board.lost + board.received_bad != drops + client_cuts + line_cuts) begin
+        fail($sformatf("%0d frames lost or marked, %0d counted", board.lost + board.received_bad,
+                       drops + client_cuts + line_cuts));
+      end
+      // A run that goes on into the reset is cut by the writer. Without
+      // +client_reset_run the enable falls with the request, so the frame is
+      // whole and dropped by the flush.
+      if (reset_byte != 0 && client_reset_run
+          && (client_cuts != 1 || line_cuts != 0 || flush_drops != 0)) begin
+        fail($sformatf("frame cut at byte %0d before the line began it: %0d client cuts, %0d line cuts, %0d dropped by the flush",
+                       reset_byte, client_cuts, line_cuts, flush_drops));
+      end
+      if (reset_byte != 0 && !client_reset_run
+          && (client_cuts != 0 || line_cuts != 0 || flush_drops != 1)) begin
+        fail($sformatf("frame ended at byte %0d with the request: %0d client cuts, %0d line cuts, %0d dropped by the flush",
+                       reset_byte, client_cuts, line_cuts, flush_drops));
       end
     end
     // Every frame that the dry FIFO cuts ends bad on the line, is counted once,

@@ -213,8 +213,10 @@
     // A client reset of one end inside a long frame on its GMII transmit port,
     // with the MAC not reset, so that tx_en runs on across the reset. With
     // +client_cut=run the reset falls after byte +cut_byte of the frame, with a
-    // frame of the partner open at the receive port. With +client_cut=start
-    // the frame's first byte comes while the client domain is in reset.
+    // frame of the partner open at the receive port. +client_cut=early does
+    // the same from an idle line with the reset before the transmitter has
+    // begun the frame. With +client_cut=start the frame's first byte comes
+    // while the client domain is in reset.
     static task automatic client_cut_case();
       int inst = reset_inst;
       realtime period = 2.0 * client_half[inst];
@@ -228,6 +230,8 @@
       longint delta[7];
       longint drop_delta;
       longint cut_delta;
+      longint client_cut_delta;
+      bit run_on = client_cut == "run" || client_cut == "early";
       bit rx_open;
       qph_frame frame;
 
@@ -235,7 +239,7 @@
       fail("the client cut case drives a GMII port");
       return;
 `else
-      if (client_cut != "run" && client_cut != "start") begin
+      if (!run_on && client_cut != "start") begin
         fail($sformatf("unknown client cut %s", client_cut));
         return;
       end
@@ -260,7 +264,7 @@
       if (inst == 0) u_gmii_tx_b.hold = 1'b0;
       else u_gmii_tx_a.hold = 1'b0;
 
-      if (client_cut == "run") begin
+      if (run_on) begin
         // Start with a frame of the partner at the receive port, then count the bytes taken
         do @(posedge clk_client[inst]); while (!rx_dv[inst]);
         if (inst == 0) u_gmii_tx_a.start_next();
@@ -312,20 +316,32 @@
       for (int k = 0; k < 7; k++) delta[k] = stat_after[k] - stat_before[k];
       drop_delta = counters[inst]["FRAME_DROP"] - drop_before;
       cut_delta = counters[inst]["TX_FRAME_CUT"] - cut_before;
+      client_cut_delta = counters[inst]["CLIENT_FRAME_CUT"] - client_cut_before;
       $display("[tb] RESULT %s: STAT_TX_FRAMES +%0d, STAT_TX_DROPPED +%0d, FRAME_DROP +%0d, TX_FRAME_CUT +%0d, CLIENT_FRAME_CUT +%0d, STAT_TX_BAD_FRAMES +%0d",
                inst_name(inst), delta[0], delta[3], drop_delta, cut_delta,
-               counters[inst]["CLIENT_FRAME_CUT"] - client_cut_before, delta[2]);
+               client_cut_delta, delta[2]);
       $display("[tb] RESULT %s: STAT_RX_FRAMES +%0d, STAT_RX_BAD_FRAMES +%0d, %0d frame starts on the receive port",
                inst_name(inst), delta[4], delta[6], rx_port_starts[inst]);
 
       // The frame counts once in the cycle of its first byte, or not at all in
-      // the reset, and is counted as cut, never as dropped
-      if (client_cut == "run") begin
+      // the reset, and is counted as cut, never as dropped. The transmitter
+      // counts it when it had begun the frame, and the writer otherwise.
+      if (run_on) begin
         if (delta[0] != 1) fail($sformatf("STAT_TX_FRAMES of %s rose by %0d for one frame", inst_name(inst), delta[0]));
         if (delta[3] != 0) fail($sformatf("STAT_TX_DROPPED of %s rose by %0d", inst_name(inst), delta[3]));
         if (drop_delta != 0) fail($sformatf("FRAME_DROP of %s rose by %0d", inst_name(inst), drop_delta));
-        if (cut_delta != 1) fail($sformatf("TX_FRAME_CUT of %s rose by %0d, the frame is cut once", inst_name(inst),
-                                           cut_delta));
+      end
+      if (client_cut == "early") begin
+        if (client_cut_delta != 1 || cut_delta != 0)
+          fail($sformatf("CLIENT_FRAME_CUT of %s rose by %0d and TX_FRAME_CUT by %0d, the unbegun frame is cut once by the writer",
+                         inst_name(inst), client_cut_delta, cut_delta));
+        $display("[tb] RESULT %s: frame %0d delivered %0d", inst_name(inst), frame.id, frame.delivered);
+        if (frame.delivered) fail($sformatf("frame %0d reached %s although the transmitter had not begun it", frame.id,
+                                            inst_name(1 - inst)));
+      end else if (client_cut == "run") begin
+        if (cut_delta != 1 || client_cut_delta != 0)
+          fail($sformatf("TX_FRAME_CUT of %s rose by %0d and CLIENT_FRAME_CUT by %0d, the frame is cut once on the line",
+                         inst_name(inst), cut_delta, client_cut_delta));
         $display("[tb] RESULT %s: frame %0d delivered %0d, marked %0d", inst_name(inst), frame.id, frame.delivered,
                  frame.marked);
         if (!frame.delivered || !frame.marked)
