@@ -332,7 +332,9 @@ comparison.
   mark the PHS failed. Its 113 bits are then used as received.
 * The transmitter keeps at least 8 idle bytes between two frames on the line
   (``MIN_GAP_BYTES``). A frame shorter than 8 bytes that starts and ends in one
-  group is sent as an error block. ``tx_er`` outside a frame is ignored.
+  group is sent as a start block with ``bad`` set and a terminate in lane 0 of
+  the next block, whose ``bad`` is set only when a byte of the frame has
+  ``tx_er`` or the frame was cut. ``tx_er`` outside a frame is ignored.
 * A frame with ``tx_er`` on a byte keeps its data. Its terminate is sent with
   ``bad`` set, and so is its start block when the error byte lies in the
   start's group.

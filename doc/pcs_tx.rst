@@ -51,7 +51,8 @@ The adapter keeps at least 8 idle bytes between two frames on the line
 so a terminate and the next start never share a block. A frame of fewer than 8
 bytes that starts and ends in the same block cannot be coded. It is sent as a
 start block with ``bad`` set followed by a terminate in lane 0, and the next
-start is held back by one more block.
+start is held back by one more block. The terminate takes ``bad`` from the
+frame's own error bytes and abort mark only.
 
 The gearbox starts at phase 0 with the first bit taken after the tx reset, so
 the phase of block ``n`` after the reset is the phase step of the block geometry

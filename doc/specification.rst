@@ -319,7 +319,8 @@ The receiver resolves the remaining cases as follows:
 A frame shorter than 8 bytes that would start and end in one block cannot be
 coded. The transmitter sends it as a start block with ``bad`` set followed by a
 terminate in lane 0 of the next block, and holds the next start back by one
-block. Frames of Ethernet size never meet this case.
+block. That terminate has ``bad`` set only when a byte of the frame has
+``tx_er`` or the frame was cut. Frames of Ethernet size never meet this case.
 
 Failed codewords
 ~~~~~~~~~~~~~~~~

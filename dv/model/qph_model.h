@@ -287,6 +287,7 @@ typedef struct {
   int underruns;
   int short_frames;
   int pending_term;
+  int pending_bad;
   int carry;
 } qph_enc65_t;
 

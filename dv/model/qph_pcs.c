@@ -67,10 +67,11 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
 
   enc->blocks++;
 
-  /* End a frame too short to code with a bad terminate in lane 0 */
+  /* End a frame too short to code with a terminate in lane 0, bad only on an
+     error byte or an abort mark of the frame */
   if (enc->pending_term) {
     enc->pending_term = 0;
-    control_block(blk, QPH_CK_TERM, 0, 1, NULL, 0);
+    control_block(blk, QPH_CK_TERM, 0, enc->pending_bad, NULL, 0);
     enc->gap = QPH_MIN_GAP_BYTES;
     return;
   }
@@ -120,6 +121,7 @@ void qph_enc65_next(qph_enc65_t *enc, qph_blk65_t *blk) {
     for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lane < term ? lanes[lane].data : 0;
     control_block(blk, QPH_CK_START, start, 1, bytes, 7 - start);
     enc->pending_term = 1;
+    enc->pending_bad = error || lanes[term].er;
   } else if (start >= 0) {
     for (lane = start + 1; lane < 8; lane++) bytes[lane - start - 1] = lanes[lane].data;
     control_block(blk, QPH_CK_START, start, error, bytes, 7 - start);

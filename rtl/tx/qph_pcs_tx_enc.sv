@@ -115,12 +115,13 @@ module qph_pcs_tx_enc
         type_byte.bad = bad;
         in_frame_d = 1'b0;
       end else begin
-        // Carry an error byte of the start group on to the terminate as well
+        // Carry an error byte or an abort mark of the start group on to the
+        // terminate, but not the runt condition, which marks the start only
         type_byte.kind = CK_START;
         type_byte.lane = edge_lane;
         type_byte.bad = bad;
         in_frame_d = 1'b1;
-        carry_d = bad;
+        carry_d = |(er & en) || |(after & ~en & er);
       end
     end
     type_byte.parity = ^{type_byte.bad, type_byte.kind, type_byte.lane};

@@ -40,6 +40,10 @@ module tb_txchain_bench #(
   bit random_fields;
   bit commit_edge;
   int er_pct;
+  int runt_pct;
+  bit sent_runt[$];
+  int runts_sent;
+  int runts_er;
   longint max_cycles;
   int num_commits;
   int commit_block[MaxCommits];
@@ -354,6 +358,7 @@ module tb_txchain_bench #(
     random_fields = !$test$plusargs("fixed_fields");
     commit_edge = $test$plusargs("commit_edge");
     if (!$value$plusargs("er_start=%d", er_pct)) er_pct = 0;
+    if (!$value$plusargs("runt_pct=%d", runt_pct)) runt_pct = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = longint'((blocks + 1.0) * BlockLen) + 10000;
     void'($urandom(seed));
 
@@ -429,12 +434,18 @@ module tb_txchain_bench #(
   function automatic void frame_done();
     int length;
     int id;
+    bit runt;
     if (sent_lengths.size() == 0) begin
       mismatch("PCS to encoder", "frame decoded that was never sent", cycle, 0, frame_bytes.size());
     end
     length = sent_lengths.pop_front();
     id = sent_ids.pop_front();
     void'(sent_er.pop_front());
+    runt = sent_runt.pop_front();
+
+    // Check a frame of under 8 bytes only as far as it goes, because the
+    // decoder passes the whole start block of it on, marked
+    if (runt && frame_bytes.size() > length) frame_bytes = frame_bytes[0:length-1];
     for (int i = 0; i < length; i++) begin
       int expected = sent_bytes.pop_front();
       if (i >= frame_bytes.size())
@@ -886,6 +897,7 @@ module tb_txchain_bench #(
       automatic int gap = int'($ceil((8.0 + 2.0 * excess * real'(length + 8)) / (1.0 - 2.0 * excess)));
       automatic int drawn = traffic == "b2b" ? gap_min : gap_min + int'($urandom_range(gap_max - gap_min));
       automatic int er_at = -1;
+      automatic bit runt = runt_pct > 0 && int'($urandom_range(99)) < runt_pct;
 
       // Make every gap long enough for the rate adapter, which deletes every other idle byte after the first 8
       if (drawn > gap) gap = drawn;
@@ -893,10 +905,20 @@ module tb_txchain_bench #(
       // Put tx_er on one byte of the preamble and SFD of some frames
       if (er_pct > 0 && int'($urandom_range(99)) < er_pct) er_at = int'($urandom_range(7));
 
+      // Send a frame of 1 to 7 bytes in place of some, half of them with tx_er.
+      // Its start block is bad, so the decoder may mark it whatever its bytes.
+      if (runt) begin
+        length = int'($urandom_range(1, 7)) - 8;
+        er_at = $urandom_range(1) ? int'($urandom_range(length + 7)) : -1;
+        runts_sent++;
+        if (er_at >= 0) runts_er++;
+      end
+
       // Send preamble, SFD, frame number and random bytes
       sent_lengths.push_back(length + 8);
       sent_ids.push_back(frames_sent);
-      sent_er.push_back(er_at);
+      sent_er.push_back(runt ? 0 : er_at);
+      sent_runt.push_back(runt);
       model_lengths.push_back(length + 8);
       model_er.push_back(er_at);
       for (int i = 0; i < length + 8; i++) begin
@@ -970,6 +992,10 @@ module tb_txchain_bench #(
                er_in_start[5], er_in_start[6], er_in_start[7], er_after_start);
       if (lanes_hit < 4) fail($sformatf("tx_er in the start group of only %0d start lanes", lanes_hit));
       if (er_after_start == 0) fail("no frame with tx_er behind its start group");
+    end
+    if (runt_pct > 0) begin
+      $display("txchain: %0d frames of under 8 bytes, %0d of them with tx_er", runts_sent, runts_er);
+      if (runts_er == 0 || runts_er == runts_sent) fail("frames of under 8 bytes not sent both with and without tx_er");
     end
     if (frames_sent == 0) fail("no frame sent");
     if (sent_lengths.size() != 0 || in_frame)
