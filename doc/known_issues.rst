@@ -375,12 +375,6 @@ the last run of ``make test`` and ``make test-long``.
        every return now also waits for the partner's report of its receive
        path. A run by hand with 28 million cycles reached the relink of the
        200 ppm step and ended on the watchdog before the link returned.
-   * - ``txchain/cw1_er_start``
-     - With ``tx_er`` on the third preamble byte of a frame that starts in
-       lane 1 the terminate block is sent with ``bad`` clear (type byte 0x95
-       against 0x55 from the C model). An error byte in the start block's
-       group sets ``bad`` on the start block but is not carried to the
-       terminate, against *64B/65B code* in the specification.
    * - ``top_axis/reset_tx_lead_30``
      - ``s_axis_tready`` of B falls at the fall of ``rst_tx_n``, 30 ps before
        a rising client edge, instead of at a client edge. The hold of the tx
