@@ -443,6 +443,10 @@ module tb_mgmt;
   // rx domain running totals, cleared with the units by the rx reset
   localparam int unsigned RxStep[7] = '{1, 1, 2, 1, 28, 1, 1};
 
+  // Keep the steps of the last rx edge, which a reset right after it can lose
+  int unsigned rx_last_step[7];
+  realtime rx_last_time = 0;
+
   always @(posedge clk_rx or negedge rst_rx_n) begin
     if (!rst_rx_n) begin
       foreach (rx_total[i]) rx_total[i] <= '0;
@@ -452,7 +456,9 @@ module tb_mgmt;
         step = draw(rx_rate, RxStep[i]);
         rx_total[i] <= rx_total[i] + step;
         count_event(i, step);
+        rx_last_step[i] = step;
       end
+      rx_last_time = $realtime;
     end
   end
 

@@ -30,8 +30,42 @@
       snap_high[StatCwCorrected] = expected[CNT_CW_CORRECTED];
       snap_low[StatCwFail]       = counter_at(CNT_CW_FAIL, snap_time - SnapLag);
       snap_high[StatCwFail]      = expected[CNT_CW_FAIL];
+      foreach (snap_low[i]) begin
+        snap_high[i] -= stat_deficit[i];
+        snap_low[i] -= stat_deficit[i] + may_lose_total(i);
+      end
     end
   end
+
+  // Note the steps of the last rx edge when the rx reset asserts. The reset
+  // clears the unit's running total before the counter can sample that step,
+  // so the specification (Resets) lets it be lost.
+  always @(negedge rst_rx_n) begin
+    if ($realtime - rx_last_time < 2 * RxHalf * 1ps) begin
+      if (rx_last_step[CNT_CW_CORRECTED] != 0)
+        stat_may_lose[StatCwCorrected].push_back(rx_last_step[CNT_CW_CORRECTED]);
+      if (rx_last_step[CNT_CW_FAIL] != 0) stat_may_lose[StatCwFail].push_back(rx_last_step[CNT_CW_FAIL]);
+    end
+  end
+
+  function automatic longint unsigned may_lose_total(int index);
+    longint unsigned total = 0;
+    foreach (stat_may_lose[index][k]) total += stat_may_lose[index][k];
+    return total;
+  endfunction
+
+  // Check that a shortfall is made of whole steps that a reset may have lost
+  function automatic bit loss_allowed(int index, longint unsigned shortfall);
+    int unsigned n = stat_may_lose[index].size();
+    if (shortfall == 0) return 1'b1;
+    if (n > 16) return 1'b0;
+    for (int mask = 1; mask < (1 << n); mask++) begin
+      longint unsigned sum = 0;
+      for (int k = 0; k < n; k++) if (mask[k]) sum += stat_may_lose[index][k];
+      if (sum == shortfall) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Read one 32-bit statistic, low half first
   task automatic read_stat(input int index, output longint unsigned value);
@@ -47,8 +81,8 @@
   endtask
 
   function automatic longint unsigned stat_now(int index);
-    if (index == StatCwCorrected) return expected[CNT_CW_CORRECTED];
-    if (index == StatCwFail) return expected[CNT_CW_FAIL];
+    if (index == StatCwCorrected) return expected[CNT_CW_CORRECTED] - stat_deficit[index];
+    if (index == StatCwFail) return expected[CNT_CW_FAIL] - stat_deficit[index];
     if (index == StatLinkQuality) return link_quality;
     return stat_count[index];
   endfunction
@@ -86,7 +120,15 @@
     check(get("STATS_CONTROL", "SNAPSHOT", control) == 0, {why, ": SNAPSHOT reads 1"});
     for (int i = 0; i < NumStats; i++) begin
       read_stat(i, value);
-      check(value == want[i], $sformatf("%s: %s reads %0d, expected %0d", why, stat_names[i], value, want[i]));
+      if (value < want[i] && loss_allowed(i, want[i] - value)) begin
+        $display("%s: %s reads %0d against %0d, steps lost at an rx reset", why, stat_names[i], value, want[i]);
+        stat_deficit[i] += want[i] - value;
+        want[i] = value;
+      end
+      check(value == want[i], $sformatf("%s: %s reads %0d, expected %0d%s", why, stat_names[i], value,
+            want[i], stat_may_lose[i].size() == 0 ? "" :
+            $sformatf(" or less by steps of %p lost at an rx reset", stat_may_lose[i])));
+      stat_may_lose[i] = {};
     end
     $display("%s: %0d statistics compared, %0d frames and %0d PRBS bits in the snapshot", why, NumStats,
              want[0] + want[4], want[14]);

@@ -35,6 +35,11 @@
   } stat_sample_t;
   stat_sample_t stat_history[NumStats][$];
 
+  // Steps that an rx reset may have lost, until a quiet snapshot settles
+  // them, and the losses that such snapshots found
+  int unsigned stat_may_lose[NumStats][$];
+  longint unsigned stat_deficit[NumStats];
+
   logic client_tx_en = 1'b0;
   logic client_tx_er = 1'b0;
   logic client_rx_dv = 1'b0;
@@ -63,6 +68,8 @@
       stat_count[i]   = 0;
       stat_history[i] = {};
       stat_history[i].push_back('{$realtime, 0});
+      stat_may_lose[i] = {};
+      stat_deficit[i] = 0;
     end
   endfunction
 
