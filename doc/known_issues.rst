@@ -347,16 +347,6 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``mgmt/stats``
-     - After the software reset the snapshot reads ``STAT_CW_FAIL`` or
-       ``STAT_CW_CORRECTED`` below the testbench count (71,710 against
-       71,711). An rx event counted less than one cycle before the reset
-       asserts can be lost (specification, Resets), and the quiet snapshot
-       does not allow for it. Which seeds fail depends on the random initial
-       state, so the count of flops moves the case between pass and fail. The
-       design before the change of the client statistics passes with the
-       case's seed and fails with other seeds (``+verilator+seed+22`` and
-       ``+verilator+seed+33``) in the same way.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no
@@ -375,20 +365,3 @@ the last run of ``make test`` and ``make test-long``.
        every return now also waits for the partner's report of its receive
        path. A run by hand with 28 million cycles reached the relink of the
        200 ppm step and ended on the watchdog before the link returned.
-   * - ``top_axis/reset_tx_lead_30``
-     - ``s_axis_tready`` of B falls at the fall of ``rst_tx_n``, 30 ps before
-       a rising client edge, instead of at a client edge. The hold of the tx
-       reset drives ``tready`` and the push of the transmit adapter without a
-       flop. The packets after the reset arrive intact or marked.
-   * - ``top_axis/reset_tx_lead_mid``
-     - The same in the middle of a client period.
-   * - ``top/client_cut_run``
-     - A frame whose ``tx_en`` runs on across a client reset of A adds 2 to
-       ``STAT_TX_FRAMES`` and 1 to ``FRAME_DROP`` and ``STAT_TX_DROPPED``
-       against 1, 0 and 0. ``TX_FRAME_CUT`` rises by 1 as expected. The
-       statistic takes the run after the reset as a new frame, and the writer
-       drops the rest of the frame whole.
-   * - ``top/client_cut_start``
-     - A frame whose first byte comes in a client reset of A adds 1 to
-       ``STAT_TX_FRAMES`` against 0, and its rest counts 1 in ``FRAME_DROP``
-       and ``STAT_TX_DROPPED``.
