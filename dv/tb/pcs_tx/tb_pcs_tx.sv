@@ -24,12 +24,16 @@ module tb_pcs_tx;
   int gap_max;
   int er_pct;
   bit er_start;
+  bit er_preamble;
   int gap_er_pct;
   int runt_pct;
   int link_plan;
   longint client_reset_at;
   longint tx_reset_at;
   int reset_len;
+  bit client_reset_run;
+  int reset_byte;
+  bit exact_count;
   longint stall_at;
   int stall_len;
   string tx_reset_mode;
@@ -149,12 +153,16 @@ module tb_pcs_tx;
     if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 12;
     if (!$value$plusargs("er_pct=%d", er_pct)) er_pct = 0;
     er_start = $test$plusargs("er_start");
+    er_preamble = $test$plusargs("er_preamble");
     if (!$value$plusargs("gap_er_pct=%d", gap_er_pct)) gap_er_pct = 0;
     if (!$value$plusargs("runt_pct=%d", runt_pct)) runt_pct = 0;
     if (!$value$plusargs("link_plan=%d", link_plan)) link_plan = 0;
     if (!$value$plusargs("client_reset_at=%d", client_reset_at)) client_reset_at = 0;
     if (!$value$plusargs("tx_reset_at=%d", tx_reset_at)) tx_reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 20;
+    client_reset_run = $test$plusargs("client_reset_run");
+    if (!$value$plusargs("reset_byte=%d", reset_byte)) reset_byte = 0;
+    exact_count = $test$plusargs("exact_count");
     if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
     if (!$value$plusargs("tx_reset_mode=%s", tx_reset_mode)) tx_reset_mode = "restart";
@@ -267,12 +275,15 @@ module tb_pcs_tx;
     return $urandom_range(gap_min, gap_max);
   endfunction
 
-  // Pick the byte that carries tx_er, favouring the start and the end, or
-  // one of the first eight bytes after the SFD with +er_start
+  // Pick the byte that carries tx_er, favouring the start and the end, one of
+  // the first eight bytes after the SFD with +er_start, or a byte of the
+  // preamble and SFD with +er_preamble, which puts it in the start block's
+  // group or in the block after it depending on the start lane
   function automatic int er_position(int len);
     int span;
     int choice;
     if (er_start && len > 16) return $urandom_range(8, 15);
+    if (er_preamble && len > 8) return $urandom_range(0, 7);
     span   = len < 8 ? len - 1 : 7;
     choice = $urandom_range(3);
     if (choice == 0) return $urandom_range(0, span);
@@ -317,10 +328,12 @@ module tb_pcs_tx;
     end
     link_now = link_wanted();
 
-    // Assert the client reset in the middle of a frame on both sides
+    // Assert the client reset in the middle of a frame on both sides, or with
+    // +reset_byte after that byte of a frame that the line has not begun
     if (client_reset_at != 0 && !client_reset_done && client_cycle >= client_reset_at
-        && cur_frame != null && byte_index > 16 && decoder.in_frame
-        && int'(u_dut.wr_fill) >= reset_fill) begin
+        && cur_frame != null && int'(u_dut.wr_fill) >= reset_fill
+        && (reset_byte == 0 ? byte_index > 16 && decoder.in_frame
+                            : byte_index == reset_byte && !decoder.in_frame)) begin
       client_reset_done  = 1'b1;
       reset_client_cycle = client_cycle;
       client_stop <= 1'b1;
@@ -334,10 +347,11 @@ module tb_pcs_tx;
       rst_client_n <= 1'b1;
       client_stop <= 1'b0;
       client_hold = 1'b0;
-      start_now = 1'b1;
+      start_now = cur_frame == null;
       release_client_cycle = client_cycle;
       whole_until = client_cycle + 64;
-      $display("[tb] client reset released, new frame in the first cycle");
+      if (start_now) $display("[tb] client reset released, new frame in the first cycle");
+      else $display("[tb] client reset released inside frame %0d, byte %0d", cur_frame.id, byte_index);
     end
 
     // Reset the client side after two cycles of the request, as the core does
@@ -365,7 +379,10 @@ module tb_pcs_tx;
     drive_en   = 1'b0;
     drive_er   = 1'b0;
     drive_data = 8'h00;
-    if (client_hold) begin
+    if (client_hold && client_reset_run && cur_frame != null) begin
+      // Run the frame on across the client reset, as a MAC that is not reset does
+      drive_en = 1'b1;
+    end else if (client_hold) begin
       if (cur_frame != null) begin
         cur_frame.last_cycle = client_cycle;
         cur_frame = null;
@@ -667,6 +684,11 @@ module tb_pcs_tx;
       if (balance < -8 || balance > 80 + (dry_check ? longint'(line_cuts) * MAX_FRAME_BYTES : 0))
         fail("insert and delete counts do not balance");
     end else begin
+      // The rest of a frame that runs on across the reset is no frame of its own
+      if (client_reset_run && drops_after_release != board.lost_whole) begin
+        fail($sformatf("%0d frames dropped after the reset against %0d lost whole", drops_after_release,
+                       board.lost_whole));
+      end
       if (board.lost_whole > drops_after_release) begin
         fail($sformatf(
              "%0d frames lost after the reset, %0d drops counted",
@@ -683,6 +705,29 @@ module tb_pcs_tx;
       if (flush_drops == 0) fail("the flush dropped no whole frame");
       if (board.lost > drops + client_cuts + 1 || drops + client_cuts > board.lost + 1) begin
         fail($sformatf("%0d frames lost against %0d counted", board.lost, drops + client_cuts));
+      end
+    end
+    // Every frame lost or marked at the reset is counted exactly once, as
+    // dropped, as cut by the writer or as cut on the line
+    if (exact_count) begin
+      $display("[tb] exact count: %0d lost and %0d marked against %0d dropped, %0d cut, %0d cut on the line",
+               board.lost, board.received_bad, drops, client_cuts, line_cuts);
+      if (board.lost + board.received_bad != drops + client_cuts + line_cuts) begin
+        fail($sformatf("%0d frames lost or marked, %0d counted", board.lost + board.received_bad,
+                       drops + client_cuts + line_cuts));
+      end
+      // A run that goes on into the reset is cut by the writer. Without
+      // +client_reset_run the enable falls with the request, so the frame is
+      // whole and dropped by the flush.
+      if (reset_byte != 0 && client_reset_run
+          && (client_cuts != 1 || line_cuts != 0 || flush_drops != 0)) begin
+        fail($sformatf("frame cut at byte %0d before the line began it: %0d client cuts, %0d line cuts, %0d dropped by the flush",
+                       reset_byte, client_cuts, line_cuts, flush_drops));
+      end
+      if (reset_byte != 0 && !client_reset_run
+          && (client_cuts != 0 || line_cuts != 0 || flush_drops != 1)) begin
+        fail($sformatf("frame ended at byte %0d with the request: %0d client cuts, %0d line cuts, %0d dropped by the flush",
+                       reset_byte, client_cuts, line_cuts, flush_drops));
       end
     end
     // Every frame that the dry FIFO cuts ends bad on the line, is counted once,
