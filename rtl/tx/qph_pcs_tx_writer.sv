@@ -63,7 +63,6 @@ module qph_pcs_tx_writer
   logic                           end_old_now;
   logic                           runt_now;
   logic                           open_after;
-  logic                           whole_write;
   drop_count_t                    whole_count_d;
   drop_count_t                    whole_count_q;
   drop_count_t                    flush_count;
@@ -154,7 +153,6 @@ module qph_pcs_tx_writer
   assign open_after = state_d == WR_PASS && !word_lost;
 
   // A written word completes a frame whose first word is in the FIFO
-  assign whole_write = word_valid_o && ((end_old_now && open_written_q) || runt_now);
 
   // Count the frames whose first word and end are written and unread, as the
   // fill of the write side shows them
