@@ -1121,7 +1121,7 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 1
      - 15 m, no noise
      - software reset of B under traffic
-   * - ``client_cut_run``, ``client_cut_start``
+   * - ``client_cut_run``, ``client_cut_early``, ``client_cut_start``
      - 1
      - 15 m, no noise
      - a client reset of A inside a GMII frame of 1,400 to 1,500 bytes whose
@@ -1130,8 +1130,12 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        transmitter reads the frame, with a frame of B open at A's receive
        port, and rises 20 to 220 client cycles later. The frame must reach B
        marked bad and add 1 to ``STAT_TX_FRAMES`` and to ``TX_FRAME_CUT`` and
-       nothing to ``FRAME_DROP`` or ``STAT_TX_DROPPED``. In
-       ``client_cut_start`` the frame's first byte comes in the reset and must
+       nothing to ``FRAME_DROP`` or ``STAT_TX_DROPPED``.
+       ``client_cut_early`` starts the frame on an idle line and drops the
+       reset after byte 100, before the transmitter has begun the frame. The
+       frame must never reach B and must add 1 to ``STAT_TX_FRAMES`` and to
+       ``CLIENT_FRAME_CUT`` and nothing to ``TX_FRAME_CUT``, ``FRAME_DROP``
+       or ``STAT_TX_DROPPED``. In ``client_cut_start`` the frame's first byte comes in the reset and must
        not be counted in ``STAT_TX_FRAMES``. In both ``STAT_RX_FRAMES`` must
        rise by the number of frame starts on A's receive port
    * - ``reg_resets``
