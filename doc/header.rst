@@ -384,7 +384,9 @@ startup). While ``auto_start_i`` is low, ``state_o`` is ``LS_DATA`` when
 ``rx_up_o`` is the receive path, which gates the decoder and ends open frames
 on the client side. ``link_up_o`` is the link, which gates the transmit side.
 Both are registered from the same next value of the receive path, so the link
-is never up without it. The receive path goes into the header through
+is never up without it. The receive path also needs ``pcs_ready_i``
+(``ready_o`` of ``qph_msd2``), which is high only once the receive PCS has its
+65-bit phase and has refilled its elastic buffer. The receive path goes into the header through
 ``tx_o.rx_up``, and ``partner_rx_up_o`` holds the ``rx_up`` bit of the
 partner's last good header. It is cleared in the cycle in which the receive
 path goes down, so the link returns only on a header received after the fall.
@@ -495,6 +497,10 @@ the other receive units and only range-checked.
      - in
      - ``logic``
      - the own transmitter is out of reset
+   * - ``pcs_ready_i``
+     - in
+     - ``logic``
+     - the receive PCS can deliver (``ready_o`` of ``qph_msd2``)
    * - ``eq_mode_o``
      - out
      - ``qph_pkg::eq_mode_e``
@@ -779,12 +785,26 @@ the testbench.
        without a good codeword takes the receive path and the link down
        without a relink, and both return with the next run of
        ``LINK_UP_RUN`` clean codewords
+   * - ``link/pcs_ready``
+     - forced Data: ``pcs_ready_i`` falls with the receive path up for 300
+       cycles, for 3,000 cycles across codeword releases, for 3,000 cycles
+       after a failed codeword and for a block and a half, and block timing is
+       lost once. The receive path falls with it each time and returns when
+       it rises, with a new codeword run only after the failed codeword
+   * - ``link/stale_report``
+     - forced Data: the partner sends one S1-only block, and later reports
+       ``rx_up`` clear for two blocks after this end lost block timing. Both
+       times the own receive path falls and returns ahead of the partner's
+       next header, the partner's ``rx_up`` is cleared at the fall, and the
+       link returns only on a header received after it
 
 In the machine cases the testbench stands in for the timing loop (lock level
 and loss pulse), the equalizer (a report that the link's restart pulse clears
 two cycles later, as in ``qph_eq``, a new one some blocks after each
 restart, and a pilot flag set at the end of every header sub-block with at
-least 64 of its 128 symbols at 2 units or more) and the
+least 64 of its 128 symbols at 2 units or more), the receive PCS
+(``pcs_ready_i`` high from 1,000 cycles after block timing returns, except in
+scripted windows) and the
 decoder (every codeword released 700 cycles after its last symbol, with
 scripted failures and corrections), and it plays the partner through the
 framer's state, offer and ``rx_up`` inputs and its THP commits. The partner

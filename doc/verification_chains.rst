@@ -153,6 +153,14 @@ frames take every Ethernet length with gaps down to 12 bytes.
    * - ``+fixed_fields``
      - off
      - offer fields of the header held at 0
+   * - ``+er_start=PCT``
+     - 0
+     - share of frames with ``tx_er`` on one byte of the preamble and SFD,
+       whose 65-bit blocks are compared with the model's
+   * - ``+runt_pct=PCT``
+     - 0
+     - share of frames sent as 1 to 7 bytes in all, half of them with
+       ``tx_er``
 
 Receive chain
 -------------
@@ -328,6 +336,17 @@ Cases
        reset with a length of 0
    * - ``cw1_amp_saturation``
      - pilot amplitude 300 and header amplitude 511, data scale 255
+   * - ``cw1_er_start``
+     - ``tx_er`` on one byte of the preamble and SFD of 60 % of the frames.
+       Each such frame's 65-bit blocks must equal the model's, so the
+       terminate is bad, and the start block too when the byte lies in its
+       group. Error bytes must fall in the start group in at least four start
+       lanes and behind it in some frames
+   * - ``cw1_er_runt``
+     - as ``cw1_er_start`` with 20 % of the frames 1 to 7 bytes long in all,
+       half of them with ``tx_er``. Their start block is bad, and their
+       terminate in lane 0 of the next block is bad only with ``tx_er``, as
+       the model codes it
    * - ``cw8_random_fast``
      - 4.5 blocks, frames of 64 to 1,522 bytes, gaps of 12 to 400 bytes,
        +100 ppm, switches at blocks 2 and 4
