@@ -967,6 +967,41 @@ frames. The case fails when
 ``LINK_STATUS.LOCKED`` of A reads set just before the tx reset, because the
 reset must land while block timing is lost.
 
+In the ``link_rx_silence_*`` cases the line from B into A falls silent at a
+point of a block of B and returns at a block start of B. B's client holds
+its frames while the line is silent. With ``+silence_keep`` it goes on
+sending, and the silence begins so late in a block of B that A's next header
+should still report ``rx_up``. The link must return within ``+link_blocks``
+blocks. Frames of B may be lost without a count only from 60,000 cycles
+before the silence to the end of the first read that shows B's link down
+(to A's first header that reports ``rx_up`` if none does), and every frame of
+A must arrive or be counted. ``link_rx_rx_reset_a`` and
+``link_rx_client_reset_a`` put an rx reset and a client reset of A in place of
+the silence. After the client reset, frames of B may be lost without a count
+from 60,000 cycles before the fall of ``rst_client_n_i`` to A's first header
+that reports ``rx_up``.
+
+``+rx_return`` adds the checks below on the end that lost the line or was
+reset. The line checker finds the first block of that end after the event
+whose header reports ``rx_up``, and the testbench reads ``EBUF_BAD_FRAME``
+there.
+
+.. list-table:: Checks of ``+rx_return``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Failure
+   * - every read of either end
+     - ``RX_UP`` or ``LINK_UP`` set with ``PHASE_LOCKED`` clear
+   * - the header that reports ``rx_up``
+     - none within ``+link_blocks`` blocks after the event, or no read of the
+       end after the event
+   * - frames of the partner put on the line from the start of that block
+     - one never arrives or arrives with ``rx_er``, or there is none
+   * - ``EBUF_BAD_FRAME`` of the end
+     - it rises between the read at that header and the end of the case
+
 .. list-table:: Plusargs of the receive path cases
    :header-rows: 1
 
@@ -986,6 +1021,17 @@ reset must land while block timing is lost.
        and check the receive path as above instead of a link that stays up
    * - ``+scenario=rx_power_up``
      - traffic from the reset release while both ends start on their own
+   * - ``+rx_return``
+     - the checks of the return above
+   * - ``+rx_silence``, ``+silence_at=F``, ``+silence_blocks=F``
+     - mute the line into ``+event_inst`` from F of a block of its partner
+       (0.5 unless given), ``+event_at`` blocks after traffic starts, until
+       the partner's first block start about ``+silence_blocks`` later
+   * - ``+silence_keep``
+     - the partner's client goes on sending while the line is silent
+   * - ``+tx_lag_a=F``
+     - release the tx reset of A F blocks after that of B, so that the block
+       schedule of A runs F blocks behind
 
 Cases
 ~~~~~
@@ -1212,6 +1258,34 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - 15 m, no noise
      - ``reset_mgmt`` with ``+rx_checks``, so the frames of A, the partner of
        the reset end, are checked against A's counts as well
+   * - ``link_rx_silence_2``, ``link_rx_silence_16``
+     - 1
+     - ideal, no noise
+     - ``RELINK.S1_MISS`` 1, ``LINK_UP_RUN`` 2 and 16, frames of 46 to 300
+       bytes with gaps of 12 to 31 bytes. The line from B to A falls silent
+       in the middle of a block of B for 1.5 blocks, with the checks of
+       ``+rx_return``
+   * - ``link_rx_silence_keep_16``
+     - 1
+     - ideal, no noise
+     - as ``link_rx_silence_16`` with B sending throughout and a silence of one
+       block from 0.99 into a block of B
+   * - ``link_rx_rx_reset_a``, ``link_rx_client_reset_a``
+     - 1
+     - ideal, no noise
+     - the checks of ``+rx_return`` after an rx reset and a client reset of A
+       under the same traffic, ``LINK_UP_RUN`` 2
+   * - ``link_rx_silence_full_2``
+     - 8
+     - ideal, no noise
+     - as ``link_rx_silence_2``, with the schedule of A 0.026 block behind that
+       of B, so that A's first header after its receive path returns reaches
+       B before B's next block start
+   * - ``link_rx_silence_full_64``
+     - 8
+     - ideal, no noise
+     - as ``link_rx_silence_keep_16`` with ``LINK_UP_RUN`` at its reset value
+       64 and the silence from 0.998 into a block of B
    * - ``reset_tx_short``
      - 1
      - 15 m, no noise
@@ -2356,6 +2430,34 @@ client clock of the receive side 5 % slow, so the elastic buffer fills up.
 assert directives with ``$assertcontrol`` and leaves the cover directives on.
 As :doc:`msd2` requires, the frames cut by the full buffer must arrive marked
 bad and be counted once on ``ebuf_bad_frame_count_o``, which the case checks.
+
+Four more ``pcs_tx`` cases check the error marks of the start group and the
+counts across a client reset.
+
+.. list-table:: Further ``pcs_tx`` cases
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``pcs_tx/tx_er_preamble``
+     - ``tx_er`` on one byte of the preamble and SFD of 40 % of the frames,
+       which lands in the start block's group or in the block after it,
+       depending on the start lane. Every such frame must arrive with its
+       terminate marked bad
+   * - ``pcs_tx/client_reset_run``
+     - back-to-back 1,522-byte frames and a client reset inside a frame that
+       the line has begun, with ``gmii_tx_en_i`` held high across the reset as
+       by a MAC that is not reset. The rest of the run is no new frame, so
+       the drops counted after the reset must equal the frames lost whole
+   * - ``pcs_tx/client_reset_early``
+     - a client reset after byte 100 of a frame that the line has not begun
+       (gaps of 300 to 400 bytes), with the enable falling at the request. The
+       frame must be counted once as dropped by the flush and never as cut, and
+       the frames lost or marked must equal the counts of drops and cuts
+   * - ``pcs_tx/client_reset_early_run``
+     - as ``pcs_tx/client_reset_early`` with the enable held across the reset.
+       The frame must be counted once on ``client_frame_cut_o``, with no drop
+       by the flush and no cut on the line
 
 Coverage
 --------
