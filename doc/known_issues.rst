@@ -151,14 +151,24 @@ Limits of the design as built
        ``2^-EST_SHIFT`` of the main cursor, which on the 50 m channel gives 2
        where the channel table's largest tap is at 3 (see :doc:`equalizer`).
    * - Frames lost in the transmit datapath
-     - A frame that the transmitter had begun to read from the client FIFO
-       when a tx reset came is lost with the tx datapath and counted nowhere.
-       A frame whose first word the transmitter took in the last three client
+     - A whole frame that the transmit reader is sending when a tx reset
+       comes is lost with the tx datapath and counted by no counter, which no
+       case checks. A frame whose first word the transmitter took in the last three client
        cycles before a flush is counted as dropped and can still reach the
        partner, marked bad. The frames wholly inside the FIFO are counted in
        ``FRAME_DROP`` (``pcs_tx/flush_tx``, ``pcs_tx/flush_client``), and the
        reset cases of both variants compare the count with the scoreboard
        (``top/reset_tx_short`` and the other ``reset_*`` cases).
+   * - Start word held at a client reset
+     - A frame whose start word the transmit reader loaded from the client
+       FIFO more than three client cycles before a client reset, but has not
+       begun to send, is counted by no counter. The writer sees the word as
+       read, and the reader counts only frames that it has begun. No case
+       covers it.
+   * - Two cuts at a client reset request
+     - With the client FIFO full in the first cycle of a client reset request
+       and a new frame start in the second, two cuts can fall in one cycle of
+       ``client_frame_cut_o`` and are counted once. No case covers it.
    * - Receive restart
      - After a reset the level-2 detector waits for the next data sub-block
        once the elastic buffer is up, so up to one sub-block of data is lost.
@@ -166,8 +176,20 @@ Limits of the design as built
      - An end sends until a header reports that the partner's receive path
        went down, which takes one to two blocks. Frames sent in that time are
        lost at the partner and counted there only in ``BLK_ERR``. This is the
-       specified behavior, and it happens only after the partner lost the line
-       or left Data.
+       specified behavior, and it happens only after the partner lost the
+       line, left Data or was reset.
+   * - Partner report after a loss of block timing
+     - The partner's ``rx_up`` report is cleared when the own receive path
+       falls, but not when block timing is lost while the path is already
+       down. This is harmless, because the receive PCS then waits for a new
+       header phase, and that header brings a new report. No case covers it.
+   * - Elastic-buffer underflow at full size
+     - No top-level case reproduces, at full size, the elastic-buffer underflow
+       of a receive path that came up before the buffer refilled, with a
+       partner that keeps sending through the silence.
+       ``top/link_rx_silence_keep_16`` and ``top_full/link_rx_silence_full_64``
+       pass, but in both the partner's link went down first, so the buffer
+       had refilled before the partner sent again.
    * - Variant B line drop inside a packet
      - When the link goes down or the transmitter is reset, the transmit
        adapter ends an open packet at once with an error byte and drops the
