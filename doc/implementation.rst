@@ -426,6 +426,10 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
+of both tops were measured at commit 61e721c, whose RTL is the delivered RTL,
+with ``CW_PER_SB = 8``. Their worst hold slacks were 67.2 ps (clk_tx), 61.3 ps
+(clk_rx) and 66.9 ps (clk_client) in ``qph_gmii_top`` and 67.2, 61.3 and
+47.9 ps in ``qph_axis_top``. The rows
 of ``qph_tx_framer``, ``qph_mlcc_enc``, ``qph_acq``,
 ``qph_axis_tx_adapter``, ``qph_msd2``, ``qph_link``, ``qph_mgmt`` and the
 submodules of ``qph_mgmt``, ``qph_eq``, and ``qph_bch_dec`` with its three
@@ -443,13 +447,13 @@ rows of the eight submodules of ``qph_eq`` and of ``qph_bch_syndrome`` and
      - Area (um2)
      - Worst setup slack (ps)
    * - ``qph_gmii_top``
-     - 296,430
-     - 44,660.1
-     - clk_tx 1,447.2, clk_rx 1,004.6, clk_client 6,142.1
+     - 298,876
+     - 45,073.0
+     - clk_tx 1,386.5, clk_rx 894.7, clk_client 5,893.2
    * - ``qph_axis_top``
-     - 301,483
-     - 45,850.4
-     - clk_tx 1,464.7, clk_rx 1,019.3, clk_client 5,957.4
+     - 304,484
+     - 46,300.0
+     - clk_tx 1,369.6, clk_rx 944.2, clk_client 5,963.1
    * - ``qph_thp``
      - 16,623
      - 2,061.6
@@ -615,506 +619,370 @@ The synchronized tx reset drives about 2,100 reset and set pins, and before
 placement it is a single buffer (4.9 ns), so no data pin may hang on it.
 ``qph_mgmt_coef`` once used it as the synchronous reload select of ``taps_q``
 and ``taps_set_q``, and both tops then failed clk_tx by 3.4 ns. The select now
-comes from a local flop that the tx reset sets, and the rows of both tops above
-were measured at commit 8ecde34 with that change. The unit run of ``qph_mgmt``
+comes from a local flop that the tx reset sets. The unit run of ``qph_mgmt``
 never showed the path, because there the reset is an input port with an ideal
 driver.
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
-shared machine. The cell count after layout includes the buffers of placement,
-clock tree and hold repair, and leaves out tap and filler cells. A run passes
-when it has no routing DRC violation, no unrouted net and no negative setup,
-hold, recovery or removal slack at either corner, so its total negative slack
-is zero. Run time and peak memory are those of the whole flow, and they grew
-with the load on the machine.
+shared machine, at the commit given in its row. The delivered RTL is that of
+commit 61e721c, and for every unit ``syn/elab_hash.sh`` gives the same hash of
+the elaborated logic at 61e721c as at the commit of its layout, so every row
+holds for the delivered RTL. The script takes the sources of a commit, reads
+the unit as the flow does, elaborates and flattens it in Yosys, and hashes the
+result after removing unused wires, source positions and internal names.
+Comments, moved lines and renamed locals therefore leave the hash unchanged,
+and a change of logic alters it.
+
+.. code-block:: sh
+
+   syn/elab_hash.sh 61e721c qph_link
+   syn/elab_hash.sh fc796f5 qph_ram_1p DEPTH 741 WIDTH 8
+
+Every run in the table passed: no routing DRC violation in the report or in
+the router's count, no unrouted signal net, and no negative setup, hold,
+recovery or removal slack at either corner. The ``qph_thp`` run predates the
+count of unrouted nets. It was made before commit eedb37d, which recorded its
+figures, and ``qph_thp.sv`` has not changed since. The cell count after layout
+includes the buffers of placement, clock tree and hold repair, and leaves out
+tap and filler cells. Run time is the wall time of ``make pnr`` at a load
+average of about 10 to 18 on 8 cores, and peak memory is that of the largest
+step in the flow log. Recovery and removal are the checks of the reset pins,
+and a unit with several clocks lists its setup and hold slacks per clock.
 
 .. list-table:: Layout, ``make pnr PNR_TOP=<unit>``
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
-     - DRC
-     - Unrouted nets
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
      - Run time
      - Peak memory
-     - Result
    * - ``qph_thp``
+     - eedb37d
      - 17,334
-     - 0
-     - not counted
      - 1,355.8 / 2,010.8
      - 40.1 / 25.0
+     - 2,037.7 / 2,264.2
+     - 43.6 / 84.2
      - just under 1 h
      - 5 GB
-     - pass
-   * - ``qph_timing``
-     - 10,670
-     - 0
-     - 0
-     - 911.2 / 1,589.4
-     - 37.4 / 32.6
-     - 22 min
-     - 6.2 GB
-     - pass
-   * - ``qph_msd1``, 6 ``fakeram7_128x64``
-     - 2,204
-     - 0
-     - 0
-     - 1,954.3 / 2,227.1
-     - 20.4 / 14.9
-     - 13 min
-     - 2.2 GB
-     - pass
-   * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
-     - 1,511
-     - 0
-     - 0
-     - 1,757.2 / 1,805.0
-     - 24.5 / 1.5
-     - 7 min
-     - 1.6 GB
-     - pass
-   * - ``qph_pcs_tx``
-     - 18,547
-     - 0
-     - 0
-     - clk_tx 1,564.6 / 1,725.1, clk_client 4,518.4 / 4,678.9
-     - clk_tx 63.4 / 28.1, clk_client 62.7 / 28.3
-     - 46 min
-     - 6.0 GB
-     - pass
-   * - ``qph_axis_tx_adapter``
-     - 1,777
-     - 0
-     - 0
-     - 1,698.9 / 1,779.2
-     - 85.4 / 39.3
-     - 7 min
-     - 1.6 GB
-     - pass
    * - ``qph_mlcc_enc``
+     - 34cfb69
      - 2,767
-     - 0
-     - 0
      - 1,573.1 / 1,725.7
      - 21.8 / 25.1
+     - 2,254.0 / 2,356.4
+     - 4.4 / 79.0
      - 26 min
      - 1.8 GB
-     - pass
+   * - ``qph_pcs_tx``
+     - 61e721c
+     - 18,655
+     - clk_client 4,347.3 / 4,594.4, clk_tx 1,393.5 / 1,640.6
+     - clk_client 62.3 / 27.8, clk_tx 67.3 / 30.7
+     - 2,258.2 / 2,362.8
+     - 29.7 / 78.5
+     - 45 min
+     - 5.9 GB
    * - ``qph_tx_framer``
-     - 4,022
-     - 0
-     - 0
-     - 2,070.0 / 2,273.6
-     - 27.1 / 32.6
-     - 30 min
-     - 2.0 GB
-     - pass
-   * - ``qph_regfile`` (in ``qph_mgmt``)
-     - 5,163
-     - 0
-     - 0
-     - 2,001.4 / 2,246.6
-     - 23.0 / 28.4
-     - 13 min
-     - 2.1 GB
-     - pass
-   * - ``qph_mdio_slave`` (in ``qph_mgmt``)
-     - 548
-     - 0
-     - 0
-     - 2,208.7 / 2,346.3
-     - 56.6 / 30.7
-     - 7 min
-     - 1.2 GB
-     - pass
-   * - ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8`` (hard-bit buffer of
-       ``qph_bch_dec``), 3 ``fakeram7_256x32``
-     - 168
-     - 0
-     - 0
-     - 2,033.5 / 2,136.3
-     - 74.0 / 56.2
-     - 6 min
-     - 1.3 GB
-     - pass
-   * - ``qph_bch_syndrome`` (in ``qph_bch_dec``)
-     - 2,755
-     - 0
-     - 0
-     - 1,968.9 / 2,221.7
-     - 49.3 / 52.7
+     - 60d0c01
+     - 4,037
+     - 2,009.4 / 2,250.1
+     - 29.2 / 33.0
+     - 2,047.7 / 2,274.1
+     - 35.9 / 92.5
      - 14 min
      - 1.8 GB
-     - pass
-   * - ``qph_bch_chien`` (in ``qph_bch_dec``)
-     - 5,139
-     - 0
-     - 0
-     - 1,880.3 / 2,191.6
-     - 45.7 / 30.5
-     - 18 min
-     - 2.5 GB
-     - pass
-   * - ``qph_eq_pilot`` (in ``qph_eq``)
-     - 150
-     - 0
-     - 0
-     - 1,419.0 / 1,653.3
-     - 78.6 / 37.6
-     - 2 min
-     - 1.0 GB
-     - pass
-   * - ``qph_eq_train`` (in ``qph_eq``), 20 % utilization
-     - 3,766
-     - 0
-     - 0
-     - 1,075.8 / 1,498.7
-     - 53.4 / 40.9
-     - 10 min
-     - 2.0 GB
-     - pass
-   * - ``qph_eq_presence`` (in ``qph_eq``)
-     - 458
-     - 0
-     - 0
-     - 1,741.2 / 2,126.3
-     - 90.1 / 39.8
-     - 3 min
-     - 1.1 GB
-     - pass
-   * - ``qph_eq_coef`` (in ``qph_eq``)
-     - 5,242
-     - 0
-     - 0
-     - 1,862.1 / 2,183.0
-     - 49.2 / 47.5
-     - 21 min
-     - 2.1 GB
-     - pass
-   * - ``qph_link``, 20 % utilization
-     - 12,056
-     - 0
-     - 0
-     - 1,240.4 / 1,573.0
-     - 40.5 / 28.0
-     - 24 min
-     - 5.1 GB
-     - pass
    * - ``qph_acq``
+     - b2c23e4
      - 15,817
-     - 0
-     - 0
      - 1,215.5 / 1,892.6
      - 48.6 / 24.6
-     - 36 min
-     - 5.1 GB
-     - pass
-   * - ``qph_msd2``
-     - 37,314
-     - 0
-     - 0
-     - clk_rx 1,734.8 / 2,163.6, clk_client 5,667.4 / 6,068.8
-     - clk_rx 59.8 / 25.5, clk_client 67.4 / 30.6
-     - 1 h 43 min
-     - 10.7 GB
-     - pass
-   * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
-     - 11,680
-     - 0
-     - 0
-     - 1,531.8 / 2,064.0
-     - 34.7 / 38.1
-     - 33 min
-     - 3.8 GB
-     - pass
-   * - ``qph_mgmt_eq_adapt`` (in ``qph_mgmt``)
-     - 13,984
-     - 0
-     - 0
-     - clk 1,549.5 / 2,033.9, clk_rx 1,181.5 / 1,900.6
-     - clk 26.1 / 26.6, clk_rx 51.7 / 30.5
-     - 57 min
-     - 5.0 GB
-     - pass
-   * - ``qph_mgmt_eq_cfg`` (in ``qph_mgmt``), 6 % utilization
-     - 147
-     - 0
-     - 0
-     - 1,614.5 / 1,735.6
-     - 83.5 / 37.0
-     - 3 min
-     - 1.3 GB
-     - pass
-   * - ``qph_mgmt_timing`` (in ``qph_mgmt``)
-     - 2,813
-     - 0
-     - 0
-     - clk 1,992.3 / 2,253.1, clk_rx 2,136.2 / 2,321.0
-     - clk 66.9 / 30.5, clk_rx 59.3 / 25.6
-     - 15 min
-     - 3.7 GB
-     - pass
-   * - ``qph_mgmt_stats`` (in ``qph_mgmt``)
-     - 7,883
-     - 0
-     - 0
-     - clk_tx 1,431.8 / 1,998.5, clk_rx 1,937.6 / 2,224.7, clk_client
-       5,306.0 / 5,894.3
-     - clk_tx 43.9 / 26.8, clk_rx 67.8 / 30.4, clk_client 66.7 / 29.4
-     - 32 min
-     - 3.8 GB
-     - pass
-   * - ``qph_stats_rx`` (in ``qph_mgmt``)
-     - 2,462
-     - 0
-     - 0
-     - 2,123.1 / 2,304.1
-     - 15.2 / 37.1
-     - 14 min
-     - 1.6 GB
-     - pass
-   * - ``qph_stats_client`` (in ``qph_mgmt``)
-     - 3,406
-     - 0
-     - 0
-     - 6,078.5 / 6,250.4
-     - 90.5 / 40.8
-     - 17 min
-     - 1.7 GB
-     - pass
-   * - ``qph_ram_1r1w``, 2 ``fakeregfile_128x64``, 25 % utilization
-     - 358
-     - 0
-     - 0
-     - 2,069.2 / 2,152.9
-     - 80.8 / 65.4
-     - 5 min
-     - 1.7 GB
-     - pass
-   * - ``qph_bch_bm`` (in ``qph_bch_dec``)
-     - 19,045
-     - 0
-     - 0
-     - 1,665.2 / 2,036.6
-     - 37.5 / 46.8
-     - 53 min
-     - 5.9 GB
-     - pass
-   * - ``qph_eq_ffe`` (in ``qph_eq``)
-     - 20,009
-     - 0
-     - 0
-     - 751.2 / 1,690.8
-     - 47.0 / 25.2
-     - 44 min
-     - 5.7 GB
-     - pass
-   * - ``qph_eq_bank`` (in ``qph_eq``), 20 % utilization
-     - 13,083
-     - 0
-     - 0
-     - 1,727.1 / 2,138.5
-     - 36.1 / 41.2
-     - 36 min
-     - 5.3 GB
-     - pass
-   * - ``qph_eq_est`` (in ``qph_eq``)
-     - 7,343
-     - 0
-     - 0
-     - 1,247.5 / 1,937.1
-     - 79.3 / 36.8
-     - 18 min
-     - 2.7 GB
-     - pass
-   * - ``qph_eq_fbf`` (in ``qph_eq``)
-     - 22,224
-     - 0
-     - 0
-     - 1,027.5 / 1,830.7
-     - 29.6 / 28.5
-     - 1 h 0 min
-     - 6.4 GB
-     - pass
-   * - ``qph_eq_lms`` (in ``qph_eq``)
-     - 34,690
-     - 0
-     - 0
-     - 952.5 / 1,894.2
-     - 45.9 / 15.5
-     - 1 h 37 min
-     - 9.9 GB
-     - pass
-
-The worst setup path of ``qph_pcs_tx`` runs from the input ``pay_blk_first_i``
-to the output ``pay_bits_o[2]`` in both domains, and its worst hold paths are
-in the pointer synchronizers of its FIFO.
-
-The layouts of ``qph_ram_1p`` (741 x 8), ``qph_bch_syndrome``,
-``qph_bch_chien``, ``qph_eq_pilot`` and ``qph_eq_coef`` were made on the RTL
-of commit fc796f5. The first two ran with the check of that
-commit, which did not yet read the router's own DRC count, so their routed
-check was run again on the finished layout with the current scripts. It gave
-the same figures and a router count of 0. Their run time is the wall time of
-``make pnr`` at a load average of 10 to 18 on 8 cores, and their peak
-memory is that of the largest process of the flow.
-
-.. list-table:: Reset checks of the layouts on the RTL of fc796f5
-   :header-rows: 1
-
-   * - Unit
-     - Recovery WC / BC (ps)
-     - Removal WC / BC (ps)
-   * - ``qph_ram_1p`` (741 x 8)
-     - no reset
-     - no reset
-   * - ``qph_bch_syndrome``
-     - 2,565.1 / 2,512.5
-     - 28.4 / 88.1
-   * - ``qph_bch_chien``
-     - 2,554.4 / 2,514.7
-     - 17.1 / 81.0
-   * - ``qph_eq_pilot``
-     - 2,387.6 / 2,434.4
-     - 67.5 / 113.2
-   * - ``qph_eq_coef``
-     - 2,200.2 / 2,353.9
-     - 31.1 / 93.5
-
-The layouts in the table below were made on the RTL and scripts of commit
-b2c23e4, each with one or two other layouts running beside it, except
-``qph_mgmt_eq_cfg`` and ``qph_ram_1r1w``, which were laid out at commits
-9ca344d and be7ad45, and ``qph_eq_fbf`` and ``qph_eq_lms``, which were laid
-out side by side at commit c26ca0e. These commits differ from b2c23e4 only in
-the utilization of the two units in ``syn/config.mk``, in ``syn/gates.sh``,
-which the layout flow does not use, and in the documents, the Makefile and the
-testbenches. Their
-run time is the wall time of ``make pnr`` at a load average of about 10 on 8
-cores, and their peak memory is that of the largest step in the flow log. The
-floorplan step of ``qph_mgmt_eq_cfg`` removes the buffers that synthesis puts
-on the straight connections from input to output ports, so its 593 cells after
-synthesis become 147.
-
-.. list-table:: Reset checks of the layouts on the RTL of b2c23e4
-   :header-rows: 1
-
-   * - Unit
-     - Recovery WC / BC (ps)
-     - Removal WC / BC (ps)
-   * - ``qph_acq``
      - 2,251.6 / 2,381.3
      - 49.2 / 92.5
-   * - ``qph_msd2``
-     - 1,882.8 / 2,213.3
-     - 82.6 / 91.9
-   * - ``qph_mgmt_coef``
-     - 1,799.6 / 2,172.7
-     - 37.4 / 85.8
-   * - ``qph_mgmt_eq_adapt``
-     - 1,907.0 / 2,201.9
-     - 23.8 / 74.9
-   * - ``qph_mgmt_eq_cfg``
-     - 2,504.1 / 2,485.5
-     - 89.3 / 116.4
-   * - ``qph_mgmt_timing``
-     - 2,225.6 / 2,328.8
-     - 25.2 / 88.5
-   * - ``qph_mgmt_stats``
-     - 1,972.3 / 2,211.5
-     - 14.6 / 75.6
-   * - ``qph_stats_rx``
-     - 2,150.7 / 2,311.4
-     - 20.2 / 83.0
-   * - ``qph_stats_client``
-     - 5,960.4 / 6,194.0
-     - 265.1 / 332.5
-   * - ``qph_ram_1r1w``
-     - no reset
-     - no reset
-   * - ``qph_bch_bm``
-     - 2,474.5 / 2,487.4
-     - 64.2 / 92.4
-   * - ``qph_eq_ffe``
-     - 2,242.0 / 2,353.7
-     - 56.6 / 95.2
-   * - ``qph_eq_bank``
-     - 2,078.5 / 2,299.2
-     - 69.1 / 85.9
-   * - ``qph_eq_est``
-     - 2,181.6 / 2,325.9
-     - 19.0 / 86.0
-   * - ``qph_eq_fbf``
-     - 2,323.7 / 2,414.1
-     - 69.4 / 97.6
-   * - ``qph_eq_lms``
-     - 2,195.0 / 2,351.5
-     - 80.3 / 90.3
-
-``qph_eq_train``, ``qph_link`` and ``qph_eq_presence`` were laid out side by
-side at commit 78e0fdd, because the partner pilot flag changed the first two
-and added the third. ``qph_timing``, ``qph_pcs_tx``, ``qph_msd1``,
-``qph_regfile``, ``qph_axis_rx_adapter`` and ``qph_axis_tx_adapter``, whose
-RTL had changed since their earlier layouts, were laid out again on the same
-commit, two at a time. Their run time is the wall time of ``make pnr`` at a load
-average of about 10 on 8 cores, and their peak memory is that of the largest
-step in the flow log.
-
-.. list-table:: Reset checks of the layouts on the RTL of 78e0fdd
-   :header-rows: 1
-
-   * - Unit
-     - Recovery WC / BC (ps)
-     - Removal WC / BC (ps)
-   * - ``qph_eq_train``
-     - 2,189.2 / 2,324.1
-     - 34.9 / 92.7
-   * - ``qph_link``
-     - 2,184.2 / 2,331.5
-     - 50.6 / 84.2
-   * - ``qph_eq_presence``
-     - 2,395.7 / 2,439.7
-     - 76.6 / 117.0
+     - 36 min
+     - 5.1 GB
    * - ``qph_timing``
-     - 2,164.3 / 2,314.0
-     - 16.9 / 76.0
-   * - ``qph_pcs_tx``
-     - 2,247.7 / 2,357.3
-     - 43.8 / 88.1
-   * - ``qph_msd1``
+     - 60d0c01
+     - 12,461
+     - 217.5 / 1,449.7
+     - 31.9 / 33.1
+     - 1,898.5 / 2,225.0
+     - 37.1 / 83.3
+     - 31 min
+     - 3.8 GB
+   * - ``qph_msd1``, 6 ``fakeram7_128x64``
+     - 78e0fdd
+     - 2,204
+     - 1,954.3 / 2,227.1
+     - 20.4 / 14.9
      - 2,409.9 / 2,452.3
      - 25.7 / 75.9
-   * - ``qph_regfile``
-     - 2,001.1 / 2,233.0
-     - 15.8 / 84.2
-   * - ``qph_axis_rx_adapter``
+     - 13 min
+     - 2.2 GB
+   * - ``qph_msd2``
+     - 794557a
+     - 37,947
+     - clk_client 5,540.7 / 6,030.3, clk_rx 1,694.6 / 2,147.2
+     - clk_client 62.1 / 27.8, clk_rx 58.0 / 23.9
+     - 2,036.4 / 2,282.3
+     - 65.2 / 79.1
+     - 1 h 49 min
+     - 11.1 GB
+   * - ``qph_link``, 20 % utilization
+     - e689d2f
+     - 12,035
+     - 1,271.5 / 1,581.6
+     - 34.5 / 24.7
+     - 2,023.5 / 2,281.0
+     - 56.8 / 83.9
+     - 32 min
+     - 4.9 GB
+   * - ``qph_bch_syndrome`` (in ``qph_bch_dec``)
+     - fc796f5
+     - 2,755
+     - 1,968.9 / 2,221.7
+     - 49.3 / 52.7
+     - 2,565.1 / 2,512.5
+     - 28.4 / 88.1
+     - 14 min
+     - 1.8 GB
+   * - ``qph_bch_bm`` (in ``qph_bch_dec``)
+     - b2c23e4
+     - 19,045
+     - 1,665.2 / 2,036.6
+     - 37.5 / 46.8
+     - 2,474.5 / 2,487.4
+     - 64.2 / 92.4
+     - 53 min
+     - 5.9 GB
+   * - ``qph_bch_chien`` (in ``qph_bch_dec``)
+     - fc796f5
+     - 5,139
+     - 1,880.3 / 2,191.6
+     - 45.7 / 30.5
+     - 2,554.4 / 2,514.7
+     - 17.1 / 81.0
+     - 18 min
+     - 2.5 GB
+   * - ``qph_ram_1p`` with ``DEPTH 741 WIDTH 8``, 3 ``fakeram7_256x32`` (in ``qph_bch_dec``)
+     - fc796f5
+     - 168
+     - 2,033.5 / 2,136.3
+     - 74.0 / 56.2
+     - no reset
+     - no reset
+     - 6 min
+     - 1.3 GB
+   * - ``qph_eq_coef`` (in ``qph_eq``)
+     - fc796f5
+     - 5,242
+     - 1,862.1 / 2,183.0
+     - 49.2 / 47.5
+     - 2,200.2 / 2,353.9
+     - 31.1 / 93.5
+     - 21 min
+     - 2.1 GB
+   * - ``qph_eq_train`` (in ``qph_eq``), 20 % utilization
+     - 60d0c01
+     - 4,022
+     - 1,192.3 / 1,547.9
+     - 56.7 / 38.3
+     - 2,099.9 / 2,298.8
+     - 29.4 / 88.1
+     - 13 min
+     - 2.0 GB
+   * - ``qph_eq_ffe`` (in ``qph_eq``)
+     - b2c23e4
+     - 20,009
+     - 751.2 / 1,690.8
+     - 47.0 / 25.2
+     - 2,242.0 / 2,353.7
+     - 56.6 / 95.2
+     - 44 min
+     - 5.7 GB
+   * - ``qph_eq_fbf`` (in ``qph_eq``)
+     - c26ca0e
+     - 22,224
+     - 1,027.5 / 1,830.7
+     - 29.6 / 28.5
+     - 2,323.7 / 2,414.1
+     - 69.4 / 97.6
+     - 1 h 0 min
+     - 6.4 GB
+   * - ``qph_eq_pilot`` (in ``qph_eq``)
+     - fc796f5
+     - 150
+     - 1,419.0 / 1,653.3
+     - 78.6 / 37.6
+     - 2,387.6 / 2,434.4
+     - 67.5 / 113.2
+     - 2 min
+     - 1.0 GB
+   * - ``qph_eq_lms`` (in ``qph_eq``)
+     - c26ca0e
+     - 34,690
+     - 952.5 / 1,894.2
+     - 45.9 / 15.5
+     - 2,195.0 / 2,351.5
+     - 80.3 / 90.3
+     - 1 h 37 min
+     - 9.9 GB
+   * - ``qph_eq_bank`` at 20 % utilization`` (in ``qph_eq``)
+     - b2c23e4
+     - 13,083
+     - 1,727.1 / 2,138.5
+     - 36.1 / 41.2
+     - 2,078.5 / 2,299.2
+     - 69.1 / 85.9
+     - 36 min
+     - 5.3 GB
+   * - ``qph_eq_est`` (in ``qph_eq``)
+     - 60d0c01
+     - 7,220
+     - 1,095.4 / 1,913.6
+     - 83.4 / 37.0
+     - 1,917.0 / 2,199.8
+     - 33.1 / 87.6
+     - 21 min
+     - 2.5 GB
+   * - ``qph_eq_presence`` (in ``qph_eq``)
+     - 60d0c01
+     - 591
+     - 1,650.7 / 2,090.2
+     - 96.4 / 42.1
+     - 2,391.5 / 2,442.0
+     - 82.0 / 115.3
+     - 5 min
+     - 1.1 GB
+   * - ``qph_regfile`` (in ``qph_mgmt``)
+     - 60d0c01
+     - 5,100
+     - 2,022.0 / 2,262.4
+     - 18.8 / 30.3
+     - 1,918.9 / 2,203.2
+     - 15.5 / 85.3
+     - 21 min
+     - 2.1 GB
+   * - ``qph_mdio_slave`` (in ``qph_mgmt``)
+     - fdfc9bb
+     - 548
+     - 2,208.7 / 2,346.3
+     - 56.6 / 30.7
+     - 2,329.5 / 2,406.0
+     - 80.3 / 115.2
+     - 7 min
+     - 1.2 GB
+   * - ``qph_mgmt_coef`` (in ``qph_mgmt``)
+     - 60d0c01
+     - 11,676
+     - 1,539.2 / 2,056.3
+     - 32.2 / 38.5
+     - 1,990.6 / 2,238.8
+     - 32.8 / 82.0
+     - 33 min
+     - 3.8 GB
+   * - ``qph_mgmt_eq_adapt`` (in ``qph_mgmt``)
+     - 60d0c01
+     - 14,007
+     - clk 1,668.3 / 2,063.8, clk_rx 1,286.3 / 1,911.3
+     - clk 26.4 / 27.8, clk_rx 42.8 / 29.0
+     - 1,857.6 / 2,180.8
+     - 28.0 / 76.7
+     - 1 h 1 min
+     - 4.8 GB
+   * - ``qph_mgmt_eq_cfg`` at 6 % utilization`` (in ``qph_mgmt``)
+     - 9ca344d
+     - 147
+     - 1,614.5 / 1,735.6
+     - 83.5 / 37.0
+     - 2,504.1 / 2,485.5
+     - 89.3 / 116.4
+     - 3 min
+     - 1.3 GB
+   * - ``qph_mgmt_timing`` (in ``qph_mgmt``)
+     - 60d0c01
+     - 3,887
+     - clk 1,893.5 / 2,206.3, clk_rx 2,011.1 / 2,255.3
+     - clk 42.3 / 30.2, clk_rx 67.0 / 30.4
+     - 2,127.5 / 2,297.4
+     - 13.2 / 84.4
+     - 15 min
+     - 1.9 GB
+   * - ``qph_mgmt_stats`` (in ``qph_mgmt``)
+     - b2c23e4
+     - 7,883
+     - clk_client 5,306.0 / 5,894.3, clk_rx 1,937.6 / 2,224.7, clk_tx 1,431.8 / 1,998.5
+     - clk_client 66.7 / 29.4, clk_rx 67.8 / 30.4, clk_tx 43.9 / 26.8
+     - 1,972.3 / 2,211.5
+     - 14.6 / 75.6
+     - 32 min
+     - 3.8 GB
+   * - ``qph_stats_rx`` (in ``qph_mgmt``)
+     - 60d0c01
+     - 2,466
+     - 2,129.7 / 2,307.2
+     - 13.0 / 36.7
+     - 1,940.6 / 2,218.3
+     - 21.4 / 84.3
+     - 7 min
+     - 1.5 GB
+   * - ``qph_stats_client`` (in ``qph_mgmt``)
+     - 61e721c
+     - 3,413
+     - 6,076.7 / 6,247.9
+     - 94.6 / 41.7
+     - 5,994.4 / 6,221.7
+     - 269.7 / 331.8
+     - 6 min
+     - 1.7 GB
+   * - ``qph_ram_1r1w``, 2 ``fakeregfile_128x64`` at 25 % utilization``
+     - be7ad45
+     - 358
+     - 2,069.2 / 2,152.9
+     - 80.8 / 65.4
+     - no reset
+     - no reset
+     - 5 min
+     - 1.7 GB
+   * - ``qph_axis_rx_adapter``, 2 ``fakeregfile_64x64``
+     - 78e0fdd
+     - 1,511
+     - 1,757.2 / 1,805.0
+     - 24.5 / 1.5
      - 2,316.2 / 2,417.3
      - 13.6 / 79.5
+     - 7 min
+     - 1.6 GB
    * - ``qph_axis_tx_adapter``
+     - 78e0fdd
+     - 1,777
+     - 1,698.9 / 1,779.2
+     - 85.4 / 39.3
      - 2,418.7 / 2,451.8
      - 19.8 / 81.9
+     - 7 min
+     - 1.6 GB
 
-Every unit and every submodule of the layout units is now laid out. The
-wrappers and synchronizers of ``rtl/common`` are laid out only inside the units
-that contain them.
-
-The ``qph_thp`` run predates the count of unrouted nets, and its recovery and
-removal slacks were 2,037.7 and 43.6 ps at WC and 2,264.2 and 84.2 ps at BC.
-In ``qph_mlcc_enc`` the worst recovery and removal slacks were 2,254.0 and
-4.4 ps at WC and 2,356.4 and 79.0 ps at BC, in ``qph_tx_framer`` 2,144.5 and
-26.1 ps at WC and 2,307.6 and 86.7 ps at BC, and in ``qph_mdio_slave`` 2,329.5
-and 80.3 ps at WC and 2,406.0 and 115.2 ps at BC. The removal check of
-``qph_mlcc_enc`` at WC ends at a remainder flop of the BCH encoder, and the
-worst hold path of ``qph_axis_rx_adapter`` at BC ends at a write-data pin of a
-register file.
+The removal check of ``qph_mlcc_enc`` at WC ends at a remainder flop of the
+BCH encoder, and the worst hold path of ``qph_axis_rx_adapter`` at BC ends at
+a write-data pin of a register file. The worst setup path of ``qph_pcs_tx`` runs from the input ``link_up_i``
+to the output ``client_frame_drop_o[5]`` in both domains, and its worst hold
+paths are in the synchronizers of its FIFO.
 
 Both adapters of variant B run on the client clock in ``qph_axis_top``, but
 their own clock port is ``clk_i``, so they are laid out at the line period of
-3,077 ps. That is the tighter case. The layouts of ``qph_mlcc_enc`` and
-``qph_tx_framer`` were made at commit 34cfb69. ``qph_mdio_slave`` was laid out
-at commit fdfc9bb, whose RTL is that of 34cfb69.
+3,077 ps. That is the tighter case. ``qph_axis_top`` itself, whose tx reset
+hold of ``tready`` changed at 61e721c, is timed only by ``make synth``, like
+the other glue logic between the units.
+
+Every unit and every submodule of the layout units is laid out. The wrappers
+and synchronizers of ``rtl/common`` are laid out only inside the units that
+contain them.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -1281,16 +1149,16 @@ has negative slack.
      - 1,808.1
    * - ``thp_loop``
      - ``make synth``
-     - ``u_core.u_thp.x_q[3]``
+     - ``u_core.u_thp.x_q[6]``
      - ``u_core.u_thp.x_q[8]``
-     - 1,576.9
-     - 1,464.6
+     - 1,601.2
+     - 1,440.3
    * - ``thp_loop``
      - ``make synth SYNTH_TOP=qph_axis_top``
-     - ``u_core.u_thp.x_q[1]``
+     - ``u_core.u_thp.x_q[2]``
      - ``u_core.u_thp.x_q[8]``
-     - 1,506.5
-     - 1,534.8
+     - 1,627.4
+     - 1,414.0
    * - ``thp_loop``
      - ``make pnr PNR_TOP=qph_thp``
      - ``x_q[5]``

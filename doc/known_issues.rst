@@ -256,7 +256,11 @@ Missed targets
        moves of repeated kinds to ``make test-long`` took the estimate from
        34.5 to 32.8 minutes before the seven receive path cases were added,
        and every other case of ``make test`` is the only one of its kind or
-       the only one that checks something. The run stays under 60 minutes.
+       the only one that checks something. The cases added since raise the
+       CPU time of ``make test COVERAGE=1`` to 5,472 s (61e721c), which
+       scales to about 50 minutes on two idle cores. That figure is an
+       estimate, because the run on 61e721c (66.1 minutes) shared the
+       machine with layouts and gate-level checks.
    * - Equalizer convergence within 4 blocks
      - On 50 m training takes 5 full-size blocks from the restart
        (``eq/converge_50m``), and on 15 m it takes 4. The reset gears that
@@ -277,12 +281,11 @@ Layout and gate-level coverage
      - ``make pnr`` has passed for every unit and every submodule of the
        blocks that are laid out unit by unit, with the macros in place (see
        :doc:`implementation`). The layouts were made at different commits,
-       which are given there. Every unit whose own RTL changed after its
-       first layout was laid out again at commit 78e0fdd. ``qph_thp``,
-       ``qph_mlcc_enc``, ``qph_tx_framer``, ``qph_mdio_slave`` and the units
-       laid out at fc796f5 were not, because since their layouts ``qph_pkg``
-       only gained new definitions, and ``rtl/common`` changed only in
-       ``qph_reset_sync``, which none of them uses.
+       which are given there, and ``syn/elab_hash.sh`` shows that the
+       elaborated logic of every one of them at the delivered commit 61e721c
+       equals that at its layout commit. The hash does not cover the flow
+       scripts, so a layout made before a change of ``syn/config.mk`` or
+       ``syn/constraints.sdc`` was not repeated under the new files.
    * - Gate-level coverage
      - ``make gates`` checks the reset of both tops at ``CW_PER_SB = 1``
        from unknown state and runs one top-level case on each with instance

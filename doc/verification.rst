@@ -2945,6 +2945,21 @@ all 17, and ``make mutants`` ended with 25 killed, 3 proved equivalent and
 2 waived. The run is over the aim of 30 minutes and under 60 (see
 :doc:`known_issues`).
 
+The run was repeated on a clean clone of commit 61e721c with an empty HOME,
+started as ``taskset -c 6,7 bash .ci/run`` while layouts, gate-level checks
+and ``make test-long`` ran on the machine. For its first 45 minutes the
+layouts and the gate-level steps could also run on cores 6 and 7. It passed
+in 3,965 s (66.1 minutes): 48 s for ``make lint elab``, 3,723 s and 5,472 s
+of CPU time for ``make test COVERAGE=1`` (372 cases and 19 models, 4,311 s of
+CPU time in the cases and 1,157 s in the builds, 364 passed, 0 failed, the
+eight listed ``acq`` failures failed as listed), 4 s for ``make coverage``
+(99.4 % of the lines, 98.3 % of the branches, every cover point hit), 31 s
+for ``make formal`` (17 of 17) and 150 s for ``make mutants`` (25 killed, 3
+proved equivalent, 2 waived). The wall-clock time of that run says little
+about an idle machine. Scaled by the CPU time of ``make test`` against the
+run of a599731 (5,472 s against 4,523 s), ``bash .ci/run`` on two idle cores
+is estimated at about 50 minutes. That was not measured.
+
 ``bash .ci/run`` before coverage joined it, on a clean clone of commit
 9c5e1de with an empty HOME, started as ``taskset -c 6,7 bash .ci/run`` while
 ``make test-long`` ran on the other six cores, took 1,623 s (27.1 minutes)

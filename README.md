@@ -72,8 +72,10 @@ proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
 `make lint elab`, `make test COVERAGE=1`, `make coverage`, `make formal` and
 `make mutants`.
 On two cores of its own, `bash .ci/run` with coverage took 41.4 minutes and
-passed (`make test COVERAGE=1` 37.9 minutes), over the aim of 30 minutes
-(`doc/verification.rst`, *Run time*, and `doc/known_issues.rst`).
+passed at commit a599731 (`make test COVERAGE=1` 37.9 minutes), over the aim
+of 30 minutes. The cases added since bring the estimate to about 50 minutes,
+and the last run, on a loaded machine at commit 61e721c, passed in 66.1
+minutes (`doc/verification.rst`, *Run time*, and `doc/known_issues.rst`).
 
 `make test COVERAGE=1` builds every model with counters of the lines and
 branches of the RTL and the cover points of the test plan, and each case
@@ -96,24 +98,29 @@ these runs in CI.
 
 ## Measured results
 
+The `make test-long` figures come from one run of the whole suite on commit
+61e721c (70 cases passed, and the two listed failures failed as listed).
+`make synth`, `make gates` and the layouts are described in
+`doc/implementation.rst`.
+
 | Figure | Target | Measured | Where measured |
 |---|---|---|---|
 | Back-to-back 64 and 1,522-byte frames, both directions, 8 blocks at 25.01 dB, transmit clocks 100 ppm apart, variant A | no frame lost or corrupted | 15 m: 821 and 851 frames, 50 m: 866 and 888 frames, all intact, 0.99 Gb/s offered each way | `make test-long`, `top_full/throughput_15m`, `top_full/throughput_50m` |
-| The same in variant B, with beat gaps and backpressure | no frame lost or corrupted | 15 m: 877 and 802 frames, 50 m: 875 and 845 frames, all intact | `make test-long`, `top_axis_full/throughput_15m`, `top_axis_full/throughput_50m` |
-| The same from reset with every loop closed | no frame lost or corrupted | 15 m: 913 and 859 frames, 50 m: 881 and 877 frames, all intact, both links up at 14.32 blocks | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
+| The same in variant B, with beat gaps and backpressure | no frame lost or corrupted | 15 m: 863 and 861 frames, 50 m: 865 and 884 frames, all intact | `make test-long`, `top_axis_full/throughput_15m`, `top_axis_full/throughput_50m` |
+| The same from reset with every loop closed | no frame lost or corrupted | 15 m: 906 and 855 frames, 50 m: 879 and 876 frames, all intact, both links up at 16.01 blocks | `make test-long`, `top_full/throughput_auto_15m`, `top_full/throughput_auto_50m` |
 | BCH decoder throughput with 28 errors in every codeword | one codeword per 988 cycles | one per 988 cycles | `make test`, `bch_dec/full_rate_t28` |
 | BCH latency, last symbol to first corrected bit | at most 700 cycles | 587 cycles, also with breaks in block timing | `make test`, `bch_dec/full_rate_t28`, `bch_dec/cut_points` |
-| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,866 to 2,117 rx cycles | `make test-long`, `top_full/latency_full` |
+| ADC word to client byte | under 3,250 rx cycles (10 us) | 1,872 to 2,115 rx cycles | `make test-long`, `top_full/latency_full` |
 | Fixed-point loss against floating point at a codeword failure rate of 1e-3 | at most 0.5 dB | designed sets 0.16 dB (50 m) and 0.07 dB (15 m), trained sets 0.17 dB and 0.11 dB | `make model`, then `build/model/qph_cli --full` and `--full --adapt` |
 | RTL against the C model | bit-exact | bit-exact at every unit boundary, on every DAC word and in every cycle of the acquisition and loop comparisons | `make test`, `txchain/*`, `rxchain/*`, `acq/model_*` |
-| Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | met: all eight seeds have both ends in Data at 10.02 blocks and the link up at 14.32 blocks, with no relink | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
-| RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | met: 15 m 0.38% to 0.45%, 50 m 0.33% to 0.36% at both ends of every seed, the mean phase steady within 0.005 symbol into Data | `make test-long`, `top_full/acq_*` |
-| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met: 15 m 0.41% at both ends, 50 m 0.34% and 0.36%, every block mean within 0.0031 symbol, about 4,060 to 4,110 frames intact each way | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
+| Both ends in Data from reset, full size, random phase, transmit clocks 100 ppm apart, 25.01 dB, four seeds per channel | within 16 blocks | met: both ends in Data at 10.02 blocks and the link up at 16.01 blocks in every seed, except one end of `acq_50m_4` at 11.02 and 17.01, with no relink | `make test-long`, `top_full/acq_15m_1` to `acq_50m_4` |
+| RMS timing error after lock, full size, 4 blocks after link up, from the timing reference of the C model (static offset to the pulse maximum +0.025 symbol on 15 m, -0.016 on 50 m) | at most 2% of a symbol | met: 15 m 0.39% to 0.45%, 50 m 0.33% to 0.38% at both ends of every seed, the mean phase steady within 0.005 symbol into Data | `make test-long`, `top_full/acq_*` |
+| RMS timing error over 40 blocks from link up, full size, every loop closed, transmit clocks 100 ppm apart, 25.01 dB, with random frames | at most 2% of a symbol | met: 15 m 0.41% and 50 m 0.35% at both ends, every block mean within 0.0035 symbol, 4,058 to 4,100 frames intact each way | `make test-long`, `top_full/track40_15m`, `top_full/track40_50m` |
 | Timing lock after block timing, 32 start phases on 15 m and 50 m at -100, 0 and +100 ppm, loop registers at reset | within 2 blocks, within 0.05 symbol of the reference | met in all 12 sweeps and the lock cases: timing lock one block after block timing, worst sample after lock 0.047 symbol | `make test`, `acq/sweep_15m_p100`, `acq/lock_*`; `make test-long`, the other `acq/sweep_*` |
-| Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | met at the shortened size (`top/ppm_step_20_mid`, `top/ppm_step_20_hi`, the 20 ppm step of `top/ppm_sweep`) and at full size on 50 m (`top_full/ppm_step_20_mid_full`, the 20 ppm step of `top_full/ppm_sweep_full`); missed at full size on 15 m by one frame marked bad at the step from +100 to +80 ppm (`top_full/ppm_step_20_hi_full`) | `make test`, `make test-long` |
+| Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | met at the shortened size (`top/ppm_step_20_mid`, `top/ppm_step_20_hi`, the 20 ppm step of `top/ppm_sweep`) and at full size (`top_full/ppm_step_20_mid_full` on 50 m, `top_full/ppm_step_20_hi_full` on 15 m with 402 and 470 frames intact, the 20 ppm step of `top_full/ppm_sweep_full`) | `make test`, `make test-long` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
-| Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (296,430 cells): tx +1,447 ps, rx +1,005 ps, client +6,142 ps. `qph_axis_top` (301,483 cells): tx +1,465, rx +1,019, client +5,957. Commit 8ecde34 | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
+| Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (298,876 cells): tx +1,387 ps, rx +895 ps, client +5,893 ps. `qph_axis_top` (304,484 cells): tx +1,370, rx +944, client +5,963. Commit 61e721c | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit | `make pnr PNR_TOP=<unit>` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,199 cells, commit 05a5c3f | `make gates` |
 | One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,199 cells (run 117 s, model built in 9 min), commit 05a5c3f | `make gates` |
