@@ -987,9 +987,11 @@ contain them.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized both tops of commit 05a5c3f with ``CW_PER_SB = 1``
-on the shared machine. The cell counts are standard cells without the macros,
-and the area includes the macros.
+``make gates`` synthesized both tops of commit 61e721c, the delivered RTL,
+with ``CW_PER_SB = 1`` and ran every check on the netlists. The machine was
+shared with layouts and other runs, so the times below are long. The cell
+counts are standard cells without the macros, and the area includes the
+macros.
 
 .. list-table:: Netlists of ``make gates``
    :header-rows: 1
@@ -1001,17 +1003,17 @@ and the area includes the macros.
      - Synthesis (min)
      - Yosys memory (GB)
    * - ``qph_gmii_top``
-     - 297,199
+     - 297,826
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``
-     - 44,933.6
-     - 15.5
-     - 1.26
+     - 44,996.3
+     - 59.7
+     - 1.30
    * - ``qph_axis_top``
-     - 302,474
+     - 304,210
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``, 2 ``fakeregfile_64x64``
-     - 46,146.8
-     - 12.7
-     - 1.31
+     - 46,322.9
+     - 13.4
+     - 1.35
 
 .. list-table:: Gate-level checks, ``make gates``
    :header-rows: 1
@@ -1026,8 +1028,8 @@ and the area includes the macros.
        for 20 ns failed with 6 unknown samples.
    * - ``qph_gmii_top``, ``top/b2b_short`` with instance A from the netlist
      - the case passes
-     - pass: 51 frames from A to B and 55 from B to A, all intact, and 12
-       blocks of each end's line words (364,224 words) equal to the C model.
+     - pass: 51 frames from A to B and 55 from B to A, all intact, and 13
+       blocks of each end's line words (394,576 words) equal to the C model.
        At commit b2c23e4, a copy of the converted netlist in which the flop
        of ``u_dec65.data_q[20]`` takes its data inverted, built and run by
        hand with the commands of the script, failed the case with all 55
@@ -1035,30 +1037,23 @@ and the area includes the macros.
    * - ``qph_axis_top``, reset from unknown state in Icarus
      - every control output known after reset
      - pass: control and line outputs known in all 4,000 samples, and
-       ``m_axis_tvalid_o`` low in all of them. A copy of the testbench with
-       ``rst_client_n_i`` left unconnected fails with all 4,000 samples
-       unknown (``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
-       and the four status pulses). A copy with only ``mdc_i`` left
-       unconnected passes, because the unknown ``mdc_i`` reaches none of the
-       outputs in the run.
+       ``m_axis_tvalid_o`` low in all of them. At commit 05a5c3f, a copy of
+       the testbench with ``rst_client_n_i`` left unconnected failed with all
+       4,000 samples unknown (``m_axis_tvalid_o``, ``m_axis_tlast_o``,
+       ``m_axis_tuser_o`` and the four status pulses).
    * - ``qph_axis_top``, ``top_axis/b2b_short`` with instance A from the
        netlist
      - the case passes
-     - pass: 56 frames from A to B and 76 from B to A, all intact, and 11
-       blocks of each end's line words (333,872 words) equal to the C model.
-       A copy of the converted netlist in which the flop of
-       ``u_rx_adapter.m_axis_tdata_o[20]`` takes its data inverted, built and
-       run by hand with the commands of the script, fails the case with all
-       76 frames from B to A corrupted.
+     - pass: 44 frames from A to B and 48 from B to A, all intact, and
+       13 blocks of each end's line words (394,576 words) equal to the C
+       model. At commit 05a5c3f, a copy of the converted netlist in which the
+       flop of ``u_rx_adapter.m_axis_tdata_o[20]`` takes its data inverted
+       failed the case with all frames from B to A corrupted.
 
 The steps of ``make gates`` after synthesis took the time and memory below,
 each under the default cap of ``QPH_GATE_MEM_KB``. The flattened netlists
-have 672,487 gates and flops (``qph_gmii_top``) and 686,516
-(``qph_axis_top``). The earlier conversion kept the sums of minterms and a
-wire at every cell port, and its Verilator model grew past 9.7 GB. On the
-netlist of ``qph_msd2`` alone (37,180 cells from
-``make synth SYNTH_TOP=qph_msd2``) Verilator took 1,205 MB with that
-conversion and 357 MB with this one.
+have 672,624 gates and flops (``qph_gmii_top``) and 684,222
+(``qph_axis_top``).
 
 .. list-table:: Steps of ``make gates`` after synthesis
    :header-rows: 1
@@ -1069,53 +1064,50 @@ conversion and 357 MB with this one.
      - ``qph_axis_top`` time (s)
      - ``qph_axis_top`` largest process (MB)
    * - Icarus build (``iverilog``)
-     - 21
-     - 3,399
-     - 24
-     - 3,463
+     - 22
+     - 3,395
+     - 23
+     - 3,469
    * - reset run (``vvp``)
-     - 639
-     - 1,275
-     - 659
+     - 621
+     - 1,271
+     - 704
      - 1,299
    * - cells reduced and proved (three Yosys runs)
-     - 14
-     - 88
-     - 16
+     - 18
+     - 89
+     - 15
      - 88
    * - netlist flattened (Yosys)
-     - 84
-     - 4,305
-     - 99
-     - 4,385
+     - 94
+     - 4,335
+     - 102
+     - 4,419
    * - verilation with the netlist
-     - 217
-     - 3,623
-     - 237
-     - 3,766
+     - 240
+     - 3,631
+     - 226
+     - 3,761
    * - C++ compile, two jobs
-     - 317
-     - 619
-     - 335
-     - 1,026
+     - 327
+     - 784
+     - 319
+     - 991
    * - ``b2b_short`` (1.8 ms of simulated time)
-     - 117
-     - 20
-     - 144
+     - 140
+     - 21
+     - 171
      - 21
 
-In a run on ``qph_gmii_top`` at commit b2c23e4, sampled every 10 s, the
-processes never used more than 4.4 GB together, during the flattening in
-Yosys. An earlier version of the script built the model with ``--binary``, in
-which Verilator holds its 3.6 GB while the compiler runs, and reached 4.5 GB
-together.
+Every step runs under its own cap. In a run on ``qph_gmii_top`` at commit
+b2c23e4, sampled every 10 s, the processes never used more than 4.4 GB
+together, during the flattening in Yosys.
 
 The synthesized netlist is reused while it is newer than every file of
-``rtl/``, ``syn/config.mk`` and ``syn/constraints.sdc``. A run without
-changes there takes about 24 min for ``qph_gmii_top`` and 25 min for
-``qph_axis_top``, and synthesis adds 15.5 and 12.7 min. The run above
-synthesized ``qph_gmii_top``, reused the netlist of ``qph_axis_top`` and took
-64 min.
+``rtl/``, ``syn/config.mk`` and ``syn/constraints.sdc``. At commit 05a5c3f,
+on a less loaded machine, a run without changes there took about 24 min for
+``qph_gmii_top`` and 25 min for ``qph_axis_top``, and synthesis added 15.5
+and 12.7 min.
 
 THP loop
 ~~~~~~~~

@@ -290,7 +290,8 @@ Layout and gate-level coverage
      - ``make gates`` checks the reset of both tops at ``CW_PER_SB = 1``
        from unknown state and runs one top-level case on each with instance
        A taken from the netlist (``top/b2b_short`` for ``qph_gmii_top``,
-       ``top_axis/b2b_short`` for ``qph_axis_top``). All four checks pass.
+       ``top_axis/b2b_short`` for ``qph_axis_top``). All four checks pass on
+       the delivered RTL (commit 61e721c).
        The full size and the other cases are not simulated at gate level. No
        partner is on the line in the reset check, so the stream data of
        ``qph_axis_top`` is checked at gate level only in its top-level case.

@@ -121,11 +121,11 @@ The `make test-long` figures come from one run of the whole suite on commit
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (298,876 cells): tx +1,387 ps, rx +895 ps, client +5,893 ps. `qph_axis_top` (304,484 cells): tx +1,370, rx +944, client +5,963. Commit 61e721c | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
-| Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit | `make pnr PNR_TOP=<unit>` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,199 cells, commit 05a5c3f | `make gates` |
-| One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,199 cells (run 117 s, model built in 9 min), commit 05a5c3f | `make gates` |
-| Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 302,474 cells, commit 05a5c3f | `make gates` |
-| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 302,474 cells (run 144 s, model built in 10 min), commit 05a5c3f | `make gates` |
+| Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit. The elaborated logic of every unit at the delivered commit 61e721c equals that of its layout (`syn/elab_hash.sh`), and the 14 units that differed from their earlier layouts were laid out again | `make pnr PNR_TOP=<unit>` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,826 cells, commit 61e721c | `make gates` |
+| One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,826 cells, 51 and 55 frames intact, commit 61e721c | `make gates` |
+| Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 304,210 cells, commit 61e721c | `make gates` |
+| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 304,210 cells, 44 and 48 frames intact, commit 61e721c | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
