@@ -152,8 +152,6 @@ module qph_pcs_tx_writer
   assign runt_now = runt_acc_q || (end_here && start_acc_q);
   assign open_after = state_d == WR_PASS && !word_lost;
 
-  // A written word completes a frame whose first word is in the FIFO
-
   // Count the frames whose first word and end are written and unread, as the
   // fill of the write side shows them
   always_comb begin
