@@ -426,7 +426,7 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
-of both tops were measured at commit 61e721c, whose RTL is the delivered RTL,
+of both tops were measured at commit 61e721c, whose logic is the delivered one,
 with ``CW_PER_SB = 8``. Their worst hold slacks were 67.2 ps (clk_tx), 61.3 ps
 (clk_rx) and 66.9 ps (clk_client) in ``qph_gmii_top`` and 67.2, 61.3 and
 47.9 ps in ``qph_axis_top``. The rows
@@ -624,10 +624,12 @@ never showed the path, because there the reset is an input port with an ideal
 driver.
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
-shared machine, at the commit given in its row. The delivered RTL is that of
-commit 61e721c, and for every unit ``syn/elab_hash.sh`` gives the same hash of
-the elaborated logic at 61e721c as at the commit of its layout, so every row
-holds for the delivered RTL. The script takes the sources of a commit, reads
+shared machine, at the commit given in its row. The synthesis and gate-level
+runs of this guide were made at commit 61e721c. The delivered RTL differs from
+it only in a comment of ``qph_pcs_tx_writer.sv``, and ``syn/elab_hash.sh``
+gives the same hash at both commits for every unit and both tops. For every
+unit the hash at 61e721c also equals that at the commit of its layout, so
+every row holds for the delivered RTL. The script takes the sources of a commit, reads
 the unit as the flow does, elaborates and flattens it in Yosys, and hashes the
 result after removing unused wires, source positions and internal names.
 Comments, moved lines and renamed locals therefore leave the hash unchanged,
@@ -987,7 +989,8 @@ contain them.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized both tops of commit 61e721c, the delivered RTL,
+``make gates`` synthesized both tops of commit 61e721c, whose logic is the
+delivered one,
 with ``CW_PER_SB = 1`` and ran every check on the netlists. The machine was
 shared with layouts and other runs, so the times below are long. The cell
 counts are standard cells without the macros, and the area includes the

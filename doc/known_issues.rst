@@ -282,8 +282,8 @@ Layout and gate-level coverage
        blocks that are laid out unit by unit, with the macros in place (see
        :doc:`implementation`). The layouts were made at different commits,
        which are given there, and ``syn/elab_hash.sh`` shows that the
-       elaborated logic of every one of them at the delivered commit 61e721c
-       equals that at its layout commit. The hash does not cover the flow
+       elaborated logic of every one of them at commit 61e721c, whose logic
+       the delivered RTL has, equals that at its layout commit. The hash does not cover the flow
        scripts, so a layout made before a change of ``syn/config.mk`` or
        ``syn/constraints.sdc`` was not repeated under the new files.
    * - Gate-level coverage
@@ -291,7 +291,7 @@ Layout and gate-level coverage
        from unknown state and runs one top-level case on each with instance
        A taken from the netlist (``top/b2b_short`` for ``qph_gmii_top``,
        ``top_axis/b2b_short`` for ``qph_axis_top``). All four checks pass on
-       the delivered RTL (commit 61e721c).
+       commit 61e721c, whose logic the delivered RTL has.
        The full size and the other cases are not simulated at gate level. No
        partner is on the line in the reset check, so the stream data of
        ``qph_axis_top`` is checked at gate level only in its top-level case.
