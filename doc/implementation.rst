@@ -990,8 +990,7 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 ``make gates`` synthesized both tops of commit 61e721c, whose logic is the
-delivered one,
-with ``CW_PER_SB = 1`` and ran every check on the netlists. The machine was
+delivered one, with ``CW_PER_SB = 1`` and ran every check on the netlists. The machine was
 shared with layouts and other runs, so the times below are long. The cell
 counts are standard cells without the macros, and the area includes the
 macros.
