@@ -172,9 +172,14 @@ destination loads all bits in one cycle and toggles its acknowledge back.
    * - ``AUTO_SEND``
      - 1
      - send whenever ``src_data_i`` differs from the last word sent
-   * - ``STAGES``
+      * - ``STAGES``
      - 2
      - synchronizer stages
+   * - ``RELEASE``
+     - 0
+     - 1 adds the release pointer and ``wr_unreleased_o`` (the client FIFO
+       of the PCS)
+
 
 .. list-table:: Ports
    :header-rows: 1
@@ -272,6 +277,11 @@ qph_async_fifo
      - out
      - ``[FW-1:0]``, words written and not yet seen read (at least the true
        fill); ``DEPTH`` while down
+      * - ``wr_unreleased_o``
+     - out
+     - ``[FW-1:0]``, words written and not yet seen released, up to
+       ``DEPTH`` + 2 because the reader can hold a read word; ``DEPTH`` while
+       down. Equals ``wr_fill_o`` with ``RELEASE`` 0
    * - ``wr_flushed_o``
      - out
      - one-cycle pulse: the write side went down after being up
@@ -291,13 +301,21 @@ qph_async_fifo
      - out
      - ``[FW-1:0]``, words seen written and not yet read (at most the true
        fill); 0 while down
+      * - ``rd_release_i``
+     - in
+     - the reader is done with the oldest read word not yet released, at most
+       one per cycle and never more than it has read; ignored with
+       ``RELEASE`` 0
    * - ``rd_flushed_o``
      - out
      - one-cycle pulse: the read side went down after being up
 
+
 Each side takes one word per cycle. A written word is visible to the reader
 ``STAGES`` to ``STAGES + 1`` read cycles later; a read frees its entry for the
-writer ``STAGES`` to ``STAGES + 1`` write cycles later.
+writer ``STAGES`` to ``STAGES + 1`` write cycles later. A release reaches
+``wr_unreleased_o`` with the same delay, through a third Gray-coded pointer
+that is cleared with the read pointer.
 
 .. list-table:: Reset behaviour
    :header-rows: 1

@@ -153,18 +153,13 @@ Limits of the design as built
    * - Frames lost in the transmit datapath
      - A whole frame that the transmit reader is sending when a tx reset
        comes is lost with the tx datapath and counted by no counter, which no
-       case checks. A frame whose first word the transmitter took in the last three client
-       cycles before a flush is counted as dropped and can still reach the
-       partner, marked bad. The frames wholly inside the FIFO are counted in
+       case checks. A frame whose start the transmitter sent from about three client
+       cycles before a client reset request until the flush reaches it is
+       counted by the writer and also reaches the partner, marked bad and
+       counted in ``TX_FRAME_CUT``, so it is counted twice. The frames wholly inside the FIFO are counted in
        ``FRAME_DROP`` (``pcs_tx/flush_tx``, ``pcs_tx/flush_client``), and the
        reset cases of both variants compare the count with the scoreboard
        (``top/reset_tx_short`` and the other ``reset_*`` cases).
-   * - Start word held at a client reset
-     - A frame whose start word the transmit reader loaded from the client
-       FIFO more than three client cycles before a client reset, but has not
-       begun to send, is counted by no counter. The writer sees the word as
-       read, and the reader counts only frames that it has begun. No case
-       covers it.
    * - Two cuts at a client reset request
      - With the client FIFO full in the first cycle of a client reset request
        and a new frame start in the second, two cuts can fall in one cycle of

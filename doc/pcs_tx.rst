@@ -206,11 +206,12 @@ that has ``bad`` set, at the point where it was cut. Inside the PCS a byte with
    * - FIFO flushed by a client reset inside a frame that the reader had begun
      - frame ends bad
      - ``tx_frame_cut_o``
-   * - FIFO flushed by any reset with whole frames unread
+      * - FIFO flushed by any reset with whole frames unread, the word with
+       the start held by the adapter included
      - those frames lost
      - ``client_frame_drop_o``, one count per frame
    * - FIFO flushed by any reset while the writer is still writing a frame
-       whose first word is unread
+       whose first word is unread or held by the adapter
      - frame lost
      - ``client_frame_cut_o``
 
@@ -232,7 +233,15 @@ A tx reset alone restarts the encoder and the gearbox at phase 0 and flushes the
 FIFO. The writer cuts a frame in progress and drops the rest of it, and drops
 whole any frame that starts before the FIFO is up again.
 
-A flush empties both sides of the FIFO, so no byte is sent twice. A frame whose
+A flush empties both sides of the FIFO, so no byte is sent twice. The adapter
+reads a word into its hold register and releases it once no frame start is
+left unsent in it, and the write side counts a word as unread until it sees
+the release (``wr_unreleased_o`` of ``qph_async_fifo``). A frame whose start
+the adapter holds back, through a line pause, gap padding or an idle
+insertion, is therefore still unread there, and a frame is read exactly when
+its start has been sent. The entry itself is freed at the read as before, so
+up to 34 words can be unread, and the writer keeps the frame marks of the
+last 64 words. A frame whose
 bytes were still in the FIFO is lost, and the writer counts it as dropped when
 both its first word and its end had been written and its first word had not
 been read. The writer marks the entry of each frame's first word and sets a
@@ -247,10 +256,13 @@ end it has seen but whose last word is still unwritten to
 ``client_frame_drop_o``. A frame that it is still writing is counted as cut on
 ``client_frame_cut_o``, never as dropped, when its first word is unread or not
 yet written. A frame that starts in the second cycle of the request is counted
-at once on the outputs, as cut or, when refused, as dropped. The read position
-is the synchronized one, so a frame whose first word the reader took in the
-last three client cycles can be counted by the writer too. That frame also
-reaches the line, ended bad.
+at once on the outputs, as cut or, when refused, as dropped. The read position is the synchronized one, about three client cycles old. A
+frame whose start the adapter sends from three client cycles before the request
+until the flush reaches the adapter, three tx cycles after the reset, is
+therefore counted by the writer and also reaches the line, ended bad and counted
+on ``tx_frame_cut_o``. At a tx reset a frame whose start was sent in the last
+three client cycles is counted as dropped and is lost with the tx datapath,
+and a frame whose start was sent before that is lost without a count.
 
 Ports
 -----

@@ -1485,10 +1485,13 @@ undefined before that edge.
        client FIFO is flushed on both sides and its write port is not ready until
        both sides are out of reset. Every frame whose first word and end were in
        the client FIFO, with the first word unread, is lost and counted in
-       ``FRAME_DROP`` and ``STAT_TX_DROPPED``. The read position is the one the
-       client side sees, so one frame that the transmitter had begun to read can
-       be counted too. A frame that the client was still writing is counted in
-       ``CLIENT_FRAME_CUT`` instead, and a frame that had left the FIFO is lost
+       ``FRAME_DROP`` and ``STAT_TX_DROPPED``. A frame counts as read only once
+       the transmitter has sent its start, also when the start word waits in
+       the transmitter through a pause of the line. The read position is the
+       one the client side sees, about three client cycles old, so one frame
+       that the transmitter had begun to send can be counted too. A frame that
+       the client was still writing is counted in ``CLIENT_FRAME_CUT`` instead,
+       and a whole frame that the transmitter had begun to send earlier is lost
        with the tx datapath without a count. At the top level, for each
        reset, the frames taken at the client transmit port up to the end of
        the reset and not received by the partner, intact or marked bad, differ

@@ -82,6 +82,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/qph_core.sv" -match "*'chunk'*"
 // sender waits on busy, and the framer reads the state as a level without its update flag
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv" -match "*'src_busy_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/qph_core.sv" -match "*'dst_updated_o'*"
+// The elastic buffer releases every word as it reads it, so its unreleased count is the fill
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rx/qph_msd2.sv" -match "*'wr_unreleased_o'*"
+// Without the release pointer the FIFO ignores its release input
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/qph_async_fifo.sv" -match "*'rd_release_i'*"
 // The synchronized reset also feeds the assertion macros of every unit
 lint_off -rule SYNCASYNCNET -file "*rtl/common/qph_reset_sync.sv" -match "*sync_q*"
 // Assertions in the startup machine disable on the asynchronous reset

@@ -53,20 +53,22 @@ module async_fifo_prove #(
       .WIDTH (WIDTH),
       .STAGES(STAGES)
   ) dut (
-      .clk_wr_i    (clk_wr),
-      .rst_wr_ni   (rst_wr_n),
-      .wr_valid_i  (wr_valid),
-      .wr_ready_o  (wr_ready),
-      .wr_data_i   (wr_data),
-      .wr_fill_o   (wr_fill),
-      .wr_flushed_o(wr_flushed),
-      .clk_rd_i    (clk_rd),
-      .rst_rd_ni   (rst_rd_n),
-      .rd_valid_o  (rd_valid),
-      .rd_ready_i  (rd_ready),
-      .rd_data_o   (rd_data),
-      .rd_fill_o   (rd_fill),
-      .rd_flushed_o(rd_flushed)
+      .clk_wr_i       (clk_wr),
+      .rst_wr_ni      (rst_wr_n),
+      .wr_valid_i     (wr_valid),
+      .wr_ready_o     (wr_ready),
+      .wr_data_i      (wr_data),
+      .wr_fill_o      (wr_fill),
+      .wr_unreleased_o(),
+      .wr_flushed_o   (wr_flushed),
+      .clk_rd_i       (clk_rd),
+      .rst_rd_ni      (rst_rd_n),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_data_o      (rd_data),
+      .rd_fill_o      (rd_fill),
+      .rd_release_i   (1'b0),
+      .rd_flushed_o   (rd_flushed)
   );
 
   logic wr_take, rd_take;

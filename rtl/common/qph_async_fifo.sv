@@ -5,7 +5,8 @@
 module qph_async_fifo #(
     parameter int unsigned DEPTH  = 32,  // power of two, at least 4
     parameter int unsigned WIDTH  = 8,
-    parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2,
+    parameter bit          RELEASE = 1'b0  // count read words as held until released
 ) (
     // Write side
     input  logic                   clk_wr_i,
@@ -14,6 +15,7 @@ module qph_async_fifo #(
     output logic                   wr_ready_o,
     input  logic [      WIDTH-1:0] wr_data_i,
     output logic [$clog2(DEPTH):0] wr_fill_o,
+    output logic [$clog2(DEPTH):0] wr_unreleased_o,
     output logic                   wr_flushed_o,
     // Read side
     input  logic                   clk_rd_i,
@@ -22,6 +24,7 @@ module qph_async_fifo #(
     input  logic                   rd_ready_i,
     output logic [      WIDTH-1:0] rd_data_o,
     output logic [$clog2(DEPTH):0] rd_fill_o,
+    input  logic                   rd_release_i,
     output logic                   rd_flushed_o
 );
 
@@ -160,6 +163,46 @@ module qph_async_fifo #(
   end
 
   assign rd_flushed_o = rd_up_q && !rd_up;
+
+  // ---------------------------------------------------------------------------
+  // Release pointer
+
+  // A reader that keeps a copy of read words releases them one at a time. The
+  // write side then also shows the words written and not yet released, which
+  // can exceed the depth by the words the reader still holds.
+  if (RELEASE) begin : g_release
+    ptr_t rel_bin_q, rel_gray_q, rel_gray_w;
+
+    always_ff @(posedge clk_rd_i) begin
+      if (rd_clr) begin
+        rel_bin_q  <= '0;
+        rel_gray_q <= '0;
+      end else if (rd_release_i) begin
+        rel_bin_q  <= rel_bin_q + 1'b1;
+        rel_gray_q <= bin2gray(rel_bin_q + 1'b1);
+      end
+    end
+
+    for (genvar i = 0; i <= AW; i++) begin : g_rel_ptr_sync
+      qph_sync #(
+          .STAGES(STAGES)
+      ) u_sync (
+          .clk_i (clk_wr_i),
+          .rst_ni(rst_wr_ni),
+          .d_i   (rel_gray_q[i]),
+          .q_o   (rel_gray_w[i])
+      );
+    end
+
+    assign wr_unreleased_o = wr_up ? wr_bin_q - gray2bin(rel_gray_w) : ptr_t'(DEPTH);
+
+    `QPH_ASSERT_NEVER(a_release_unread, clk_rd_i, rst_rd_ni,
+                      rd_release_i && !rd_clr && rel_bin_q == rd_bin_q)
+    `QPH_ASSERT(a_rel_gray_step, clk_rd_i, rst_rd_ni, $past(rd_clr) || $onehot0(rel_gray_q ^ $past
+                                                                               (rel_gray_q)))
+  end else begin : g_no_release
+    assign wr_unreleased_o = wr_fill_o;
+  end
 
   // ---------------------------------------------------------------------------
   // Checks

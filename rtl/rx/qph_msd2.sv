@@ -275,20 +275,22 @@ module qph_msd2
       .DEPTH(EBUF_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_ebuf (
-      .clk_wr_i    (clk_rx_i),
-      .rst_wr_ni   (rst_rx_ni),
-      .wr_valid_i  (wr_valid),
-      .wr_ready_o  (wr_ready),
-      .wr_data_i   (wr_entry),
-      .wr_fill_o   (wr_fill),
-      .wr_flushed_o(wr_flushed),
-      .clk_rd_i    (clk_client_i),
-      .rst_rd_ni   (rst_client_ni),
-      .rd_valid_o  (rd_valid),
-      .rd_ready_i  (rd_ready),
-      .rd_data_o   (rd_entry),
-      .rd_fill_o   (rd_fill),
-      .rd_flushed_o(rd_flushed)
+      .clk_wr_i       (clk_rx_i),
+      .rst_wr_ni      (rst_rx_ni),
+      .wr_valid_i     (wr_valid),
+      .wr_ready_o     (wr_ready),
+      .wr_data_i      (wr_entry),
+      .wr_fill_o      (wr_fill),
+      .wr_unreleased_o(),
+      .wr_flushed_o   (wr_flushed),
+      .clk_rd_i       (clk_client_i),
+      .rst_rd_ni      (rst_client_ni),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_data_o      (rd_entry),
+      .rd_fill_o      (rd_fill),
+      .rd_release_i   (1'b0),
+      .rd_flushed_o   (rd_flushed)
   );
 
   qph_msd2_client #(

@@ -37,11 +37,13 @@ module qph_pcs_tx
   logic         wr_ready;
   client_word_t wr_data;
   fill_t        wr_fill;
+  fill_t        wr_unreleased;
   logic         rd_valid;
   logic         rd_ready;
   client_word_t rd_data;
   fill_t        rd_fill;
   logic         rd_flush;
+  logic         rd_release;
   logic         wr_flush;
   logic         group_valid;
   logic         group_ready;
@@ -62,6 +64,7 @@ module qph_pcs_tx
       .word_ready_i(wr_ready),
       .word_o      (wr_data),
       .fill_i      (wr_fill),
+      .unreleased_i(wr_unreleased),
       .flush_i     (wr_flush),
       .stop_i      (client_stop_i),
       .frame_drop_o(client_frame_drop_o),
@@ -70,43 +73,47 @@ module qph_pcs_tx
 
   // Client FIFO
   qph_async_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH($bits(client_word_t))
+      .DEPTH  (FIFO_DEPTH),
+      .WIDTH  ($bits(client_word_t)),
+      .RELEASE(1'b1)
   ) u_fifo (
-      .clk_wr_i    (clk_client_i),
-      .rst_wr_ni   (rst_client_ni),
-      .wr_valid_i  (wr_valid),
-      .wr_ready_o  (wr_ready),
-      .wr_data_i   (wr_data),
-      .wr_fill_o   (wr_fill),
-      .wr_flushed_o(wr_flush),
-      .clk_rd_i    (clk_tx_i),
-      .rst_rd_ni   (rst_tx_ni),
-      .rd_valid_o  (rd_valid),
-      .rd_ready_i  (rd_ready),
-      .rd_data_o   (rd_data),
-      .rd_fill_o   (rd_fill),
-      .rd_flushed_o(rd_flush)
+      .clk_wr_i       (clk_client_i),
+      .rst_wr_ni      (rst_client_ni),
+      .wr_valid_i     (wr_valid),
+      .wr_ready_o     (wr_ready),
+      .wr_data_i      (wr_data),
+      .wr_fill_o      (wr_fill),
+      .wr_unreleased_o(wr_unreleased),
+      .wr_flushed_o   (wr_flush),
+      .clk_rd_i       (clk_tx_i),
+      .rst_rd_ni      (rst_tx_ni),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_data_o      (rd_data),
+      .rd_fill_o      (rd_fill),
+      .rd_release_i   (rd_release),
+      .rd_flushed_o   (rd_flush)
   );
 
   // Rate adapter
   qph_pcs_tx_adapter u_adapter (
-      .clk_i        (clk_tx_i),
-      .rst_ni       (rst_tx_ni),
-      .fifo_valid_i (rd_valid),
-      .fifo_ready_o (rd_ready),
-      .fifo_data_i  (rd_data),
-      .fifo_fill_i  (rd_fill),
-      .fifo_flush_i (rd_flush),
-      .sample_i     (pay_take_i && pay_sb_first_i),
-      .group_valid_o(group_valid),
-      .group_ready_i(group_ready),
-      .group_o      (group),
-      .idle_insert_o(tx_idle_insert_o),
-      .idle_delete_o(tx_idle_delete_o),
-      .frame_cut_o  (tx_frame_cut_o),
-      .fill_valid_o (tx_fill_valid_o),
-      .fill_o       (tx_fill_o)
+      .clk_i         (clk_tx_i),
+      .rst_ni        (rst_tx_ni),
+      .fifo_valid_i  (rd_valid),
+      .fifo_ready_o  (rd_ready),
+      .fifo_data_i   (rd_data),
+      .fifo_fill_i   (rd_fill),
+      .fifo_flush_i  (rd_flush),
+      .fifo_release_o(rd_release),
+      .sample_i      (pay_take_i && pay_sb_first_i),
+      .group_valid_o (group_valid),
+      .group_ready_i (group_ready),
+      .group_o       (group),
+      .idle_insert_o (tx_idle_insert_o),
+      .idle_delete_o (tx_idle_delete_o),
+      .frame_cut_o   (tx_frame_cut_o),
+      .fill_valid_o  (tx_fill_valid_o),
+      .fill_o        (tx_fill_o)
   );
 
   // 64B/65B encoder

@@ -13,6 +13,7 @@ module qph_pcs_tx_adapter
     input  client_word_t fifo_data_i,
     input  fill_t        fifo_fill_i,
     input  logic         fifo_flush_i,
+    output logic         fifo_release_o,
     input  logic         sample_i,
     output logic         group_valid_o,
     input  logic         group_ready_i,
@@ -40,6 +41,11 @@ module qph_pcs_tx_adapter
   logic         [LANE_W-1:0] index_q;
   gmii_byte_t                head;
   logic                      load_hold;
+  logic                      released_q;
+  logic                      last_en_q;
+  logic         [ LANES-1:0] lane_start;
+  logic         [ LANES-1:0] lane_left;
+  logic                      start_left;
 
   logic                      in_frame_q;
   logic         [ RUN_W-1:0] idle_run_q;
@@ -172,6 +178,40 @@ module qph_pcs_tx_adapter
       index_q      <= '0;
     end else if (consume) begin
       index_q <= index_q + 1'b1;
+    end
+  end
+
+  // Find the frame starts of the hold register not yet sent
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_start[lane] = hold_q.lane[lane].en && !(lane == 0 ? last_en_q : hold_q.lane[lane-1].en);
+      lane_left[lane]  = LANE_W'(lane) > index_q || (LANE_W'(lane) == index_q && !consume);
+    end
+  end
+
+  assign start_left = |(lane_start & lane_left);
+
+  // Release the held word once every start in it has been sent. The writer
+  // counts the frames of unreleased words as lost at a flush, so a start held
+  // back by a line pause, gap padding or an idle insertion is counted there.
+  assign fifo_release_o = hold_valid_q && !released_q && !start_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= 1'b0;
+      last_en_q  <= 1'b0;
+    end else if (fifo_flush_i) begin
+      released_q <= 1'b0;
+      last_en_q  <= 1'b0;
+    end else begin
+      if (load_hold) begin
+        released_q <= 1'b0;
+      end else if (fifo_release_o) begin
+        released_q <= 1'b1;
+      end
+      if (consume && index_q == LAST_LANE) begin
+        last_en_q <= head.en;
+      end
     end
   end
 
@@ -318,6 +358,8 @@ module qph_pcs_tx_adapter
               delete |-> !in_frame_q && !head.en && idle_run_q == GAP_FLOOR)
   `QPH_ASSERT_NEVER(a_budget_sign, clk_i, rst_ni, insert_budget_q != '0 && delete_budget_q != '0)
   `QPH_ASSERT_NEVER(a_consume_empty, clk_i, rst_ni, consume && !hold_valid_q)
+  `QPH_ASSERT(a_release_before_load, clk_i, rst_ni,
+              load_hold && hold_valid_q |-> released_q || fifo_release_o)
   `QPH_ASSERT_KNOWN(a_group_known, clk_i, rst_ni, group_valid_o ? group_o : '0)
 
 endmodule

@@ -11,9 +11,14 @@ package qph_pcs_tx_pkg;
 
   typedef logic [FILL_W-1:0] fill_t;
 
-  // Frames dropped in one client cycle, up to a full FIFO and one more
-  localparam int unsigned INDEX_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned DROP_W = $clog2(FIFO_DEPTH + 2);
+  // Frame marks of the writer. The words not yet released are those in the
+  // FIFO, the one the reader holds and one more while the release crosses, so
+  // the marks cover twice the depth.
+  localparam int unsigned MARKS = 2 * FIFO_DEPTH;
+  localparam int unsigned INDEX_W = $clog2(MARKS);
+
+  // Frames dropped in one client cycle, one per unreleased word and a few more
+  localparam int unsigned DROP_W = $clog2(FIFO_DEPTH + 6);
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [DROP_W-1:0] drop_count_t;

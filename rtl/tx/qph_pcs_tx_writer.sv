@@ -16,6 +16,7 @@ module qph_pcs_tx_writer
     input  logic               word_ready_i,
     output client_word_t       word_o,
     input  fill_t              fill_i,
+    input  fill_t              unreleased_i,
     input  logic               flush_i,
     input  logic               stop_i,
     output drop_count_t        frame_drop_o,
@@ -48,9 +49,9 @@ module qph_pcs_tx_writer
   client_word_t                   word;
 
   // Frames wholly in the FIFO and not yet read
-  logic          [FIFO_DEPTH-1:0] start_q;
-  logic          [FIFO_DEPTH-1:0] whole_q;
-  logic          [FIFO_DEPTH-1:0] unread;
+  logic          [     MARKS-1:0] start_q;
+  logic          [     MARKS-1:0] whole_q;
+  logic          [     MARKS-1:0] unread;
   index_t                         wr_index_q;
   index_t                         open_index_q;
   logic                           open_written_q;
@@ -152,17 +153,18 @@ module qph_pcs_tx_writer
   assign runt_now = runt_acc_q || (end_here && start_acc_q);
   assign open_after = state_d == WR_PASS && !word_lost;
 
-  // Count the frames whose first word and end are written and unread, as the
-  // fill of the write side shows them
+  // Count the frames whose first word and end are written and unread. A word
+  // stays unread until the reader releases it, which it does only once every
+  // frame start in it has been sent, so the marks reach past the FIFO depth.
   always_comb begin
     index_t distance;
-    for (int i = 0; i < FIFO_DEPTH; i++) begin
+    for (int i = 0; i < MARKS; i++) begin
       distance  = wr_index_q - index_t'(1) - index_t'(i);
-      unread[i] = FILL_W'(distance) < fill_i;
+      unread[i] = FILL_W'(distance) < unreleased_i;
     end
     whole_count_d = '0;
     if (!down_q && !flush_i) begin
-      for (int i = 0; i < FIFO_DEPTH; i++) begin
+      for (int i = 0; i < MARKS; i++) begin
         whole_count_d = whole_count_d + drop_count_t'(start_q[i] && whole_q[i] && unread[i]);
       end
     end
@@ -308,6 +310,7 @@ module qph_pcs_tx_writer
               !word_ready_i && !down_q |-> fill_i == fill_t'(FIFO_DEPTH))
   `QPH_ASSERT_NEVER(a_abort_lane_idle, clk_i, rst_ni, abort_q && lane_q == '0 && lane_byte.en)
   `QPH_ASSERT_KNOWN(a_word_known, clk_i, rst_ni, word_valid_o ? word_o : '0)
-  `QPH_ASSERT_NEVER(a_whole_count_range, clk_i, rst_ni, whole_count_q > drop_count_t'(FIFO_DEPTH))
+  `QPH_ASSERT_NEVER(a_whole_count_range, clk_i, rst_ni,
+                    whole_count_q > drop_count_t'(FIFO_DEPTH + 2))
 
 endmodule
