@@ -279,12 +279,12 @@ equivalent by eqy and two are waived with an sby proof.
      - Test
      - Outcome
    * - M01
-     - ``qph_pcs_tx_adapter.sv:166``
+     - ``qph_pcs_tx_adapter.sv:166`` (now 172)
      - ``reset_value``
      - ``pcs_tx/tx_reset_restart``
      - survived, waived
    * - M02
-     - ``qph_pcs_tx_adapter.sv:231``
+     - ``qph_pcs_tx_adapter.sv:231`` (now 271)
      - ``logic_swap``
      - ``pcs_tx/mix_fast``
      - survived, waived
@@ -446,9 +446,9 @@ its default case ``mgmt/regs_12m5``, which never commits an FFE set, and runs
 The five survivors cannot be caught by any stimulus:
 
 * M01 sets the reset value of ``index_q`` to 7. After a reset the hold
-  register is empty, so no byte is read through ``index_q`` before
-  ``load_hold`` sets it to 0. eqy fails on the ``index_q`` partition, and
-  ``proofs/M01.sby`` proves the outputs equal.
+  register is empty, so no byte is read through ``index_q`` and no word is
+  released before ``load_hold`` sets it to 0. eqy fails on the ``index_q``
+  partition, and ``proofs/M01.sby`` proves the outputs equal.
 * M02 turns ``emit && !group_end`` into ``emit || !group_end`` on the write of
   ``asm_q``. The extra writes go to the lane that the next emitted byte
   overwrites, or to lane 7, which lies outside ``asm_q``. eqy fails on the
@@ -573,3 +573,11 @@ as before.
 
 ``proofs/M29.eqy`` was run again after the timing loop registers were added
 to ``qph_regfile`` and still proves M29.
+
+The rate adapter gained its release output (``fifo_release_o``) after M01 and
+M02 were drawn. The text of M01 now stands on three lines, the reset, flush and
+load branches of ``index_q``, so the row names the reset line, and M02 names
+the line where its text moved. The miter of ``proofs/M01.sby`` and
+``proofs/M02.sby`` compares the release output as well, and both proofs still
+pass. Without that comparison the miter also passed a fault that releases a
+word while one of its frame starts is still unsent.
