@@ -41,6 +41,11 @@ module tb_pcs_tx;
   bit verbose;
   int fill_low_limit;
   int fill_high_limit;
+  string hold;
+  string hold_reset;
+  int hold_lane;
+  bit hold_writing;
+  int hold_sweep;
 
   // Clocks and resets
   logic clk_client = 1'b0;
@@ -173,6 +178,18 @@ module tb_pcs_tx;
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("fill_low=%d", fill_low_limit)) fill_low_limit = 2;
     if (!$value$plusargs("fill_high=%d", fill_high_limit)) fill_high_limit = 30;
+    if (!$value$plusargs("hold=%s", hold)) hold = "";
+    if (!$value$plusargs("hold_reset=%s", hold_reset)) hold_reset = "client";
+    if (!$value$plusargs("hold_lane=%d", hold_lane)) hold_lane = 7;
+    hold_writing = $test$plusargs("hold_writing");
+    if (!$value$plusargs("hold_sweep=%d", hold_sweep)) hold_sweep = 0;
+    if (hold != "") begin
+      traffic = "hold";
+      gap_min = 300;
+      gap_max = 400;
+      if (hold_reset == "tx") tx_reset_mode = "continue";
+      if (hold_reset == "client") client_reset_run = hold_writing;
+    end
     void'($urandom(seed));
 
     client_half_ps = CLIENT_PERIOD_PS / (1.0 + client_ppm * 1.0e-6) / 2.0;
@@ -193,6 +210,10 @@ module tb_pcs_tx;
     $display("[tb] case: traffic %s, client %0.1f ppm, tx %0.1f ppm, %0d blocks of %0d cycles",
              traffic, client_ppm, tx_ppm, blocks, block_len(cw_per_sb));
     check_generator();
+    if (traffic == "hold") hold_setup();
+    if (hold_sweep > 0) begin
+      for (int i = 0; i < hold_sweep; i++) sweep_offset.push_back(-8 + i % 49);
+    end
   end
 
   // Check the generator model against the S1 sequence of the specification
@@ -246,6 +267,15 @@ module tb_pcs_tx;
     frame = new();
     frame.id = board.sent.size();
     frame.expect_kind = EXP_GOOD;
+    if (traffic == "hold") hold_frame_started(frame);
+    if (traffic == "hold" && hold_lens.size() > 0 && hold_lens[0] < 8) begin
+      len = hold_lens.pop_front();
+      frame.runt = 1;
+      frame.expect_kind = EXP_ARRIVE;
+      for (int i = 0; i < len; i++) frame.data.push_back(8'h55);
+      board.sent.push_back(frame);
+      return frame;
+    end
     if (runt_pct > 0 && $urandom_range(99) < runt_pct) begin
       len = $urandom_range(1, 7);
       frame.runt = 1;
@@ -261,6 +291,7 @@ module tb_pcs_tx;
         frame_sel++;
       end
       "random":  len = $urandom_range(64, 1522);
+      "hold":    len = hold_lens.size() > 0 ? hold_lens.pop_front() : 64;
       default:   len = 64;
     endcase
     for (int i = 0; i < 7; i++) frame.data.push_back(8'h55);
@@ -272,6 +303,7 @@ module tb_pcs_tx;
   endfunction
 
   function automatic int next_gap();
+    if (traffic == "hold" && hold_gaps.size() > 0) return hold_gaps.pop_front();
     return $urandom_range(gap_min, gap_max);
   endfunction
 
@@ -319,6 +351,12 @@ module tb_pcs_tx;
     bit link_now;
     client_cycle++;
 
+    // Note the first edge at which the core sees the reset request
+    if (sweep_request_wait && client_stop) begin
+      sweep_request.push_back($realtime);
+      sweep_request_wait = 1'b0;
+    end
+
     // Plan link drops in the middle of frames
     if (link_plan != 0 && cur_frame != null && byte_index == 20 && client_cycle >= link_next_event
         && link_step < 3) begin
@@ -330,7 +368,16 @@ module tb_pcs_tx;
 
     // Assert the client reset in the middle of a frame on both sides, or with
     // +reset_byte after that byte of a frame that the line has not begun
-    if (client_reset_at != 0 && !client_reset_done && client_cycle >= client_reset_at
+    if (hold_fire_client && !client_hold) begin
+      hold_fire_client   = 1'b0;
+      client_reset_done  = 1'b1;
+      reset_client_cycle = client_cycle;
+      client_stop <= 1'b1;
+      stop_left = 3;
+      client_hold = 1'b1;
+      sweep_request_wait = hold_sweep > 0;
+      $display("[tb] client reset at client cycle %0d", client_cycle);
+    end else if (client_reset_at != 0 && !client_reset_done && client_cycle >= client_reset_at
         && cur_frame != null && int'(u_dut.wr_fill) >= reset_fill
         && (reset_byte == 0 ? byte_index > 16 && decoder.in_frame
                             : byte_index == reset_byte && !decoder.in_frame)) begin
@@ -347,10 +394,12 @@ module tb_pcs_tx;
       rst_client_n <= 1'b1;
       client_stop <= 1'b0;
       client_hold = 1'b0;
-      start_now = cur_frame == null;
+      start_now = cur_frame == null && traffic != "hold";
+      sweep_pending = 1'b0;
       release_client_cycle = client_cycle;
       whole_until = client_cycle + 64;
-      if (start_now) $display("[tb] client reset released, new frame in the first cycle");
+      if (traffic == "hold") $display("[tb] client reset released");
+      else if (start_now) $display("[tb] client reset released, new frame in the first cycle");
       else $display("[tb] client reset released inside frame %0d, byte %0d", cur_frame.id, byte_index);
     end
 
@@ -374,6 +423,12 @@ module tb_pcs_tx;
         start_now   = 1'b1;
         $display("[tb] tx reset released, new frame in the first client cycle");
       end
+    end
+
+    // Start the planned frames once the client is in a gap
+    if (hold_plan_valid && pos_known && cur_frame == null && !client_hold && hold_lens.size() == 0
+        && client_cycle >= 200) begin
+      hold_plan();
     end
 
     drive_en   = 1'b0;
@@ -473,6 +528,323 @@ module tb_pcs_tx;
   end
 
   // ---------------------------------------------------------------------------
+  // Held frame start
+
+  localparam int HOLD_LEAD = 900;
+  localparam int HOLD_GAP = 600;
+  localparam int HOLD_TRIES = 12;
+  int hold_lens[$];
+  int hold_gaps[$];
+  tx_frame hold_started[$];
+  tx_frame hold_target;
+  tx_frame hold_before;
+  int hold_target_id = -1;
+  longint hold_word;
+  bit hold_plan_valid;
+  longint hold_plan_word;
+  bit hold_busy;
+  bit hold_waits;
+  int hold_attempts;
+  bit hold_done;
+  bit hold_fire_client;
+  bit hold_fire_tx;
+  int hold_countdown = -1;
+  longint hold_read_cycle;
+  int hold_read_sc;
+  bit hold_read_seen;
+  int hold_inserts;
+  longint hold_fire_cycle;
+  longint pos_offset;
+  bit pos_known;
+  longint line_offset;
+  bit line_known;
+  int line_inserts;
+  int line_deletes;
+  longint wr_words;
+  bit wr_prev_en;
+  longint rd_words;
+  int bits_from[];
+  longint pred_word;
+  bit pred_valid;
+  int pred_error;
+  int pred_count;
+  int target_sc;
+  bit take_since_pause;
+  bit read_since_pause;
+  realtime pause_end_time;
+  realtime pause_read_time;
+
+  // Sweep of the reset request around the end of the pause
+  int sweep_index;
+  int sweep_offset[$];
+  realtime sweep_request[$];
+  realtime sweep_take[$];
+  realtime sweep_read[$];
+  int sweep_drops[$];
+  int sweep_cuts[$];
+  int sweep_line_cuts[$];
+  tx_frame sweep_frame[$];
+  bit sweep_pending;
+  bit sweep_measure;
+  bit sweep_request_wait;
+  realtime sweep_reset[$];
+  realtime sweep_flush[$];
+
+  // Bits that the line takes from each cycle of a data sub-block to its end
+  function automatic void hold_setup();
+    int cycles;
+    cycles = cw_per_sb * CW_SYMS;
+    bits_from = new[cycles + 1];
+    bits_from[cycles] = 0;
+    for (int sc = cycles - 1; sc >= 0; sc--) begin
+      bits_from[sc] = bits_from[sc+1];
+      if (sc % POINT_CYCLES == 0) begin
+        bits_from[sc] += (sc / POINT_CYCLES) % POINT_COUNT < INFO_POINT_COUNT ? 7 : 3;
+      end
+    end
+    if (hold == "pad" || hold == "runt") target_sc = cycles - 110;
+    else target_sc = cycles;
+  endfunction
+
+  function automatic bit hold_lead_word();
+    return hold == "pad" || hold == "runt";
+  endfunction
+
+  // Note each frame start for the word position of the client bytes
+  function automatic void hold_frame_started(tx_frame frame);
+    hold_started.push_back(frame);
+    if (frame.id == hold_target_id) hold_target = frame;
+    if (frame.id == hold_target_id - 1 && hold_lead_word()) hold_before = frame;
+  endfunction
+
+  // A written word holds a frame start: tie client cycles to byte positions
+  function automatic void hold_word_start(longint index, int lane);
+    tx_frame frame;
+    longint offset;
+    if (hold_started.size() == 0) begin
+      fail($sformatf("start in written word %0d lane %0d without a frame", index, lane));
+      return;
+    end
+    frame  = hold_started.pop_front();
+    frame.fifo_pos = 8 * index + lane;
+    offset = 8 * index + lane - frame.first_cycle;
+    if (!pos_known) begin
+      pos_offset = offset;
+      pos_known  = 1'b1;
+    end else if (offset != pos_offset) begin
+      fail($sformatf("frame %0d written at byte offset %0d, expected %0d", frame.id, offset,
+                     pos_offset));
+    end
+    if (frame == hold_target && (index != hold_word || lane != hold_lane)) begin
+      fail($sformatf("frame %0d starts in word %0d lane %0d, planned word %0d lane %0d", frame.id,
+                     index, lane, hold_word, hold_lane));
+    end
+  endfunction
+
+  // Plan the frames so that the target frame starts in the predicted word
+  function automatic void hold_plan();
+    longint first_pos;
+    longint start_cycle;
+    int lead;
+    int frame_len;
+    hold_plan_valid = 1'b0;
+    lead = hold == "pad" ? 72 + 1 : (hold == "runt" ? 1 + 8 : 0);
+    frame_len = hold_writing ? 1522 : 64;
+    first_pos = 8 * hold_plan_word + hold_lane - lead;
+
+    // A one-byte runt in the last lane of a line block is a frame the
+    // encoder can code, so move it one byte earlier
+    if (hold == "runt") begin
+      if (!line_known || line_inserts != inserts || line_deletes != deletes) begin
+        $display("[tb] hold: line position of the runt not known, no attempt");
+        return;
+      end
+      if ((first_pos + line_offset) % 8 == 7) begin
+        lead++;
+        first_pos--;
+      end
+    end
+    start_cycle = first_pos - pos_offset;
+    if (start_cycle < client_cycle + 12) begin
+      $display("[tb] hold: word %0d is too close, no attempt", hold_plan_word);
+      return;
+    end
+    gap_left = int'(start_cycle - client_cycle);
+    hold_word = hold_plan_word;
+    hold_target_id = board.sent.size() + (lead > 0 ? 1 : 0);
+    hold_target = null;
+    hold_before = null;
+    case (hold)
+      "pad": begin
+        hold_lens = '{64, frame_len};
+        hold_gaps = '{1, HOLD_GAP};
+      end
+      "runt": begin
+        hold_lens = '{1, frame_len};
+        hold_gaps = '{lead - 1, HOLD_GAP};
+      end
+      default: begin
+        hold_lens = '{frame_len};
+        hold_gaps = '{HOLD_GAP};
+      end
+    endcase
+    hold_busy = 1'b1;
+    hold_read_seen = 1'b0;
+    hold_attempts++;
+    if (verbose) begin
+      $display("[tb] hold: frame %0d planned in word %0d lane %0d from client cycle %0d",
+               hold_target_id, hold_word, hold_lane, start_cycle);
+    end
+  endfunction
+
+  function automatic void hold_miss(string why);
+    $display("[tb] hold: attempt %0d missed, %s", hold_attempts, why);
+    hold_busy = 1'b0;
+    hold_waits = 1'b0;
+    hold_countdown = -1;
+  endfunction
+
+  // Request the reset with the target frame's start word held
+  function automatic void hold_fire();
+    hold_busy = 1'b0;
+    hold_waits = 1'b0;
+    hold_fire_cycle = tx_cycle;
+    if (hold_target == null) begin
+      fail("held frame not started");
+      return;
+    end
+    if (hold_sweep > 0) begin
+      sweep_index++;
+      hold_target.expect_kind = EXP_MAY;
+      sweep_frame.push_back(hold_target);
+      sweep_drops.push_back(drops);
+      sweep_cuts.push_back(client_cuts);
+      sweep_line_cuts.push_back(line_cuts);
+      sweep_pending = 1'b1;
+      sweep_measure = 1'b1;
+    end else begin
+      hold_done = 1'b1;
+      hold_target.expect_kind = EXP_LOST;
+      if (hold_before != null) begin
+        hold_before.expect_kind = hold_reset == "client" ? EXP_ARRIVE : EXP_MAY;
+      end
+    end
+    $display("[tb] hold: %s reset with frame %0d held in word %0d lane %0d, read at tx cycle %0d",
+             hold_reset, hold_target.id, hold_word, hold_lane, hold_read_cycle);
+    if (hold_reset == "client") hold_fire_client = 1'b1;
+    else hold_fire_tx = 1'b1;
+  endfunction
+
+  // Follow the reads and the schedule, predict the held word and fire
+  function automatic void hold_tx_step();
+    bit at_target;
+    bit pause_first;
+    // Keep the first take and the first read after the pause up to the flush
+    if (u_dut.rd_flush && sweep_measure) begin
+      sweep_measure = 1'b0;
+      sweep_take.push_back(take_since_pause ? pause_end_time : 0);
+      sweep_read.push_back(read_since_pause ? pause_read_time : 0);
+      sweep_flush.push_back($realtime);
+    end
+    if (u_dut.rd_flush) begin
+      rd_words = 0;
+      pred_count = 0;
+      pred_valid = 1'b0;
+    end else if (u_dut.rd_valid && u_dut.rd_ready) begin
+      if (hold_busy && !hold_read_seen && rd_words == hold_word) begin
+        hold_read_cycle = tx_cycle;
+        hold_read_sc = in_small ? -1 : sched_cycle;
+        hold_read_seen = 1'b1;
+      end
+      if (!read_since_pause) pause_read_time = $realtime;
+      read_since_pause = 1'b1;
+      rd_words++;
+    end
+    if (pay_take && !take_since_pause) begin
+      take_since_pause = 1'b1;
+      pause_end_time = $realtime;
+    end
+    pause_first = in_small && sched_cycle == 0;
+    if (pause_first) begin
+      take_since_pause = 1'b0;
+      read_since_pause = 1'b0;
+    end
+
+    // Predict the word read at the target from the bits still to be taken
+    if (!in_small && sched_cycle == target_sc - HOLD_LEAD) begin
+      pred_word = rd_words - 1 + (bits_from[sched_cycle] - bits_from[target_sc]) / 65;
+      pred_valid = 1'b1;
+      if (!hold_busy && !sweep_pending && pred_count >= 1
+          && (hold_sweep > 0 ? sweep_index < hold_sweep : !hold_done && hold_attempts < HOLD_TRIES))
+      begin
+        hold_plan_word  = pred_word + pred_error;
+        hold_plan_valid = 1'b1;
+      end
+    end
+    at_target = target_sc == cw_per_sb * CW_SYMS ? pause_first
+                                                 : !in_small && sched_cycle == target_sc;
+    if (at_target && pred_valid) begin
+      pred_error = int'(rd_words - 1 - pred_word);
+      pred_count++;
+      pred_valid = 1'b0;
+    end
+
+    // Pause and idle insertion: the word must be the last read before the pause
+    if (hold_busy && !hold_waits && pause_first && !hold_lead_word()) begin
+      if (!hold_read_seen) hold_miss("word not read before the pause");
+      else if (rd_words - 1 != hold_word) hold_miss("word not the last read before the pause");
+      else if (tx_cycle - hold_read_cycle > 30) hold_miss("word read too early");
+      else begin
+        hold_waits = 1'b1;
+        hold_inserts = inserts;
+        if (hold == "pause") begin
+          hold_countdown = SMALL_CYCLES + (hold_sweep > 0 ? sweep_offset[sweep_index] : -120);
+        end
+      end
+    end
+    if (hold_waits && hold == "insert" && !in_small && sched_cycle == 40) begin
+      if (rd_words - 1 != hold_word) hold_miss("word released before the insertion");
+      else if (inserts == hold_inserts) hold_miss("no idle byte inserted");
+      else hold_countdown = 0;
+    end
+
+    // Gap padding and runt: the word must be read early in a parity part
+    if (hold_busy && !hold_waits && hold_read_seen && hold_lead_word()) begin
+      if (hold_read_sc < target_sc - 44 || hold_read_sc > target_sc + 26) begin
+        hold_miss($sformatf("word read at cycle %0d of the sub-block", hold_read_sc));
+      end else begin
+        hold_waits = 1'b1;
+        hold_countdown = 12;
+      end
+    end
+
+    if (hold_countdown == 0) begin
+      hold_countdown = -1;
+      if (hold_waits) hold_fire();
+    end else if (hold_countdown > 0) begin
+      hold_countdown--;
+    end
+  endfunction
+
+  // Word count and start lanes of the writer
+  always @(posedge clk_client) begin
+    if (!rst_client_n || u_dut.wr_flush) begin
+      wr_words = 0;
+      wr_prev_en = 1'b0;
+      pos_known = 1'b0;
+      hold_started.delete();
+    end else if (traffic == "hold" && u_dut.wr_valid && u_dut.wr_ready) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        bit prev_en;
+        prev_en = lane == 0 ? wr_prev_en : u_dut.wr_data.lane[lane-1].en;
+        if (u_dut.wr_data.lane[lane].en && !prev_en) hold_word_start(wr_words, lane);
+      end
+      wr_prev_en = u_dut.wr_data.lane[7].en;
+      wr_words++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Encoder
 
   int sb_index;
@@ -497,12 +869,16 @@ module tb_pcs_tx;
       sb_index = 0;
       in_small = 1'b1;
       sched_cycle = 0;
+      rd_words = 0;
+      pred_count = 0;
+      pred_valid = 1'b0;
       if (decoder != null) decoder.restart();
     end else begin
       bit take_next;
       int point;
       tx_cycle++;
       data_cycles = cw_per_sb * CW_SYMS;
+      if (traffic == "hold") hold_tx_step();
       if (take_q) begin
         decoder.take(pay_bits, take7_q ? 7 : 3, blk_first_q);
       end
@@ -552,7 +928,16 @@ module tb_pcs_tx;
 
   // Assert the transmit reset in the middle of a frame on both sides
   always @(posedge clk_tx) begin
-    if (tx_reset_at != 0 && !tx_reset_done && tx_cycle >= tx_reset_at && decoder.in_frame
+    if (hold_fire_tx && !tx_reset_done) begin
+      hold_fire_tx    = 1'b0;
+      tx_reset_done   = 1'b1;
+      tx_reset_active = 1'b1;
+      reset_tx_cycle  = tx_cycle;
+      max_tx_cycles += tx_cycle;
+      traffic_end += longint'(real'(tx_cycle) * 125.0 / 325.0);
+      rst_tx_n <= #(1111ps) 1'b0;
+      $display("[tb] tx reset at tx cycle %0d", tx_cycle);
+    end else if (tx_reset_at != 0 && !tx_reset_done && tx_cycle >= tx_reset_at && decoder.in_frame
         && cur_frame != null && byte_index > 16 && int'(u_dut.wr_fill) >= reset_fill) begin
       tx_reset_done   = 1'b1;
       tx_reset_active = 1'b1;
@@ -599,7 +984,17 @@ module tb_pcs_tx;
         if (int'(u_dut.rd_fill) > rd_fill_max) rd_fill_max = int'(u_dut.rd_fill);
       end
       while (decoder.done_q.size() > 0) begin
+        board.last = null;
         board.check(decoder.done_q.pop_front());
+
+        // Note where the client bytes fall in the line blocks
+        if (traffic == "hold" && board.last != null && board.last.fifo_pos >= 0
+            && !board.last.runt && !tx_reset_done) begin
+          line_offset  = board.last_rx.start_pos - board.last.fifo_pos;
+          line_known   = 1'b1;
+          line_inserts = inserts;
+          line_deletes = deletes;
+        end
       end
     end
   end
@@ -644,6 +1039,154 @@ module tb_pcs_tx;
     finish_test();
   end
 
+  // Counts of the held frame and the frame before it
+  function automatic void hold_check();
+    int expect_drops;
+    int expect_cuts;
+    int expect_line_cuts;
+    int expect_lost;
+    if (!hold_done) begin
+      fail($sformatf("no start held at a reset in %0d attempts", hold_attempts));
+      return;
+    end
+    expect_drops = hold_writing ? 0 : 1;
+    expect_cuts = hold_writing ? 1 : 0;
+    expect_line_cuts = 0;
+    expect_lost = 1;
+    $display("[tb] held frame %0d (%0d bytes): %s", hold_target.id, hold_target.data.size(),
+             hold_target.arrived ? string'("arrived") : string'("lost"));
+    if (hold_before != null) begin
+      $display("[tb] frame %0d before it (%0d bytes): %s, %0d bytes", hold_before.id,
+               hold_before.data.size(), !hold_before.arrived ? string'("lost") :
+               hold_before.arrived_bad ? string'("marked bad") : string'("intact"),
+               hold_before.arrived_len);
+
+      // A frame that the reader had begun ends bad on the line at a client
+      // reset and is lost without a count with the tx datapath
+      if (hold_before.arrived_bad && !hold_before.runt) expect_line_cuts = 1;
+      if (!hold_before.arrived) expect_lost++;
+      if (hold_reset == "tx" && expect_line_cuts != 0) begin
+        fail($sformatf("frame %0d arrived cut after a tx reset", hold_before.id));
+      end
+      if (hold_before.runt && hold_before.arrived && !hold_before.arrived_bad) begin
+        fail($sformatf("runt %0d arrived unmarked", hold_before.id));
+      end
+    end
+    $display("[tb] held start: %0d dropped, %0d cut, %0d cut on the line, %0d lost, expected %0d, %0d, %0d, %0d",
+             drops, client_cuts, line_cuts, board.lost, expect_drops, expect_cuts, expect_line_cuts,
+             expect_lost);
+    if (hold_target.arrived) fail($sformatf("held frame %0d reached the line", hold_target.id));
+    if (drops != expect_drops || client_cuts != expect_cuts || line_cuts != expect_line_cuts
+        || board.lost != expect_lost) begin
+      fail("counts at the reset differ from the frames lost and cut");
+    end
+  endfunction
+
+  always @(negedge rst_client_n) begin
+    if (hold_sweep > 0 && client_cycle > 200) sweep_reset.push_back($realtime);
+  end
+
+  // Count of each frame at the sweep points. The first read after the pause
+  // follows the held start at once, so it stands for the time the start was
+  // sent. The request is the first edge at which the core sees client_stop_i.
+  function automatic void sweep_check();
+    int points;
+    real client_ns;
+    real tx_ns;
+    real twice_first;
+    real twice_last;
+    real twice_last_reset;
+    real once_last;
+    real flush_min;
+    real flush_max;
+    points = sweep_frame.size();
+    sweep_drops.push_back(drops);
+    sweep_cuts.push_back(client_cuts);
+    sweep_line_cuts.push_back(line_cuts);
+    client_ns = CLIENT_PERIOD_PS / 1000.0;
+    tx_ns = TX_PERIOD_PS / 1000.0;
+    twice_first = 1.0e9;
+    twice_last = -1.0e9;
+    twice_last_reset = -1.0e9;
+    once_last = -1.0e9;
+    flush_min = 1.0e9;
+    flush_max = -1.0e9;
+    if (points < hold_sweep || sweep_request.size() != points || sweep_read.size() != points
+        || sweep_reset.size() != points) begin
+      fail($sformatf("%0d of %0d sweep points reached", points, hold_sweep));
+      return;
+    end
+    for (int i = 0; i < points; i++) begin
+      int writer;
+      int line;
+      real start_ns;
+      real reset_ns;
+      real flush_ns;
+      writer = sweep_drops[i+1] - sweep_drops[i] + sweep_cuts[i+1] - sweep_cuts[i];
+      line = sweep_line_cuts[i+1] - sweep_line_cuts[i];
+      reset_ns = (sweep_reset[i] - sweep_request[i]) / 1ns;
+      flush_ns = (sweep_flush[i] - sweep_reset[i]) / 1ns;
+      if (flush_ns < flush_min) flush_min = flush_ns;
+      if (flush_ns > flush_max) flush_max = flush_ns;
+      if (sweep_read[i] != 0) begin
+        start_ns = (sweep_read[i] - sweep_request[i]) / 1ns;
+        $display("[tb] sweep %0d: start %0.2f ns after the request, reset at %0.2f: writer %0d, line %0d",
+                 i, start_ns, reset_ns, writer, line);
+      end else begin
+        $display("[tb] sweep %0d: start not sent before the flush: writer %0d, line %0d", i, writer,
+                 line);
+      end
+      if (sweep_cuts[i+1] != sweep_cuts[i]) fail($sformatf("sweep %0d: whole frame cut", i));
+      if (writer + line < 1 || writer > 1 || line > 1) begin
+        fail($sformatf("sweep %0d: frame %0d counted %0d times by the writer and %0d on the line", i,
+                       sweep_frame[i].id, writer, line));
+      end
+      if (line != int'(sweep_frame[i].arrived && sweep_frame[i].arrived_bad)) begin
+        fail($sformatf("sweep %0d: %0d line cuts, frame %0d %s", i, line, sweep_frame[i].id,
+                       sweep_frame[i].arrived ? string'("arrived") : string'("lost")));
+      end
+      if (sweep_frame[i].arrived && !sweep_frame[i].arrived_bad) begin
+        fail($sformatf("sweep %0d: frame %0d arrived intact across the reset", i, sweep_frame[i].id));
+      end
+      if (sweep_read[i] == 0 && line != 0) begin
+        fail($sformatf("sweep %0d: frame %0d on the line with no read after its start", i,
+                       sweep_frame[i].id));
+      end
+
+      // Counted twice only with the start sent from three client cycles before
+      // the request until the flush, and once on the line before that, with
+      // one client cycle allowed for the synchronized read position
+      if (sweep_read[i] != 0 && writer == 1 && line == 1) begin
+        if (start_ns < twice_first) twice_first = start_ns;
+        if (start_ns > twice_last) twice_last = start_ns;
+        if (start_ns - reset_ns > twice_last_reset) twice_last_reset = start_ns - reset_ns;
+        if (start_ns < -4.0 * client_ns) begin
+          fail($sformatf("sweep %0d: counted twice with the start %0.2f ns before the request", i,
+                         -start_ns));
+        end
+      end
+      if (sweep_read[i] != 0 && writer == 0) begin
+        if (start_ns > once_last) once_last = start_ns;
+        if (start_ns > -2.0 * client_ns) begin
+          fail($sformatf("sweep %0d: counted once with the start %0.2f ns before the request", i,
+                         -start_ns));
+        end
+      end
+    end
+    $display("[tb] sweep: reset %0.2f ns after the request, flush at the adapter %0.2f to %0.2f ns after the reset",
+             2.0 * client_ns + 2.345 - client_ns, flush_min, flush_max);
+    if (twice_last < twice_first) begin
+      fail("no frame counted twice in the sweep");
+    end else begin
+      $display("[tb] sweep: counted twice with the start from %0.2f ns before the request to %0.2f ns after the reset",
+               -twice_first, twice_last_reset);
+      $display("[tb] sweep: counted once on the line with the start %0.2f ns before the request",
+               -once_last);
+      $display("[tb] sweep: stated %0.2f ns before the request to %0.2f ns after the reset",
+               3.0 * client_ns, 3.0 * tx_ns);
+    end
+  endfunction
+
   function automatic void finish_test();
     longint balance;
     board.finish();
@@ -669,7 +1212,10 @@ module tb_pcs_tx;
         fail($sformatf("%0d frames cut, %0d lost the link", client_cuts, link_cut_expected));
       end
     end
-    if (client_reset_at == 0 && tx_reset_at == 0) begin
+    if (traffic == "hold") begin
+      if (hold_sweep > 0) sweep_check();
+      else hold_check();
+    end else if (client_reset_at == 0 && tx_reset_at == 0) begin
       if (stall_len == 0 && !dry_check && line_cuts != 0)
         fail($sformatf("%0d frames cut on the line", line_cuts));
       if (stall_len == 0 && link_plan == 0 && drops != 0)

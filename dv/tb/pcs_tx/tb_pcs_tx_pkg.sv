@@ -21,6 +21,10 @@ package tb_pcs_tx_pkg;
     longint first_cycle;
     longint last_cycle;
     bit cut_by_link;
+    bit arrived;
+    bit arrived_bad;
+    int arrived_len;
+    longint fifo_pos = -1;
   endclass
 
   class rx_frame;
@@ -29,6 +33,7 @@ package tb_pcs_tx_pkg;
     bit bad;
     bit term_seen;
     bit term_bad;
+    longint start_pos;
   endclass
 
   // Generator of the specification: r[0] is the output, each step moves r[i]
@@ -185,6 +190,7 @@ package tb_pcs_tx_pkg;
           if (gap_known && gap < min_gap) min_gap = gap;
           cur = new();
           cur.bad = bad;
+          cur.start_pos = 8 * (blocks - 1) + lane;
           in_frame = 1;
           append(8'h55, 1);
           for (int i = 0; i < 7; i++) begin
@@ -232,6 +238,8 @@ package tb_pcs_tx_pkg;
     int lost;
     int lost_whole;
     int errors;
+    tx_frame last;
+    rx_frame last_rx;
     string last_error;
 
     function void error(string msg);
@@ -244,7 +252,11 @@ package tb_pcs_tx_pkg;
       int count;
       count = rx.data.size() < tx.data.size() ? rx.data.size() : tx.data.size();
       for (int i = 0; i < count; i++) begin
-        if (rx.known[i] && rx.data[i] != tx.data[i]) return 0;
+        // A frame cut in its last block can carry filler bytes there
+        if (rx.known[i] && rx.data[i] != tx.data[i]
+            && !(rx.bad && rx.data[i] == 0 && i + 7 >= rx.data.size())) begin
+          return 0;
+        end
       end
       return 1;
     endfunction
@@ -291,12 +303,21 @@ package tb_pcs_tx_pkg;
         end
       end
       if (q < 0) begin
-        error($sformatf("frame of %0d bytes matches nothing sent", rx.data.size()));
+        string bytes;
+        for (int i = 0; i < rx.data.size() && i < 16; i++) begin
+          bytes = {bytes, $sformatf(" %02x%s", rx.data[i], rx.known[i] ? "" : "?")};
+        end
+        error($sformatf("frame of %0d bytes matches nothing sent:%s", rx.data.size(), bytes));
         return;
       end
       for (int i = next; i < q; i++) skip(i);
       next = q + 1;
       tx   = sent[q];
+      last = tx;
+      last_rx = rx;
+      tx.arrived = 1;
+      tx.arrived_bad = rx.bad;
+      tx.arrived_len = rx.data.size();
 
       // Check that the preamble and SFD survive an error in the frame
       if (tx.expect_kind != EXP_MAY && rx.data.size() >= 8) begin
