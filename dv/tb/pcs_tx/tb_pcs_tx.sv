@@ -46,6 +46,8 @@ module tb_pcs_tx;
   int hold_lane;
   bit hold_writing;
   int hold_sweep;
+  int sweep_first;
+  int sweep_span;
 
   // Clocks and resets
   logic clk_client = 1'b0;
@@ -183,6 +185,8 @@ module tb_pcs_tx;
     if (!$value$plusargs("hold_lane=%d", hold_lane)) hold_lane = 7;
     hold_writing = $test$plusargs("hold_writing");
     if (!$value$plusargs("hold_sweep=%d", hold_sweep)) hold_sweep = 0;
+    if (!$value$plusargs("sweep_first=%d", sweep_first)) sweep_first = -8;
+    if (!$value$plusargs("sweep_span=%d", sweep_span)) sweep_span = 31;
     if (hold != "") begin
       traffic = "hold";
       gap_min = 300;
@@ -212,7 +216,7 @@ module tb_pcs_tx;
     check_generator();
     if (traffic == "hold") hold_setup();
     if (hold_sweep > 0) begin
-      for (int i = 0; i < hold_sweep; i++) sweep_offset.push_back(-8 + i % 49);
+      for (int i = 0; i < hold_sweep; i++) sweep_offset.push_back(sweep_first + i % sweep_span);
     end
   end
 
@@ -1152,6 +1156,10 @@ module tb_pcs_tx;
         fail($sformatf("sweep %0d: frame %0d on the line with no read after its start", i,
                        sweep_frame[i].id));
       end
+      if (sweep_read[i] != 0 && line == 0) begin
+        fail($sformatf("sweep %0d: frame %0d sent before the flush but not cut on the line", i,
+                       sweep_frame[i].id));
+      end
 
       // Counted twice only with the start sent from three client cycles before
       // the request until the flush, and once on the line before that, with
@@ -1178,10 +1186,12 @@ module tb_pcs_tx;
     if (twice_last < twice_first) begin
       fail("no frame counted twice in the sweep");
     end else begin
-      $display("[tb] sweep: counted twice with the start from %0.2f ns before the request to %0.2f ns after the reset",
-               -twice_first, twice_last_reset);
-      $display("[tb] sweep: counted once on the line with the start %0.2f ns before the request",
-               -once_last);
+      $display("[tb] sweep: counted twice with the start sent from %0.2f to %0.2f ns after the request, %0.2f ns after the reset at the latest",
+               twice_first, twice_last, twice_last_reset);
+      if (once_last > -1.0e9) begin
+        $display("[tb] sweep: counted once on the line with the start sent %0.2f ns after the request at the latest",
+                 once_last);
+      end
       $display("[tb] sweep: stated %0.2f ns before the request to %0.2f ns after the reset",
                3.0 * client_ns, 3.0 * tx_ns);
     end
