@@ -2431,8 +2431,20 @@ assert directives with ``$assertcontrol`` and leaves the cover directives on.
 As :doc:`msd2` requires, the frames cut by the full buffer must arrive marked
 bad and be counted once on ``ebuf_bad_frame_count_o``, which the case checks.
 
-Four more ``pcs_tx`` cases check the error marks of the start group and the
-counts across a client reset.
+Further ``pcs_tx`` cases check the error marks of the start group and the
+counts across a reset. In the ``held_*`` cases the reset comes while the rate
+adapter holds the start of a frame F that it has read but not yet sent. The
+testbench predicts the word that the adapter will hold from the bits that the
+line still takes, starts F in lane 0 or lane 7 of that word, and follows the
+FIFO reads. When the word is not held as planned, F is sent as usual and the
+case tries again in a later sub-block, and it fails after 12 tries. A whole F
+must be counted once on ``client_frame_drop_o``, an F still being written
+once on ``client_frame_cut_o``, and F must never reach the line. The frame
+before F, where there is one, must arrive after a client reset and is counted
+on ``tx_frame_cut_o`` only when it arrives cut. After a tx reset it is lost
+without a count. Note that a start in lane 0 is held only by gap padding. The
+adapter sends such a start when it reads the word, and a runt's extra block
+or an idle insertion is spent before that read.
 
 .. list-table:: Further ``pcs_tx`` cases
    :header-rows: 1
@@ -2458,6 +2470,61 @@ counts across a client reset.
      - as ``pcs_tx/client_reset_early`` with the enable held across the reset.
        The frame must be counted once on ``client_frame_cut_o``, with no drop
        by the flush and no cut on the line
+   * - ``pcs_tx/held_pause_client``, ``held_pause_client_run``,
+       ``held_pause_tx``, ``held_pause_tx_writing``
+     - F starts in lane 7 of the last word read before a small sub-block, and
+       the reset comes 40 cycles into the sub-block. A client or tx reset, with
+       F of 64 bytes written whole or of 1,522 bytes still being written (the
+       enable held across a client reset)
+   * - ``pcs_tx/held_pad_client_first``, ``held_pad_client_last_run``,
+       ``held_pad_tx_first_writing``, ``held_pad_tx_last``
+     - a 64-byte frame, a 1-byte gap and F, which the adapter pads to 8 bytes.
+       F starts in lane 0 or lane 7 of a word read early in the parity part of
+       a codeword, and the reset is requested 12 tx cycles after the read
+   * - ``pcs_tx/held_insert_client``, ``held_insert_tx_writing``
+     - client clock 10,000 ppm slow, so every fill sample gives an insert
+       budget. F's word is held through the small sub-block and the insertion
+       after it, and the reset comes at cycle 40 of the data sub-block with
+       idle bytes inserted and the word still held
+   * - ``pcs_tx/held_runt_client``, ``held_runt_tx_writing``
+     - a 1-byte runt in a lane of a line block other than the last, 8 or 9
+       gap bytes and F in lane 7 of the next word, held for the extra block.
+       The runt must arrive marked bad and is not counted
+   * - ``pcs_tx/held_sweep``, ``held_sweep_fine`` (``make test-long``)
+     - 31 and 100 client resets, requested from 2 to 26 tx cycles after the
+       first take after the small sub-block that holds F. Every F must be
+       counted once or twice, on the line exactly when its start was sent
+       before the flush. It may be counted twice only with the start sent at
+       most four client cycles before the request, and once on the line only
+       with the start sent more than two client cycles before it
+   * - ``pcs_tx/held_sweep_tx``
+     - the same with 40 tx resets. Every F must be lost and counted at most
+       once as dropped, always when its start was not sent and whenever it
+       was sent less than two client cycles before the reset. Fails (see
+       :doc:`known_issues`)
+
+The sweeps take the time of the start from the adapter's next read, which
+falls in the cycle in which it releases the word, and the request from the
+first client edge at which the core sees ``client_stop_i``. The testbench
+asserts the client reset 10.34 ns after that edge.
+
+.. list-table:: Double count at a flush, ``pcs_tx/held_sweep_fine`` and ``pcs_tx/held_sweep_tx``
+   :header-rows: 1
+
+   * - Bound
+     - Specification
+     - Measured
+   * - client reset, start before the request and counted twice
+     - 3 client cycles (24 ns)
+     - up to 23.64 ns, and a start 27.90 ns before it counted once
+   * - client reset, start after the reset and counted twice
+     - until the flush reaches the adapter, 3 tx cycles (9.23 ns)
+     - up to 6.11 ns, with the flush at the adapter 6.19 to 9.19 ns after
+       the reset
+   * - tx reset, start before the reset and counted as dropped
+     - 3 client cycles (24 ns)
+     - 1.11 ns and 7.26 ns, while starts 4.19 ns and 13.42 ns before the
+       reset were lost without a count
 
 Coverage
 --------

@@ -419,6 +419,7 @@ module tb_pcs_tx;
     end
     if (tx_released) begin
       tx_released = 1'b0;
+      sweep_pending = 1'b0;
       tx_reset_active = 1'b0;
       release_client_cycle = client_cycle;
       whole_until = client_cycle + 64;
@@ -873,6 +874,12 @@ module tb_pcs_tx;
       sb_index = 0;
       in_small = 1'b1;
       sched_cycle = 0;
+      if (sweep_measure) begin
+        sweep_measure = 1'b0;
+        sweep_take.push_back(take_since_pause ? pause_end_time : 0);
+        sweep_read.push_back(read_since_pause ? pause_read_time : 0);
+        sweep_flush.push_back($realtime);
+      end
       rd_words = 0;
       pred_count = 0;
       pred_valid = 1'b0;
@@ -932,8 +939,9 @@ module tb_pcs_tx;
 
   // Assert the transmit reset in the middle of a frame on both sides
   always @(posedge clk_tx) begin
-    if (hold_fire_tx && !tx_reset_done) begin
+    if (hold_fire_tx && !tx_reset_active) begin
       hold_fire_tx    = 1'b0;
+      reset_len_count = 0;
       tx_reset_done   = 1'b1;
       tx_reset_active = 1'b1;
       reset_tx_cycle  = tx_cycle;
@@ -1087,7 +1095,16 @@ module tb_pcs_tx;
   endfunction
 
   always @(negedge rst_client_n) begin
-    if (hold_sweep > 0 && client_cycle > 200) sweep_reset.push_back($realtime);
+    if (hold_sweep > 0 && hold_reset == "client" && client_cycle > 200) begin
+      sweep_reset.push_back($realtime);
+    end
+  end
+
+  always @(negedge rst_tx_n) begin
+    if (hold_sweep > 0 && hold_reset == "tx" && tx_cycle > 200) begin
+      sweep_reset.push_back($realtime);
+      sweep_request.push_back($realtime);
+    end
   end
 
   // Count of each frame at the sweep points. The first read after the pause
@@ -1197,6 +1214,72 @@ module tb_pcs_tx;
     end
   endfunction
 
+  // At a tx reset a frame counts as dropped when its start was not sent or
+  // was sent in the last three client cycles, and is lost without a count
+  // when it was sent before that
+  function automatic void sweep_tx_check();
+    int points;
+    real client_ns;
+    real counted_first;
+    real lost_last;
+    points = sweep_frame.size();
+    sweep_drops.push_back(drops);
+    sweep_cuts.push_back(client_cuts);
+    sweep_line_cuts.push_back(line_cuts);
+    client_ns = CLIENT_PERIOD_PS / 1000.0;
+    counted_first = 1.0e9;
+    lost_last = -1.0e9;
+    if (points < hold_sweep || sweep_reset.size() != points || sweep_read.size() != points) begin
+      fail($sformatf("%0d of %0d sweep points reached", points, hold_sweep));
+      return;
+    end
+    for (int i = 0; i < points; i++) begin
+      int writer;
+      real start_ns;
+      writer = sweep_drops[i+1] - sweep_drops[i];
+      start_ns = (sweep_reset[i] - sweep_read[i]) / 1ns;
+      if (sweep_read[i] != 0) begin
+        $display("[tb] sweep %0d: start %0.2f ns before the tx reset: dropped %0d", i, start_ns,
+                 writer);
+      end else begin
+        $display("[tb] sweep %0d: start not sent before the tx reset: dropped %0d", i, writer);
+      end
+      if (sweep_cuts[i+1] != sweep_cuts[i] || sweep_line_cuts[i+1] != sweep_line_cuts[i]) begin
+        fail($sformatf("sweep %0d: whole frame cut", i));
+      end
+      if (writer > 1) fail($sformatf("sweep %0d: frame %0d dropped %0d times", i, sweep_frame[i].id,
+                                     writer));
+      if (sweep_frame[i].arrived) begin
+        fail($sformatf("sweep %0d: frame %0d arrived across the tx reset", i, sweep_frame[i].id));
+      end
+      if (sweep_read[i] == 0 && writer != 1) begin
+        fail($sformatf("sweep %0d: frame %0d with its start unsent not dropped", i,
+                       sweep_frame[i].id));
+      end
+      if (sweep_read[i] != 0 && writer == 1) begin
+        if (start_ns > lost_last) lost_last = start_ns;
+        if (start_ns > 4.0 * client_ns) begin
+          fail($sformatf("sweep %0d: dropped with the start sent %0.2f ns before the reset", i,
+                         start_ns));
+        end
+      end
+      if (sweep_read[i] != 0 && writer == 0) begin
+        if (start_ns < counted_first) counted_first = start_ns;
+        if (start_ns < 2.0 * client_ns) begin
+          fail($sformatf("sweep %0d: lost without a count with the start sent %0.2f ns before the reset",
+                         i, start_ns));
+        end
+      end
+    end
+    if (lost_last < 0.0 || counted_first > 1.0e8) begin
+      fail("the sweep did not reach both a dropped and an uncounted frame with a sent start");
+    end else begin
+      $display("[tb] sweep: dropped with the start sent up to %0.2f ns before the tx reset, uncounted from %0.2f ns",
+               lost_last, counted_first);
+      $display("[tb] sweep: stated %0.2f ns", 3.0 * client_ns);
+    end
+  endfunction
+
   function automatic void finish_test();
     longint balance;
     board.finish();
@@ -1223,7 +1306,8 @@ module tb_pcs_tx;
       end
     end
     if (traffic == "hold") begin
-      if (hold_sweep > 0) sweep_check();
+      if (hold_sweep > 0 && hold_reset == "tx") sweep_tx_check();
+      else if (hold_sweep > 0) sweep_check();
       else hold_check();
     end else if (client_reset_at == 0 && tx_reset_at == 0) begin
       if (stall_len == 0 && !dry_check && line_cuts != 0)
