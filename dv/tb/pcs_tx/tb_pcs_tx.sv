@@ -622,7 +622,7 @@ module tb_pcs_tx;
     if (frame.id == hold_target_id - 1 && hold_lead_word()) hold_before = frame;
   endfunction
 
-  // A written word holds a frame start: tie client cycles to byte positions
+  // Tie client cycles to byte positions at each start written
   function automatic void hold_word_start(longint index, int lane);
     tx_frame frame;
     longint offset;
@@ -794,7 +794,7 @@ module tb_pcs_tx;
       pred_valid = 1'b0;
     end
 
-    // Pause and idle insertion: the word must be the last read before the pause
+    // Check the word read last before the pause for a pause or an insertion
     if (hold_busy && !hold_waits && pause_first && !hold_lead_word()) begin
       if (!hold_read_seen) hold_miss("word not read before the pause");
       else if (rd_words - 1 != hold_word) hold_miss("word not the last read before the pause");
@@ -813,7 +813,7 @@ module tb_pcs_tx;
       else hold_countdown = 0;
     end
 
-    // Gap padding and runt: the word must be read early in a parity part
+    // Check the word read early in a parity part for padding or a runt
     if (hold_busy && !hold_waits && hold_read_seen && hold_lead_word()) begin
       if (hold_read_sc < target_sc - 44 || hold_read_sc > target_sc + 26) begin
         hold_miss($sformatf("word read at cycle %0d of the sub-block", hold_read_sc));
