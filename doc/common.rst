@@ -172,14 +172,9 @@ destination loads all bits in one cycle and toggles its acknowledge back.
    * - ``AUTO_SEND``
      - 1
      - send whenever ``src_data_i`` differs from the last word sent
-      * - ``STAGES``
+   * - ``STAGES``
      - 2
      - synchronizer stages
-   * - ``RELEASE``
-     - 0
-     - 1 adds the release pointer and ``wr_unreleased_o`` (the client FIFO
-       of the PCS)
-
 
 .. list-table:: Ports
    :header-rows: 1
@@ -254,6 +249,10 @@ qph_async_fifo
    * - ``STAGES``
      - 2
      - synchronizer stages
+   * - ``RELEASE``
+     - 0
+     - 1 adds the release pointer and ``wr_unreleased_o`` (the client FIFO
+       of the PCS)
 
 .. list-table:: Ports (``FW = $clog2(DEPTH) + 1``)
    :header-rows: 1
@@ -277,7 +276,7 @@ qph_async_fifo
      - out
      - ``[FW-1:0]``, words written and not yet seen read (at least the true
        fill); ``DEPTH`` while down
-      * - ``wr_unreleased_o``
+   * - ``wr_unreleased_o``
      - out
      - ``[FW-1:0]``, words written and not yet seen released, up to
        ``DEPTH`` + 2 because the reader can hold a read word; ``DEPTH`` while
@@ -301,7 +300,7 @@ qph_async_fifo
      - out
      - ``[FW-1:0]``, words seen written and not yet read (at most the true
        fill); 0 while down
-      * - ``rd_release_i``
+   * - ``rd_release_i``
      - in
      - the reader is done with the oldest read word not yet released, at most
        one per cycle and never more than it has read; ignored with
@@ -309,7 +308,6 @@ qph_async_fifo
    * - ``rd_flushed_o``
      - out
      - one-cycle pulse: the read side went down after being up
-
 
 Each side takes one word per cycle. A written word is visible to the reader
 ``STAGES`` to ``STAGES + 1`` read cycles later; a read frees its entry for the

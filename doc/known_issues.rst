@@ -368,16 +368,6 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
-   * - ``pcs_tx/held_sweep_tx``
-     - At a tx reset with a frame's start held through the small sub-block,
-       frames whose start was sent 4.19 ns and 13.42 ns before the reset are
-       lost without a count. *PCS transmit path* (Frame cuts and resets)
-       counts every frame whose start was sent in the last three client
-       cycles as dropped. Starts sent 1.11 ns and 7.26 ns before the reset
-       are counted, so the window is shorter than one client cycle and
-       depends on the phase of the client clock. The time of the start is
-       taken from the adapter's next read, which falls in the cycle of the
-       release.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no

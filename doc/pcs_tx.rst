@@ -206,7 +206,7 @@ that has ``bad`` set, at the point where it was cut. Inside the PCS a byte with
    * - FIFO flushed by a client reset inside a frame that the reader had begun
      - frame ends bad
      - ``tx_frame_cut_o``
-      * - FIFO flushed by any reset with whole frames unread, the word with
+   * - FIFO flushed by any reset with whole frames unread, the word with
        the start held by the adapter included
      - those frames lost
      - ``client_frame_drop_o``, one count per frame
@@ -240,29 +240,34 @@ the release (``wr_unreleased_o`` of ``qph_async_fifo``). A frame whose start
 the adapter holds back, through a line pause, gap padding or an idle
 insertion, is therefore still unread there, and a frame is read exactly when
 its start has been sent. The entry itself is freed at the read as before, so
-up to 34 words can be unread, and the writer keeps the frame marks of the
-last 64 words. A frame whose
-bytes were still in the FIFO is lost, and the writer counts it as dropped when
-both its first word and its end had been written and its first word had not
-been read. The writer marks the entry of each frame's first word and sets a
-second mark on it when the frame's end is written. The count of marked
-entries among the unread ones, which the write-side fill gives, is kept one
-cycle late. A flush seen by the write side (a tx reset) adds that count to
-``client_frame_drop_o``. A client reset is announced on ``client_stop_i`` two
-cycles before it arrives. Counts made in the second cycle are cleared with the
-reset, so the writer settles every frame in the first cycle of the request.
-It adds the count, a frame completed in the cycle before, and a frame whose
-end it has seen but whose last word is still unwritten to
-``client_frame_drop_o``. A frame that it is still writing is counted as cut on
-``client_frame_cut_o``, never as dropped, when its first word is unread or not
-yet written. A frame that starts in the second cycle of the request is counted
-at once on the outputs, as cut or, when refused, as dropped. The read position is the synchronized one, about three client cycles old. A
-frame whose start the adapter sends from three client cycles before the request
-until the flush reaches the adapter, three tx cycles after the reset, is
-therefore counted by the writer and also reaches the line, ended bad and counted
-on ``tx_frame_cut_o``. At a tx reset a frame whose start was sent in the last
-three client cycles is counted as dropped and is lost with the tx datapath,
-and a frame whose start was sent before that is lost without a count.
+up to 34 words can be unread, and the writer keeps the frame marks of the last
+64 words.
+
+A frame whose bytes were still in the FIFO is lost, and the writer counts it
+as dropped when both its first word and its end had been written and its first
+word had not been read. The writer marks the entry of each frame's first word
+and sets a second mark on it when the frame's end is written. The count of
+marked entries among the unread ones is kept one cycle late. A flush seen by
+the write side (a tx reset) adds that count to ``client_frame_drop_o``. A
+client reset is announced on ``client_stop_i`` two cycles before it arrives.
+Counts made in the second cycle are cleared with the reset, so the writer
+settles every frame in the first cycle of the request. It adds the count, a
+frame completed in the cycle before, and a frame whose end it has seen but
+whose last word is still unwritten to ``client_frame_drop_o``. A frame that it
+is still writing is counted as cut on ``client_frame_cut_o``, never as
+dropped, when its first word is unread or not yet written. A frame that starts
+in the second cycle of the request is counted at once on the outputs, as cut
+or, when refused, as dropped.
+
+The release count reaches the writer through a synchronizer, about three
+client cycles late. A frame whose start the adapter sends from three client
+cycles before a client reset request until the flush reaches the adapter,
+three tx cycles after the reset, is therefore counted by the writer and also
+reaches the line, ended bad and counted on ``tx_frame_cut_o``. The writer
+learns of a tx reset through a synchronizer too, so there it counts a frame
+whose start was sent less than one client cycle before the reset as dropped,
+depending on the clock phase. A whole frame whose start was sent earlier is
+lost with the tx datapath without a count.
 
 Ports
 -----

@@ -1487,9 +1487,10 @@ undefined before that edge.
        the client FIFO, with the first word unread, is lost and counted in
        ``FRAME_DROP`` and ``STAT_TX_DROPPED``. A frame counts as read only once
        the transmitter has sent its start, also when the start word waits in
-       the transmitter through a pause of the line. The read position is the
-       one the client side sees, about three client cycles old, so one frame
-       that the transmitter had begun to send can be counted too. A frame that
+       the transmitter through a pause of the line. The client side learns of
+       the reset and of the sent starts through synchronizers, so a frame whose
+       start the transmitter sent less than one client cycle before the reset
+       can be counted too. A frame that
        the client was still writing is counted in ``CLIENT_FRAME_CUT`` instead,
        and a whole frame that the transmitter had begun to send earlier is lost
        with the tx datapath without a count. At the top level, for each

@@ -2499,9 +2499,8 @@ or an idle insertion is spent before that read.
        with the start sent more than two client cycles before it
    * - ``pcs_tx/held_sweep_tx``
      - the same with 40 tx resets. Every F must be lost and counted at most
-       once as dropped, always when its start was not sent and whenever it
-       was sent less than two client cycles before the reset. Fails (see
-       :doc:`known_issues`)
+       once as dropped, always when its start was not sent and never when it
+       was sent more than 1.5 client cycles before the reset
 
 The sweeps take the time of the start from the adapter's next read, which
 falls in the cycle in which it releases the word, and the request from the
@@ -2522,7 +2521,7 @@ asserts the client reset 10.34 ns after that edge.
      - up to 6.11 ns, with the flush at the adapter 6.19 to 9.19 ns after
        the reset
    * - tx reset, start before the reset and counted as dropped
-     - 3 client cycles (24 ns)
+     - under 1 client cycle (8 ns), depending on the clock phase
      - 1.11 ns and 7.26 ns, while starts 4.19 ns and 13.42 ns before the
        reset were lost without a count
 

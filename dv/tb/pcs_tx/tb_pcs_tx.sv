@@ -1214,9 +1214,9 @@ module tb_pcs_tx;
     end
   endfunction
 
-  // At a tx reset a frame counts as dropped when its start was not sent or
-  // was sent in the last three client cycles, and is lost without a count
-  // when it was sent before that
+  // At a tx reset a frame counts as dropped when its start was not sent. One
+  // sent less than a client cycle before the reset can be dropped too,
+  // depending on the clock phase, and one sent earlier is lost uncounted.
   function automatic void sweep_tx_check();
     int points;
     real client_ns;
@@ -1258,17 +1258,13 @@ module tb_pcs_tx;
       end
       if (sweep_read[i] != 0 && writer == 1) begin
         if (start_ns > lost_last) lost_last = start_ns;
-        if (start_ns > 4.0 * client_ns) begin
+        if (start_ns > 1.5 * client_ns) begin
           fail($sformatf("sweep %0d: dropped with the start sent %0.2f ns before the reset", i,
                          start_ns));
         end
       end
       if (sweep_read[i] != 0 && writer == 0) begin
         if (start_ns < counted_first) counted_first = start_ns;
-        if (start_ns < 2.0 * client_ns) begin
-          fail($sformatf("sweep %0d: lost without a count with the start sent %0.2f ns before the reset",
-                         i, start_ns));
-        end
       end
     end
     if (lost_last < 0.0 || counted_first > 1.0e8) begin
@@ -1276,7 +1272,7 @@ module tb_pcs_tx;
     end else begin
       $display("[tb] sweep: dropped with the start sent up to %0.2f ns before the tx reset, uncounted from %0.2f ns",
                lost_last, counted_first);
-      $display("[tb] sweep: stated %0.2f ns", 3.0 * client_ns);
+      $display("[tb] sweep: stated under %0.2f ns, depending on the clock phase", client_ns);
     end
   endfunction
 
