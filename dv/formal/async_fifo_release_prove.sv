@@ -103,8 +103,8 @@ module async_fifo_release_prove #(
   end
 
   // Sample the release count at each write edge of the session
-  // A release must show on the write side STAGES to STAGES + 1 write cycles
-  // after the edge that first samples it.
+  // Counting the edge that first samples a release as the first, the write
+  // side must show it from the STAGES-th edge and by the STAGES + 1-th.
   count_t seen_q[STAGES+1];
 
   always @(posedge gclk) begin

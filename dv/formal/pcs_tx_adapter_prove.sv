@@ -117,6 +117,49 @@ module pcs_tx_adapter_prove
     end
   end
 
+  // State what holds between the adapter and the harness
+  // These invariants make the properties provable by induction and are
+  // proved with them. They name the hold register, its position, the release
+  // flag, the mode and the frame flag of the adapter. The word held is
+  // pending until released, its starts not yet passed are owed, and the
+  // byte before the position has en set while the rest of a cut frame is
+  // discarded, and otherwise matches the frame flag whenever the head has
+  // en set.
+  logic       held, head_en, previous_en;
+  logic [3:0] starts_left;
+
+  assign held    = dut.hold_valid_q;
+  assign head_en = dut.hold_q.lane[dut.index_q].en;
+
+  always_comb begin
+    logic before_en;
+    previous_en = dut.last_en_q;
+    if (held && dut.index_q != '0) previous_en = dut.hold_q.lane[dut.index_q-1].en;
+    starts_left = '0;
+    before_en   = dut.last_en_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dut.hold_q.lane[lane].en && !before_en && lane >= int'(dut.index_q)) begin
+        starts_left = starts_left + 1'b1;
+      end
+      before_en = dut.hold_q.lane[lane].en;
+    end
+  end
+
+  always @* begin
+    if (!init_q && rst_n) begin
+      assert (dut.mode_q != 2'd3);
+      assert (pending_q == (held && !dut.released_q));
+      assert (sent_en_q == dut.in_frame_q);
+      assert (last_read_en_q == (held ? dut.hold_q.lane[LANES-1].en : dut.last_en_q));
+      assert (owed_q == (pending_q ? starts_left : 4'd0));
+      if (held && dut.released_q) assert (starts_left == '0);
+      if (dut.mode_q == RD_DISCARD) assert (previous_en);
+      if (dut.mode_q == RD_PRIME) assert (held ? !head_en : !dut.last_en_q);
+      if (dut.mode_q == RD_RUN && held && head_en) assert (dut.in_frame_q == previous_en);
+      if (dut.mode_q == RD_RUN && !held) assert (dut.in_frame_q == dut.last_en_q);
+    end
+  end
+
   // Properties
   always @* begin
     if (!init_q && rst_n) begin
