@@ -2106,6 +2106,34 @@ elastic buffer reader they say that a marked byte waits in the window at most
 once, only after it was taken and before it was sent, the first ahead of the
 second.
 
+The release pointer of the FIFO is proved with a reader that holds one read
+word until it releases it, as the PCS adapter does. The harness counts the
+words written and released in each session, restarting each count where its
+side clears its pointers, and samples the release count at every write edge.
+With both sides held up the count on ``wr_unreleased_o`` must then lie between
+the words written less the releases sampled ``STAGES`` edges back and the
+words written less those sampled ``STAGES + 1`` edges back, which is the delay
+that :doc:`common` gives. The induction adds to the invariants of the FIFO
+that the read and release pointers are sampled together on the write side
+and differ by the word the reader holds. With resets, pdr proves only the
+start of a session.
+A release of the new session needs a write, a read and two crossings, so for
+its first ``STAGES`` write cycles the count must equal the words written in
+it, and a release of the session before would show there.
+
+The adapter harness defines a frame start from the bytes read from the FIFO,
+as a byte with ``en`` set after a byte with ``en`` clear, the stream beginning
+after a byte with ``en`` clear at each flush or reset. It counts the starts of
+each word read and the starts among the bytes the adapter sends on. A start
+sent into a group that is still being assembled is on no port, so the bytes
+sent are taken from the adapter's internal ``emit`` and ``emit_byte``. The
+invariants of the induction say that the word held is pending exactly until
+it is released, that its starts not yet passed are the ones owed, and that
+the byte before the hold position has ``en`` set while the rest of a cut
+frame is discarded and otherwise matches the frame flag when the head has
+``en`` set. pdr closed the same properties only with the gap and budget
+counters cut free, in 72 s to over 240 s depending on the load.
+
 The decoder's slots are proved by induction over three cycles. The syndromes,
 the key equation, the root search results and the buffer contents are cut to
 free values, which leaves the stage control of the decoder as built. The
@@ -2149,6 +2177,40 @@ each age. Those invariants are proved with the properties.
      - prove, pdr (``async_fifo_resets``)
      - 1
      - Metastability
+   * - With ``RELEASE`` 1, ``wr_unreleased_o`` is at least ``wr_fill_o``
+       and at most ``DEPTH`` + 2, shows a release ``STAGES`` to
+       ``STAGES + 1`` write cycles after it is sampled, starts from 0 and
+       rises by one at most, only after a write
+     - ``qph_async_fifo`` (``DEPTH`` 4, ``WIDTH`` 1, ``STAGES`` 2,
+       ``RELEASE`` 1)
+     - prove, induction over 4 steps from the state right after the
+       rendezvous (``async_fifo_release_steady``)
+     - 2
+     - Resets after the start. The cover reaches a count of ``DEPTH`` + 1
+       at step 21.
+   * - The count is 0 when the write side comes up and equals the words
+       written for the first ``STAGES`` write cycles, so no release made
+       before a flush is counted after it
+     - ``qph_async_fifo`` (as above)
+     - prove, pdr, from reset with resets at any step
+       (``async_fifo_release_start``)
+     - 23
+     - The bounds and steps of the row above after a reset. pdr did not
+       close them within 2.5 minutes, and bmc from the state after the
+       rendezvous took 100 s for 40 steps, too few for a second rendezvous.
+   * - A word is released only once every frame start in it has been sent
+       into the group being assembled, at the next read at the latest unless
+       a flush comes first, never without a word read and not yet released,
+       and every start sent is a start read
+     - ``qph_pcs_tx_adapter`` (as built)
+     - prove, induction over 4 cycles (``pcs_tx_adapter_prove``)
+     - 1
+     - Nothing of the adapter. The FIFO port is free apart from no word
+       offered in reset or with a flush and a flush of one cycle. The cover
+       reaches
+       a flush with a start held back at step 3, a release in the cycle of
+       the next read with its start sent at step 10 and the release of a
+       word with two starts at step 18.
    * - One load for every transfer, no transfer while one is in flight, the
        word loaded is the word sent and the port shows it, and once the
        source has seen a reset it stays busy until it has sent its word again
@@ -2193,13 +2255,24 @@ each age. Those invariants are proved with the properties.
        of ``qph_link`` never makes.
 
 Every group also has a cover task (``<unit>_cover``, ``async_fifo_data_cover``,
-``async_fifo_up_cover`` and ``async_fifo_steady_cover``) that must reach the events named above, so that
-no proof passes because its assumptions leave nothing to check. The whole of
-``make formal`` took 32 s on two jobs of a shared machine. Each proof was
-also run on a copy of the RTL with a one-line fault in the unit (a word
-sampled out of turn, a full or empty flag stuck low, a skipped guard of the
-state table, a skipped byte position, the loop output one symbol late, a slot
-advanced at the first point) and did not pass.
+``async_fifo_up_cover``, ``async_fifo_steady_cover`` and
+``async_fifo_release_steady_cover``) that must reach the events named above, so that
+no proof passes because its assumptions leave nothing to check. The two pdr
+proofs of the FIFO with resets (``async_fifo_resets`` and
+``async_fifo_release_start``) assume nothing beyond the clock and reset model
+and have no cover task. Before the release proofs, the whole of
+``make formal`` took 32 s on two jobs of a shared machine. With them it runs 22 proofs and covers, which
+took 126 s on one job of a loaded machine, 32 s of it in the five new ones.
+Each proof was also run on a copy of the RTL with a one-line fault in the
+unit (a word sampled out of turn, a full or empty flag stuck low, a skipped
+guard of the state table, a skipped byte position, the loop output one symbol
+late, a slot advanced at the first point) and did not pass. The release
+proofs were run in the same way on a release pointer left uncleared, stepped
+by two, read through two more synchronizer stages, or replaced by the read
+pointer or the fill, and on an adapter that releases with a start unsent in
+the word or at its head, releases again after a release or not at the read
+of the next word, or keeps the lane 0 start state across a flush or ignores
+it. None passed.
 
 The properties of the startup machine are written against the state table
 and read the machine only through its ports. They rest on four things that a

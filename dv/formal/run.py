@@ -75,7 +75,7 @@ def run(entry, build, timeout):
     except subprocess.TimeoutExpired:
         result = "TIMEOUT"
     seconds = time.monotonic() - start
-    print(f"formal: {label:<24} {kind:<16} {result:<8} {seconds:6.1f} s", flush=True)
+    print(f"formal: {label:<32} {kind:<16} {result:<8} {seconds:6.1f} s", flush=True)
     return label, result
 
 
