@@ -426,7 +426,7 @@ Results
 
 The synthesis figures were measured at the slow corner on the synthesized
 netlist. Cell counts include the flops, and areas include the macros. The rows
-of both tops were measured at commit 61e721c, whose logic is the delivered one,
+of both tops were measured at commit 9fb578b, whose logic is the delivered one,
 with ``CW_PER_SB = 8``. Their worst hold slacks were 67.2 ps (clk_tx), 61.3 ps
 (clk_rx) and 66.9 ps (clk_client) in ``qph_gmii_top`` and 67.2, 61.3 and
 47.9 ps in ``qph_axis_top``. The rows
@@ -447,13 +447,13 @@ rows of the eight submodules of ``qph_eq`` and of ``qph_bch_syndrome`` and
      - Area (um2)
      - Worst setup slack (ps)
    * - ``qph_gmii_top``
-     - 298,876
-     - 45,073.0
-     - clk_tx 1,386.5, clk_rx 894.7, clk_client 5,893.2
+     - 300,713
+     - 45,269.7
+     - clk_tx 1,392.9, clk_rx 909.1, clk_client 5,794.3
    * - ``qph_axis_top``
-     - 304,484
-     - 46,300.0
-     - clk_tx 1,369.6, clk_rx 944.2, clk_client 5,963.1
+     - 305,898
+     - 46,480.5
+     - clk_tx 1,360.5, clk_rx 923.8, clk_client 5,963.1
    * - ``qph_thp``
      - 16,623
      - 2,061.6
@@ -625,20 +625,26 @@ driver.
 
 Each layout below was made with ``make pnr PNR_TOP=<unit>`` on two cores of a
 shared machine, at the commit given in its row. The synthesis and gate-level
-runs of this guide were made at commit 61e721c. The delivered RTL differs from
-it only in a comment of ``qph_pcs_tx_writer.sv``, and ``syn/elab_hash.sh``
-gives the same hash at both commits for every unit and both tops. For every
-unit the hash at 61e721c also equals that at the commit of its layout, so
-every row holds for the delivered RTL. The script takes the sources of a commit, reads
-the unit as the flow does, elaborates and flattens it in Yosys, and hashes the
-result after removing unused wires, source positions and internal names.
-Comments, moved lines and renamed locals therefore leave the hash unchanged,
-and a change of logic alters it.
+runs of this guide were made at commit 9fb578b, whose RTL is the delivered
+one. ``syn/elab_hash.sh`` takes the sources of a commit, reads a unit as the
+flow does, elaborates and flattens it in Yosys, and hashes the result after
+removing unused wires, source positions and internal names. Comments, moved
+lines and renamed locals therefore leave the hash unchanged, and a change of
+logic alters it. At 61e721c the hash of every unit equalled that at the commit
+of its layout. Commit 9fb578b changed the logic of ``qph_pcs_tx``, which was
+laid out again, and the instance of the client FIFO in ``qph_msd2``. The hash
+of ``qph_msd2`` moved because Yosys numbers the internal names in another
+order, so ``syn/elab_equiv.sh`` proves the two netlists equivalent instead
+(7,385 equivalence cells proven, none unproven). It fails on ``qph_pcs_tx``
+across the same two commits, as it must. The units of ``qph_mgmt`` read the
+changed package and keep their hashes, and no other unit imports a changed
+file. Every row therefore holds for the delivered RTL.
 
 .. code-block:: sh
 
    syn/elab_hash.sh 61e721c qph_link
    syn/elab_hash.sh fc796f5 qph_ram_1p DEPTH 741 WIDTH 8
+   syn/elab_equiv.sh 602319f 9fb578b qph_msd2
 
 Every run in the table passed: no routing DRC violation in the report or in
 the router's count, no unrouted signal net, and no negative setup, hold,
@@ -682,14 +688,14 @@ and a unit with several clocks lists its setup and hold slacks per clock.
      - 26 min
      - 1.8 GB
    * - ``qph_pcs_tx``
-     - 61e721c
-     - 18,655
-     - clk_client 4,347.3 / 4,594.4, clk_tx 1,393.5 / 1,640.6
-     - clk_client 62.3 / 27.8, clk_tx 67.3 / 30.7
-     - 2,258.2 / 2,362.8
-     - 29.7 / 78.5
-     - 45 min
-     - 5.9 GB
+     - 9fb578b
+     - 19,709
+     - clk_client 4,370.9 / 4,604.4, clk_tx 1,417.1 / 1,650.6
+     - clk_client 64.4 / 28.1, clk_tx 61.5 / 26.7
+     - 2,332.0 / 2,402.4
+     - 44.1 / 87.9
+     - 94 min
+     - 6.3 GB
    * - ``qph_tx_framer``
      - 60d0c01
      - 4,037

@@ -120,7 +120,7 @@ The `make test-long` figures come from one run of the whole suite on commit
 | Largest step of the partner's transmit clock tracked without a lost frame, every loop closed | 20 ppm | met at the shortened size (`top/ppm_step_20_mid`, `top/ppm_step_20_hi`, the 20 ppm step of `top/ppm_sweep`) and at full size (`top_full/ppm_step_20_mid_full` on 50 m, `top_full/ppm_step_20_hi_full` on 15 m with 402 and 470 frames intact, the 20 ppm step of `top_full/ppm_sweep_full`) | `make test`, `make test-long` |
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
-| Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (298,876 cells): tx +1,387 ps, rx +895 ps, client +5,893 ps. `qph_axis_top` (304,484 cells): tx +1,370, rx +944, client +5,963. Commit 61e721c | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
+| Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (300,713 cells): tx +1,393 ps, rx +909 ps, client +5,794 ps. `qph_axis_top` (305,898 cells): tx +1,361, rx +924, client +5,963. Commit 9fb578b | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
 | Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit. The elaborated logic of every unit at the delivered commit 61e721c equals that of its layout (`syn/elab_hash.sh`), and the 14 units that differed from their earlier layouts were laid out again | `make pnr PNR_TOP=<unit>` |
 | Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,826 cells, commit 61e721c | `make gates` |
 | One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,826 cells, 51 and 55 frames intact, commit 61e721c | `make gates` |
