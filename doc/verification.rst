@@ -1413,7 +1413,14 @@ are marked ``suite=long`` too: ``ch15_clean``, ``ch15_snr``, ``ch50_clean``,
 the target that runs it.
 
 The variant B cases in ``dv/tb/top_axis/cases.txt`` take the plusargs of the
-variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
+variant A cases of the same name. The ``hold_*`` cases are run by the module
+``tb_top_axis_hold`` in ``dv/tb/top_axis``, which is bound into ``tb_top``
+and selected by ``+hold_case``. ``tb_top`` brings the link up and sends
+warm-up traffic, and the module then holds that traffic, drives its own
+packets and resets, reads the counters of A before and after each reset and
+ends the run with the scoreboards and checkers of ``tb_top``. Whether a
+packet's start left A is taken from the line checker, which decodes A's DAC
+words, and after a tx reset from B, because the block in flight is lost. ``throughput_15m`` and ``throughput_50m`` of
 ``dv/tb/top_axis_full`` are marked ``suite=long``.
 
 .. list-table:: Variant B cases
@@ -1477,6 +1484,48 @@ variant A cases of the same name. ``throughput_15m`` and ``throughput_50m`` of
        be low from the third edge after the fall. A fifth of the packets
        carry ``tuser``, and the scoreboard checks that the packets after the
        reset arrive in order, intact or marked, each with its own mark
+   * - ``hold_client_whole``, ``hold_client_open``
+     - client resets of A 40 to 100 words into a pilot or header sub-block,
+       with B idle and no beat gaps at the source. A 64-byte packet is
+       followed by a packet of 6 to 40 bytes taken whole, or by one of 1,000
+       to 1,400 bytes still open at the reset. The case first finds the
+       shortest lead from the first beat to the pause at which the start
+       leaves A before the reset, and then resets 1 to 4 client cycles short
+       of it, where the start waits in A. Every packet whose
+       start never reaches the line must add exactly 1 to ``FRAME_DROP`` and
+       ``STAT_TX_DROPPED`` when whole and to ``CLIENT_FRAME_CUT`` when open,
+       a packet cut on the line exactly 1 to ``TX_FRAME_CUT``, and the
+       64-byte packet must arrive intact
+   * - ``hold_tx_whole``
+     - the same search with client resets, then tx resets of A 2 to 5
+       client cycles short of it, at or below a lead at which a client reset
+       showed the start unsent. The whole packet must add exactly 1 to
+       ``FRAME_DROP`` and ``STAT_TX_DROPPED`` and nothing to
+       ``CLIENT_FRAME_CUT`` or ``TX_FRAME_CUT``
+   * - ``hold_random``, ``hold_random_2``, ``hold_random_3``
+     - 8 or 16 client resets of A per run at random points, half of them (80
+       % in ``hold_random_3``) in a pilot or header sub-block, with short
+       packets and open long ones around the pause. The counts are those of
+       ``hold_client_whole``, except that a packet whose start reaches the
+       line from 3 client cycles before the reset to 6 client and 260 tx
+       cycles after it may be counted once more by the writer, and a packet
+       whose last beat is less than 48 client cycles old at the reset may
+       count as whole or as open
+
+The ``hold_*`` cases were run on the design before the transmitter counted a
+frame as read once its start is sent and on the design after it, with the
+same seeds. Before, ``hold_client_whole`` lost the whole packet without a
+count in two resets (leads 133 of 137 and 133 of 137, ``FRAME_DROP`` +0) and
+``hold_client_open`` the open packet in one (lead 131 of 133,
+``CLIENT_FRAME_CUT`` +0), and every other reset counted as specified. After,
+both pass, with 6 packets never sent and 1 cut on the line in each.
+``hold_tx_whole`` fails on both designs. Its client resets count as
+specified, but one to three of its four tx resets, 1 to 3 client cycles
+short of the lead at which the start leaves A, lose the whole packet with
+``FRAME_DROP`` and ``STAT_TX_DROPPED`` +0 (see :doc:`known_issues`).
+``hold_random`` passes on both, because none of its eight resets hit a held
+start. It took 87 s, the directed client cases 92 to 115 s and
+``hold_tx_whole`` 220 s on one core.
 
 The mixed pair has two cases. ``top_mixed/ideal_random`` takes the plusargs of
 ``ideal_random``: random frames of 64 to 1,522 bytes both ways on the ideal

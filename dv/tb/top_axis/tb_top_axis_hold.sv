@@ -25,7 +25,8 @@ module tb_top_axis_hold;
   // The writer counts from the read position three client cycles old, and
   // the flush reaches the adapter three tx cycles after the client reset,
   // which takes hold four client edges after the fall. A start on the line
-  // in this span around the fall may be counted twice.
+  // in this span around the fall may be counted twice. A start sent just
+  // before a pause reaches the DAC only after it, hence the 260 tx cycles.
   localparam real WINDOW_BEFORE_CLIENT = 3.0;
   localparam real WINDOW_AFTER_CLIENT = 6.0;
   localparam real WINDOW_AFTER_TX = 260.0;
@@ -33,6 +34,7 @@ module tb_top_axis_hold;
   int errors;
   int lead_base;
   int boundary = -1000;
+  int last_unsent = -1000;
   int trials_run;
   int trials_held;
   int trials_in_small;
@@ -321,11 +323,16 @@ module tb_top_axis_hold;
       bit whole = frame.end_time > 0.0 && frame.end_time <= fall - WHOLE_CYCLES * client_period();
       bit still_open = frame.accepted && (frame.end_time <= 0.0 || frame.end_time > fall) &&
           frame.accept_time < fall - WHOLE_CYCLES * client_period();
-      bit near_window = !directed && frame.on_line && frame.line_time >= fall - WINDOW_BEFORE_CLIENT * client_period() &&
-          frame.line_time <= fall + WINDOW_AFTER_CLIENT * client_period() + WINDOW_AFTER_TX * tx_period();
       bit left_a = kind == "tx" ? frame.delivered : k < sent;
+      // A packet cut within its head matches no sent frame on the line, but
+      // as the last start of the trial it is the line checker's last one
+      realtime start_time = frame.on_line ? frame.line_time : (left_a && k == sent - 1 ? line.line_time : -1.0e30);
+      bit near_window = !directed && kind == "client" && start_time >= fall - WINDOW_BEFORE_CLIENT * client_period() &&
+          start_time <= fall + WINDOW_AFTER_CLIENT * client_period() + WINDOW_AFTER_TX * tx_period();
       string line_note = "not matched on the line";
-      if (frame.on_line) line_note = $sformatf("on the line %0.1f tx cycles from the reset", (frame.line_time - fall) / tx_period());
+      if (start_time > -1.0e29)
+        line_note = $sformatf("start on the line %0.1f tx cycles from the reset%s", (start_time - fall) / tx_period(),
+                              frame.on_line ? "" : ", head cut");
       $display("[hold] packet %0d: %0d bytes, first beat %0.1f, last beat %0.1f client cycles before the reset, %s, delivered %0d, marked %0d",
                frame.id, frame.length(), frame.accepted ? (fall - frame.accept_time) / client_period() : -1.0,
                frame.end_time > 0.0 ? (fall - frame.end_time) / client_period() : -1.0, line_note, frame.delivered,
@@ -342,7 +349,7 @@ module tb_top_axis_hold;
       end else begin
         if (frame.delivered) fail($sformatf("packet %0d reached B although its start never left A", frame.id));
         // The first packet lost whole at a tx reset may have left the adapter already
-        if (kind == "tx" && lost_sent == 0 && whole_unsent + open_unsent + unsure_unsent == 0 && !(k == 1 && lead < boundary))
+        if (kind == "tx" && lost_sent == 0 && whole_unsent + open_unsent + unsure_unsent == 0 && !(k == 1 && lead <= last_unsent))
           maybe_begun = 1'b1;
         if (whole) whole_unsent++;
         else if (still_open && directed) open_unsent++;
@@ -418,6 +425,7 @@ module tb_top_axis_hold;
       boundary = lead_base;
     end else begin
       boundary = sent_at;
+      last_unsent = unsent_at;
     end
     $display("[hold] %0t: the start of the %s packet leaves A before the reset from a lead of %0d client cycles",
              $realtime, shape, boundary);
