@@ -1515,17 +1515,22 @@ words, and after a tx reset from B, because the block in flight is lost. ``throu
 The ``hold_*`` cases were run on the design before the transmitter counted a
 frame as read once its start is sent and on the design after it, with the
 same seeds. Before, ``hold_client_whole`` lost the whole packet without a
-count in two resets (leads 133 of 137 and 133 of 137, ``FRAME_DROP`` +0) and
-``hold_client_open`` the open packet in one (lead 131 of 133,
-``CLIENT_FRAME_CUT`` +0), and every other reset counted as specified. After,
+count in two resets, both at a lead of 133 client cycles where the start
+leaves A from 137 (``FRAME_DROP`` +0), and ``hold_client_open`` lost the open
+packet in one, at 131 against 133 (``CLIENT_FRAME_CUT`` +0). Every other
+reset counted as specified. After,
 both pass, with 6 packets never sent and 1 cut on the line in each.
 ``hold_tx_whole`` fails on both designs. Its client resets count as
 specified, but one to three of its four tx resets, 1 to 3 client cycles
 short of the lead at which the start leaves A, lose the whole packet with
 ``FRAME_DROP`` and ``STAT_TX_DROPPED`` +0 (see :doc:`known_issues`).
 ``hold_random`` passes on both, because none of its eight resets hit a held
-start. It took 87 s, the directed client cases 92 to 115 s and
-``hold_tx_whole`` 220 s on one core.
+start. ``hold_random_2`` failed before in two resets that fell in a data
+sub-block, where an open packet cut on the line added 1 to both
+``TX_FRAME_CUT`` and ``CLIENT_FRAME_CUT``, and passes after, as does
+``hold_random_3``, which was not run before. ``hold_random`` takes about 90 s,
+the directed client cases 90 to 115 s, ``hold_tx_whole`` 140 to 220 s and the
+two long seeds about 140 s each on one core.
 
 The mixed pair has two cases. ``top_mixed/ideal_random`` takes the plusargs of
 ``ideal_random``: random frames of 64 to 1,522 bytes both ways on the ideal

@@ -247,7 +247,7 @@ module tb_top_axis_hold;
     read_counts(start_counts);
     frames_before = line.line_frames;
     bad_before = line.line_frames_bad;
-    empty_before = empty_frames;
+    empty_before = empty_frames + board.marked_unmatched;
     board.open_window($realtime);
 
     // Pick the pause and the point of the reset
@@ -317,7 +317,7 @@ module tb_top_axis_hold;
     // alone tells which packets left A.
     sent = line.line_frames - frames_before;
     cut_on_line = line.line_frames_bad - bad_before;
-    empties = empty_frames - empty_before;
+    empties = empty_frames + board.marked_unmatched - empty_before;
     foreach (packets[k]) begin
       qph_frame frame = packets[k];
       bit whole = frame.end_time > 0.0 && frame.end_time <= fall - WHOLE_CYCLES * client_period();
@@ -331,8 +331,8 @@ module tb_top_axis_hold;
           start_time <= fall + WINDOW_AFTER_CLIENT * client_period() + WINDOW_AFTER_TX * tx_period();
       string line_note = "not matched on the line";
       if (start_time > -1.0e29)
-        line_note = $sformatf("start on the line %0.1f tx cycles from the reset%s", (start_time - fall) / tx_period(),
-                              frame.on_line ? "" : ", head cut");
+        line_note = $sformatf("start on the line %0.1f tx cycles from the reset", (start_time - fall) / tx_period());
+      if (start_time > -1.0e29 && !frame.on_line) line_note = {line_note, ", head cut"};
       $display("[hold] packet %0d: %0d bytes, first beat %0.1f, last beat %0.1f client cycles before the reset, %s, delivered %0d, marked %0d",
                frame.id, frame.length(), frame.accepted ? (fall - frame.accept_time) / client_period() : -1.0,
                frame.end_time > 0.0 ? (fall - frame.end_time) / client_period() : -1.0, line_note, frame.delivered,
@@ -342,7 +342,8 @@ module tb_top_axis_hold;
       if (k == 0 && (!frame.delivered || frame.marked))
         fail($sformatf("packet %0d ahead of trial %0d not intact at B", frame.id, trials_run));
       if (left_a) begin
-        // A packet cut within its preamble reaches B as a frame without a packet byte
+        // A packet cut within its head reaches B without a packet byte or
+        // marked without the number that names it
         if (!frame.delivered && !(k == sent - 1 && cut_on_line == 1 && empties == 1))
           fail($sformatf("packet %0d left A on the line and never reached B", frame.id));
         if (frame.marked || !frame.delivered) lost_sent++;
@@ -361,7 +362,7 @@ module tb_top_axis_hold;
     last_sent = kind == "tx" ? packets[packets.size()-1].delivered : sent == packets.size();
     begun_note = "";
     if (maybe_begun) begun_note = ", the first lost one possibly begun";
-    $display("[hold] RESULT trial %0d (%s reset, %s, lead %0d): %0d packets, %0d ended bad, %0d empty at B, %0d whole and %0d open never sent, %0d undecided, %0d starts near the reset%s",
+    $display("[hold] RESULT trial %0d (%s reset, %s, lead %0d): %0d packets, %0d ended bad, %0d reached B without a number, %0d whole and %0d open never sent, %0d undecided, %0d starts near the reset%s",
              trials_run, kind, where, lead, packets.size(), cut_on_line, empties, whole_unsent, open_unsent,
              unsure_unsent, window_starts, begun_note);
     $display("[hold] RESULT trial %0d: FRAME_DROP +%0d, STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d",
