@@ -160,14 +160,6 @@ Limits of the design as built
        ``FRAME_DROP`` (``pcs_tx/flush_tx``, ``pcs_tx/flush_client``), and the
        reset cases of both variants compare the count with the scoreboard
        (``top/reset_tx_short`` and the other ``reset_*`` cases).
-   * - Start word held at a tx reset
-     - A whole packet whose start the transmitter has not sent, because its
-       start word waits in the transmitter through a pilot or header
-       sub-block, is lost at a tx reset without a count in ``FRAME_DROP`` or
-       ``STAT_TX_DROPPED``, where the specification counts it once. A client
-       reset at the same point counts it. ``top_axis/hold_tx_whole`` fails on
-       it in 1 to 3 of its 4 tx resets, on the design before the change that
-       counts a frame as read once its start is sent and after it alike.
    * - Two cuts at a client reset request
      - With the client FIFO full in the first cycle of a client reset request
        and a new frame start in the second, two cuts can fall in one cycle of

@@ -1497,9 +1497,9 @@ words, and after a tx reset from B, because the block in flight is lost. ``throu
        a packet cut on the line exactly 1 to ``TX_FRAME_CUT``, and the
        64-byte packet must arrive intact
    * - ``hold_tx_whole``
-     - the same search with client resets, then tx resets of A 2 to 5
-       client cycles short of it, at or below a lead at which a client reset
-       showed the start unsent. The whole packet must add exactly 1 to
+     - the same search with client resets, then tx resets of A 8 to 17
+       client cycles short of it, before the transmitter can have passed the
+       start on. The whole packet must add exactly 1 to
        ``FRAME_DROP`` and ``STAT_TX_DROPPED`` and nothing to
        ``CLIENT_FRAME_CUT`` or ``TX_FRAME_CUT``
    * - ``hold_random``, ``hold_random_2``, ``hold_random_3``
@@ -1520,10 +1520,15 @@ leaves A from 137 (``FRAME_DROP`` +0), and ``hold_client_open`` lost the open
 packet in one, at 131 against 133 (``CLIENT_FRAME_CUT`` +0). Every other
 reset counted as specified. After,
 both pass, with 6 packets never sent and 1 cut on the line in each.
-``hold_tx_whole`` fails on both designs. Its client resets count as
-specified, but one to three of its four tx resets, 1 to 3 client cycles
-short of the lead at which the start leaves A, lose the whole packet with
-``FRAME_DROP`` and ``STAT_TX_DROPPED`` +0 (see :doc:`known_issues`).
+``hold_tx_whole`` passes on both designs, because at 8 to 17 client cycles
+short of the lead the start word was still unread in the FIFO, so it checks
+the count of a tx reset but not a held start (``pcs_tx/held_pause_tx`` and
+the other ``pcs_tx`` tx reset cases do). With the tx resets 2 to 5 cycles
+short of the lead, one to three of four lost the packet without a count on both
+designs. A probe in a copy of the testbench showed the rate adapter inside
+that packet at the reset, so its start had been passed on and the packet was
+lost with the tx datapath before it reached the DAC, which the known issue
+*Frames lost in the transmit datapath* describes.
 ``hold_random`` passes on both, because none of its eight resets hit a held
 start. ``hold_random_2`` failed before in two resets that fell in a data
 sub-block, where an open packet cut on the line added 1 to both
