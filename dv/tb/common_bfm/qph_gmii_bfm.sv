@@ -37,6 +37,11 @@ module qph_gmii_tx_bfm (
     return current != null;
   endfunction
 
+  // Bytes of the current frame still to drive
+  function automatic int remaining();
+    return current != null ? current.bytes.size() - index : 0;
+  endfunction
+
   // Start the next queued frame at the coming edge whatever its gap or the hold
   function automatic void start_next();
     start_at_next_edge = 1'b1;

@@ -604,6 +604,7 @@ module tb_top;
   `include "tb_top_regs.svh"
   `include "tb_top_drop.svh"
   `include "tb_top_rxup.svh"
+  `include "tb_top_flush.svh"
 
   // Scenario steps run as class methods, which Verilator compiles as
   // functions of their own instead of inlining them into one process
@@ -888,6 +889,11 @@ module tb_top;
         "b2b1522": begin
           length = 1522;
           gap = 12;
+        end
+        // One gap in three is shorter than the gap floor of the line
+        "mixed": begin
+          length = rand_range(len_min, len_max);
+          gap = ($urandom % 3) == 0 ? rand_range(1, 7) : rand_range(gap_min, gap_max);
         end
         // Pairs of a frame with tx_er and one that follows at a gap of 1 to 11 bytes
         "er_pairs": begin
@@ -1411,6 +1417,7 @@ module tb_top;
     `include "tb_top_regs_steps.svh"
     `include "tb_top_drop_steps.svh"
     `include "tb_top_rxup_steps.svh"
+    `include "tb_top_flush_steps.svh"
 
     // Case
     static task automatic run();
@@ -1474,7 +1481,7 @@ module tb_top;
         $finish;
       end
       clean = reset_kind == "none" && thp_arm != "c" && link_event == "none" && !dec_failures && drop_snr < 0.0 &&
-          !rx_silence;
+          !rx_silence && flush_plan == "";
 
       block_cycles = int'(block_len(cw_per_sb));
       if (client_match)
@@ -1617,6 +1624,10 @@ module tb_top;
           end
           #(traffic_blocks * block_time);
         join
+      end else if (flush_plan != "") begin
+        flush_case();
+        event_over = 1'b1;
+        #(traffic_blocks * block_time);
       end else if (client_cut != "") begin
         client_cut_case();
         event_over = 1'b1;
@@ -1688,6 +1699,8 @@ module tb_top;
         read_counters(1);
       join
       check_stats();
+      if (flush_plan != "") check_flush();
+      if (flush_plan == "held" && flush_points.size() > 1) check_held();
       if (rx_checks) check_rx_rules();
 `ifdef QPH_VARIANT_B
       if (reset_beat != "") check_cut(reset_inst, cut_frame);

@@ -96,8 +96,16 @@ package tb_top_pkg;
     byte unsigned line_bytes[$];
     bit line_bad;
     realtime line_time;
+    realtime line_last_time;
     longint line_first_sb;
     longint line_last_sb;
+
+    // Every frame seen on the line, by number, for the flush accounting
+    int line_last_id = -1;
+    bit line_cut_of[int];
+    int line_bytes_of[int];
+    realtime line_start_of[int];
+    realtime line_end_of[int];
 
     // Results
     int errors;
@@ -664,6 +672,7 @@ package tb_top_pkg;
           line_bytes.push_back(8'(data));
           line_bad |= er != 0;
           line_last_sb = last_sb;
+          line_last_time = first_time;
         end else begin
           if (line_in_frame) line_frame_end();
           line_in_frame = 1'b0;
@@ -697,8 +706,10 @@ package tb_top_pkg;
       if (scoreboard == null) return;
       if (!parse_head(line_bytes, tag, id) || tag != scoreboard.stream || id >= scoreboard.frames.size()) begin
         if (!line_bad) error($sformatf("frame of %0d bytes on the line matches no sent frame", line_bytes.size()));
+        else if (next_on_line(id)) record_line_frame(id);
         return;
       end
+      record_line_frame(id);
       if (!line_bad && !same_bytes(line_bytes, scoreboard.frames[id].bytes)) begin
         int first = 0;
         while (first < line_bytes.size() && first < scoreboard.frames[id].bytes.size() &&
@@ -712,6 +723,25 @@ package tb_top_pkg;
       if (!line_bad) line_frames_matched++;
       scoreboard.frames[id].on_line = 1'b1;
       scoreboard.frames[id].line_time = line_time;
+    endfunction
+
+    // A cut frame too short for its number is the one after the last frame
+    // on the line, when its bytes agree with that frame's head
+    function bit next_on_line(output int unsigned id);
+      int next = line_last_id + 1;
+      id = 0;
+      if (next >= scoreboard.frames.size() || line_bytes.size() > scoreboard.frames[next].bytes.size()) return 1'b0;
+      foreach (line_bytes[i]) if (line_bytes[i] != scoreboard.frames[next].bytes[i]) return 1'b0;
+      id = next;
+      return 1'b1;
+    endfunction
+
+    function void record_line_frame(int unsigned id);
+      if (int'(id) > line_last_id) line_last_id = id;
+      line_cut_of[id] = line_bad;
+      line_bytes_of[id] = line_bytes.size();
+      line_start_of[id] = line_time;
+      line_end_of[id] = line_last_time;
     endfunction
 
     // Encode the same 65-bit blocks with the model's transmitter and compare every word but the header

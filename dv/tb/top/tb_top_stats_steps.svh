@@ -69,7 +69,8 @@
       stat_frame_t rx_all[$];
       qph_frame_scoreboard sent = scoreboard[inst];
       qph_frame_scoreboard received = scoreboard[1-inst];
-      bit quiet = reset_kind == "none" && link_event == "none" && !drop_relink && !rx_drop && !rx_silence;
+      bit quiet = reset_kind == "none" && link_event == "none" && !drop_relink && !rx_drop && !rx_silence &&
+          flush_plan == "";
 
       // Snapshot and read the bank in one burst
       ext_read(inst, EXT_STATS_CONTROL, control);

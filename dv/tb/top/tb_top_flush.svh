@@ -1,0 +1,48 @@
+// Client resets of A and the frames that the flush loses, included in tb_top
+
+  // Case settings
+  string flush_plan = "";
+  int flush_resets = 8;
+  int flush_hold_min = 8;
+  int flush_hold_max = 200;
+  int flush_offset = -1;
+  real flush_traffic_blocks = 1.0;
+
+  initial begin
+    void'($value$plusargs("flush_plan=%s", flush_plan));
+    void'($value$plusargs("flush_resets=%d", flush_resets));
+    void'($value$plusargs("flush_hold_min=%d", flush_hold_min));
+    void'($value$plusargs("flush_hold_max=%d", flush_hold_max));
+    void'($value$plusargs("flush_offset=%d", flush_offset));
+    void'($value$plusargs("flush_traffic_blocks=%f", flush_traffic_blocks));
+  end
+
+  // A frame on the line whose start was sent within this many bytes of the
+  // flush may also be counted by the writer. The window runs from three client
+  // cycles before the request to three tx cycles after the reset, about 16 tx
+  // cycles or 7 line bytes, and the start block and the block granularity add
+  // 8 bytes each.
+  localparam int TOLERATED_BYTES = 24;
+
+  // One client reset and the counters read after it, with the client port idle
+  class flush_point;
+    string where = "";
+    int line_position = -1;
+    int hold_cycles;
+    realtime fall = -1.0;
+    realtime request;
+    realtime flush;
+    realtime rise;
+    realtime boundary;
+    longint frame_drop;
+    longint client_cut;
+    longint tx_cut;
+    longint stat_dropped;
+    int marked;
+  endclass
+
+  flush_point flush_points[$];
+
+  // Frames placed by the case with a client reset in A's line pause
+  qph_frame held_frames[3];
+  realtime held_edge0;
