@@ -17,12 +17,13 @@
     void'($value$plusargs("flush_traffic_blocks=%f", flush_traffic_blocks));
   end
 
-  // A frame on the line whose start was sent within this many bytes of the
-  // flush may also be counted by the writer. The window runs from three client
-  // cycles before the request to three tx cycles after the reset, about 16 tx
-  // cycles or 7 line bytes, and the start block and the block granularity add
-  // 8 bytes each.
-  localparam int TOLERATED_BYTES = 24;
+  // A frame cut by the flush whose start block went on the line this many tx
+  // cycles or fewer before its last block may also be counted by the writer.
+  // The window runs from three client cycles before the request to three tx
+  // cycles after the reset, about 16 tx cycles, and the start and the cut can
+  // each sit up to one block of the parity part (43 tx cycles) from the block
+  // edges that the line shows.
+  localparam real TOLERATED_SPAN = 102.0;
 
   // One client reset and the counters read after it, with the client port idle
   class flush_point;

@@ -224,30 +224,36 @@
     endtask
 
     // Every frame that A's client port took must reach B intact or be
-    // counted once, interval by interval. A frame cut on the line by the flush
-    // within TOLERATED_BYTES of its start may also be counted by the writer.
+    // counted once, interval by interval. A frame cut by the flush within
+    // TOLERATED_SPAN of its start block may also be counted by the writer. A
+    // frame cut before its number reached the line is known only as a
+    // fragment. One that starts on the line within 5 us of a fall is the
+    // frame that the flush cut, and any other one is a cut at a full FIFO.
     static function automatic void check_flush();
       int last = flush_points.size();
       int tolerated_total = 0;
       int intervals_failed = 0;
       realtime period = 2.0 * client_half[0];
+      realtime tx_period = 2.0 * tx_half[0];
       for (int i = 0; i <= last; i++) begin
         realtime from = i == 0 ? 0.0 : flush_points[i-1].boundary;
         realtime to = i < last ? flush_points[i].boundary : 1.0e30;
         flush_point reset = i < last && flush_points[i].fall >= 0.0 ? flush_points[i] : null;
         longint opening[4];
         longint closing[4];
+        longint delta[4];
         int expected_drop = 0;
         int expected_cut = 0;
         int expected_tx = 0;
         int other_cuts = 0;
-        int tolerated_drop = 0;
-        int tolerated_cut = 0;
+        int tolerated = 0;
+        int fragments_flush = 0;
+        int fragments_full = 0;
         int on_line_bad = 0;
         int intact = 0;
         int not_taken = 0;
-        int extra_drop;
-        int extra_cut;
+        int writer_low;
+        int writer_high;
         int extra_tx;
         int marked;
         string text = "";
@@ -255,13 +261,24 @@
         if (i == 0) opening = '{0, 0, 0, 0};
         else
           opening = '{flush_points[i-1].frame_drop, flush_points[i-1].client_cut, flush_points[i-1].tx_cut,
-                     flush_points[i-1].stat_dropped};
+                      flush_points[i-1].stat_dropped};
         if (i < last)
           closing = '{flush_points[i].frame_drop, flush_points[i].client_cut, flush_points[i].tx_cut,
-                    flush_points[i].stat_dropped};
+                      flush_points[i].stat_dropped};
         else
-          closing = '{counters[0]["FRAME_DROP"], counters[0]["CLIENT_FRAME_CUT"], counters[0]["TX_FRAME_CUT"], -1};
+          closing = '{counters[0]["FRAME_DROP"], counters[0]["CLIENT_FRAME_CUT"], counters[0]["TX_FRAME_CUT"], opening[3]};
+        for (int k = 0; k < 4; k++) delta[k] = closing[k] - opening[k];
         marked = (i < last ? flush_points[i].marked : scoreboard[0].marked) - (i == 0 ? 0 : flush_points[i-1].marked);
+
+        // Fragments without a number
+        foreach (line[0].fragment_at[k]) begin
+          realtime at = line[0].fragment_at[k];
+          if (at < from || at >= to) continue;
+          if (reset != null && at >= reset.fall && at <= reset.fall + 5_000_000.0) fragments_flush++;
+          else fragments_full++;
+        end
+        if (fragments_flush + fragments_full != 0)
+          text = {text, $sformatf(" fragments:%0d-at-the-flush,%0d-elsewhere", fragments_flush, fragments_full)};
 
         // Sort the frames of the interval by what became of them
         foreach (scoreboard[0].frames[k]) begin
@@ -275,20 +292,18 @@
             on_line_bad++;
             if (!cut) begin
               other_cuts++;
-              text = {text, $sformatf(" %0d:marked-not-cut-on-line", frame.id)};
+              text = {text, $sformatf(" %0d:marked-at-B-only", frame.id)};
             end else if (reset != null && frame.start_time < reset.fall && line[0].line_end_of[frame.id] > reset.fall) begin
-              int bytes = line[0].line_bytes_of[frame.id];
-              real span = (line[0].line_end_of[frame.id] - line[0].line_start_of[frame.id]) / (2.0 * tx_half[0]);
+              real span = (line[0].line_end_of[frame.id] - line[0].line_start_of[frame.id]) / tx_period;
+              bit window = span <= TOLERATED_SPAN;
               expected_tx++;
-              if (bytes <= TOLERATED_BYTES) begin
-                if (frame.end_time < reset.fall) tolerated_drop++;
-                else tolerated_cut++;
-              end
-              text = {text, $sformatf(" %0d:cut-on-line(%0d bytes, %0.0f tx cycles from its start block)%s", frame.id,
-                                      bytes, span, bytes <= TOLERATED_BYTES ? "-in-tolerated-window" : "")};
+              tolerated += window;
+              text = {text, $sformatf(" %0d:cut-by-the-flush(%0d bytes, last block %0.0f tx cycles after its start block%s)",
+                                      frame.id, line[0].line_bytes_of[frame.id], span,
+                                      window ? ", tolerated window" : "")};
             end else begin
               other_cuts++;
-              text = {text, $sformatf(" %0d:cut-on-line-away-from-the-flush", frame.id)};
+              text = {text, $sformatf(" %0d:cut-at-a-full-FIFO", frame.id)};
             end
           end else if (reset != null && frame.start_time >= reset.fall && frame.start_time <= reset.rise + 4.0 * period) begin
             not_taken++;
@@ -296,39 +311,47 @@
           end else if (reset != null && frame.start_time < reset.fall && frame.end_time > reset.fall) begin
             expected_cut++;
             text = {text, $sformatf(" %0d:being-written", frame.id)};
+          end else if (reset != null && frame.start_time < reset.fall && frame.end_time > reset.fall - 1_000_000.0) begin
+            expected_drop++;
+            text = {text, $sformatf(" %0d:whole-in-the-FIFO", frame.id)};
           end else begin
             expected_drop++;
-            text = {text, $sformatf(" %0d:lost-whole%s", frame.id,
-                                    reset != null && frame.start_time < reset.fall ? "-in-flush" : "")};
+            text = {text, $sformatf(" %0d:dropped-at-its-start", frame.id)};
           end
         end
 
-        extra_drop = int'(closing[0] - opening[0]) - expected_drop;
-        extra_cut = int'(closing[1] - opening[1]) - expected_cut;
-        extra_tx = int'(closing[2] - opening[2]) - expected_tx;
+        // A fragment's frame is among the lost ones. At the flush the
+        // transmitter counts it and the writer may count it too, and a cut at a
+        // full FIFO is counted by the writer as cut instead of dropped.
+        expected_tx += fragments_flush;
+        tolerated += fragments_flush;
+        extra_tx = int'(delta[2]) - expected_tx;
+        writer_low = expected_drop + expected_cut - fragments_flush + other_cuts - extra_tx;
+        writer_high = writer_low + tolerated;
         $display("[tb] RESULT interval %0d%s: %0d intact,%s", i,
                  reset != null ? $sformatf(" (reset %s in the %s, held %0d)", reset.where,
                                            schedule_part(reset.line_position), reset.hold_cycles) : "",
                  intact, text == "" ? " nothing lost" : text);
-        $display("[tb] RESULT interval %0d: FRAME_DROP +%0d (expected %0d), CLIENT_FRAME_CUT +%0d (expected %0d), TX_FRAME_CUT +%0d (expected %0d), STAT_TX_DROPPED +%0d, %0d marked at B for %0d cut on the line",
-                 i, closing[0] - opening[0], expected_drop, closing[1] - opening[1], expected_cut, closing[2] - opening[2],
-                 expected_tx, i < last ? closing[3] - opening[3] : -1, marked, on_line_bad);
+        $display("[tb] RESULT interval %0d: FRAME_DROP +%0d, CLIENT_FRAME_CUT +%0d (writer %0d to %0d expected), TX_FRAME_CUT +%0d (%0d expected), STAT_TX_DROPPED +%0d, %0d marked at B for %0d cut on the line",
+                 i, delta[0], delta[1], writer_low, writer_high, delta[2], expected_tx, delta[3], marked,
+                 on_line_bad + fragments_flush + fragments_full);
 
-        // Writer counts beyond the expected ones only for frames in the tolerated window
-        if (extra_drop < 0 || extra_drop > tolerated_drop || extra_tx < 0 || extra_tx > other_cuts ||
-            extra_cut < 0 || extra_cut + extra_tx - other_cuts < 0 || extra_cut + extra_tx - other_cuts > tolerated_cut) begin
+        // The writer counts each lost frame once, a frame in the tolerated window at most twice
+        if (extra_tx < 0 || extra_tx > other_cuts || delta[0] + delta[1] < writer_low ||
+            delta[0] + delta[1] > writer_high || delta[1] < expected_cut - fragments_flush ||
+            delta[0] > expected_drop - fragments_full + tolerated) begin
           intervals_failed++;
-          fail($sformatf("interval %0d: FRAME_DROP +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d for %0d frames lost whole, %0d being written, %0d cut by the flush on the line, %0d cut elsewhere and %0d in the tolerated window",
-                         i, closing[0] - opening[0], closing[1] - opening[1], closing[2] - opening[2], expected_drop, expected_cut,
-                         expected_tx, other_cuts, tolerated_drop + tolerated_cut));
+          fail($sformatf("interval %0d: FRAME_DROP +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d for %0d frames lost whole, %0d being written, %0d cut by the flush, %0d cut at a full FIFO, %0d fragments and %0d frames in the tolerated window",
+                         i, delta[0], delta[1], delta[2], expected_drop, expected_cut, expected_tx - fragments_flush,
+                         other_cuts, fragments_flush + fragments_full, tolerated));
         end else begin
-          tolerated_total += extra_drop + extra_cut + extra_tx - other_cuts;
+          tolerated_total += int'(delta[0] + delta[1]) - writer_low;
         end
-        if (i < last && closing[3] - opening[3] != closing[0] - opening[0])
-          fail($sformatf("interval %0d: STAT_TX_DROPPED +%0d and FRAME_DROP +%0d", i, closing[3] - opening[3],
-                         closing[0] - opening[0]));
-        if (marked != on_line_bad)
-          fail($sformatf("interval %0d: %0d frames marked bad at B, %0d cut on the line", i, marked, on_line_bad));
+        if (delta[3] != delta[0] && i < last)
+          fail($sformatf("interval %0d: STAT_TX_DROPPED +%0d and FRAME_DROP +%0d", i, delta[3], delta[0]));
+        if (marked != on_line_bad + fragments_flush + fragments_full)
+          fail($sformatf("interval %0d: %0d frames marked bad at B, %0d cut on the line", i, marked,
+                         on_line_bad + fragments_flush + fragments_full));
         if (not_taken != 0) fail($sformatf("interval %0d: %0d frames started in the client reset", i, not_taken));
       end
       $display("[tb] RESULT A: %0d client resets, %0d intervals with a wrong count, %0d frames in the tolerated window counted twice",

@@ -107,6 +107,9 @@ package tb_top_pkg;
     realtime line_start_of[int];
     realtime line_end_of[int];
 
+    // Start times of the frames cut before their number, which no frame can claim
+    realtime fragment_at[$];
+
     // Results
     int errors;
     int blocks;
@@ -706,7 +709,7 @@ package tb_top_pkg;
       if (scoreboard == null) return;
       if (!parse_head(line_bytes, tag, id) || tag != scoreboard.stream || id >= scoreboard.frames.size()) begin
         if (!line_bad) error($sformatf("frame of %0d bytes on the line matches no sent frame", line_bytes.size()));
-        else if (next_on_line(id)) record_line_frame(id);
+        else fragment_at.push_back(line_time);
         return;
       end
       record_line_frame(id);
@@ -723,17 +726,6 @@ package tb_top_pkg;
       if (!line_bad) line_frames_matched++;
       scoreboard.frames[id].on_line = 1'b1;
       scoreboard.frames[id].line_time = line_time;
-    endfunction
-
-    // A cut frame too short for its number is the one after the last frame
-    // on the line, when its bytes agree with that frame's head
-    function bit next_on_line(output int unsigned id);
-      int next = line_last_id + 1;
-      id = 0;
-      if (next >= scoreboard.frames.size() || line_bytes.size() > scoreboard.frames[next].bytes.size()) return 1'b0;
-      foreach (line_bytes[i]) if (line_bytes[i] != scoreboard.frames[next].bytes[i]) return 1'b0;
-      id = next;
-      return 1'b1;
     endfunction
 
     function void record_line_frame(int unsigned id);
