@@ -290,8 +290,8 @@
             intact++;
           end else if (cut || frame.marked) begin
             on_line_bad++;
+            // Intact on A's line, so B's receive path marked it and A counts nothing
             if (!cut) begin
-              other_cuts++;
               text = {text, $sformatf(" %0d:marked-at-B-only", frame.id)};
             end else if (reset != null && frame.start_time < reset.fall && line[0].line_end_of[frame.id] > reset.fall) begin
               real span = (line[0].line_end_of[frame.id] - line[0].line_start_of[frame.id]) / tx_period;
