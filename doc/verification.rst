@@ -1183,6 +1183,26 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        or ``STAT_TX_DROPPED``. In ``client_cut_start`` the frame's first byte comes in the reset and must
        not be counted in ``STAT_TX_FRAMES``. In both ``STAT_RX_FRAMES`` must
        rise by the number of frame starts on A's receive port
+   * - ``client_reset_held``, ``client_reset_random``,
+       ``client_reset_random_400``
+     - 1
+     - ideal line
+     - client resets of A with its client clock at 125 MHz and B idle, under
+       frames of 46 to 160 bytes (up to 392 in ``client_reset_random_400``)
+       with one gap in three of 1 to 7 bytes and the others of 30 to 89. In
+       ``client_reset_held`` a frame of 154 bytes, F of 164 and G of 128 are
+       placed at client cycles -380, -219 and -54 of a reset that falls in a
+       pilot or header sub-block of A's line, held 8 to 200 cycles. F must
+       add 1 to ``FRAME_DROP`` and ``STAT_TX_DROPPED``, G 1 to
+       ``CLIENT_FRAME_CUT``, ``TX_FRAME_CUT`` must not move and the first
+       frame must reach B intact. The random cases make eight resets at
+       random times or in a pilot or header sub-block. Between resets the
+       port is held and the counters are read, and every frame taken in the
+       interval must reach B intact or count once on the counter that
+       *Frame cuts and resets* in :doc:`pcs_tx` names. A frame cut by the
+       flush within 102 tx cycles of its start block may also be counted by
+       the writer, and such double counts are reported. The ``_s01`` to
+       ``_s16`` cases of ``make test-long`` repeat both with other seeds
    * - ``reg_resets``
      - 1
      - none
