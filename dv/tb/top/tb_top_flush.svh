@@ -5,7 +5,7 @@
   int flush_resets = 8;
   int flush_hold_min = 8;
   int flush_hold_max = 200;
-  int flush_offset = -1;
+  int flush_offset = -1000;
   real flush_traffic_blocks = 1.0;
 
   initial begin
@@ -24,6 +24,11 @@
   // each sit up to one block of the parity part (43 tx cycles) from the block
   // edges that the line shows.
   localparam real TOLERATED_SPAN = 102.0;
+
+  // Lead of the transmit reader over A's DAC word, from the cut that the
+  // flush leaves on the line in client_reset_held with the fall 3 symbols
+  // into a header sub-block
+  localparam int READER_LEAD = 180;
 
   // One client reset and the counters read after it, with the client port idle
   class flush_point;

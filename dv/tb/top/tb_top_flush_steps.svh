@@ -12,8 +12,11 @@
       return $sformatf("%s sub-block %0d, symbol %0d", sub % 2 ? "header" : "S2", sub, offset);
     endfunction
 
+    // The transmit reader runs about 180 tx cycles ahead of the DAC word, so
+    // its pause starts that much before the pause that the line shows
     static function automatic bit in_pause(int position);
-      return position >= 0 && position % line[0].period_length < SMALL;
+      int offset = position % line[0].period_length;
+      return position >= 0 && (offset < SMALL || offset >= line[0].period_length - READER_LEAD);
     endfunction
 
     // Read the counters of A with its client port idle, which closes one accounting interval
@@ -61,7 +64,6 @@
       point.line_position = line[0].locked ? line[0].fill : -1;
       point.hold_cycles = hold_cycles;
       u_gmii_tx_a.hold = 1'b1;
-      scoreboard[0].open_window(point.fall - 10_000_000.0);
       rst_client_n[0] = 1'b0;
       $display("[tb] %0t: client reset of A falls (%s) with A's line in the %s, held %0d client cycles%s", $realtime,
                point.where, schedule_part(point.line_position), hold_cycles,
@@ -92,7 +94,7 @@
     static task automatic random_flush_reset(flush_point point);
       int hold_cycles = rand_range(flush_hold_min, flush_hold_max);
       if ($urandom % 2) begin
-        int target = rand_range(0, SMALL - 40);
+        int target = (rand_range(-READER_LEAD, SMALL - 40) + line[0].period_length) % line[0].period_length;
         int waited = 0;
         point.where = "line pause";
         do begin
@@ -116,7 +118,7 @@
     static task automatic held_reset(flush_point point);
       realtime period = 2.0 * client_half[0];
       realtime tx_period = 2.0 * tx_half[0];
-      int offset = flush_offset >= 0 ? flush_offset : rand_range(0, SMALL - 40);
+      int offset = flush_offset > -READER_LEAD ? flush_offset : rand_range(-READER_LEAD, SMALL - 40);
       int hold_cycles = rand_range(flush_hold_min, flush_hold_max);
       int lengths[3] = '{154, 164, 128};
       int gaps[3];
@@ -185,7 +187,7 @@
                          held_frames[k].id, first, last, starts[k], ends[k]));
       end
       if (!in_pause(point.line_position))
-        fail($sformatf("the client reset fell in the %s of A's line, not in a pilot or header sub-block",
+        fail($sformatf("the client reset fell in the %s of A's line, not in or just ahead of a pilot or header sub-block",
                        schedule_part(point.line_position)));
     endtask
 
@@ -195,6 +197,9 @@
 `ifdef QPH_STREAM_B
       fail("the flush case drives a GMII port");
 `else
+      // The stated load overflows A's client FIFO now and then, so its frames
+      // may be lost or marked anywhere, and the intervals below count each one
+      scoreboard[0].open_window(0.0);
       point = new();
       point.where = "start";
       flush_snapshot(point);
@@ -216,7 +221,6 @@
         if (!up) fail($sformatf("link did not return within %0d blocks of client reset %0d", link_blocks, k + 1));
         #(block_time / 4);
         flush_snapshot(point);
-        scoreboard[0].close_window($realtime);
         flush_points.push_back(point);
       end
       traffic_held[0] = 1'b0;
