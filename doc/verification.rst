@@ -1191,8 +1191,10 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        frames of 46 to 160 bytes (up to 392 in ``client_reset_random_400``)
        with one gap in three of 1 to 7 bytes and the others of 30 to 89. In
        ``client_reset_held`` a frame of 154 bytes, F of 164 and G of 128 are
-       placed at client cycles -380, -219 and -54 of a reset that falls in a
-       pilot or header sub-block of A's line, held 8 to 200 cycles. F must
+       placed at client cycles -380, -219 and -54 of a reset held 8 to 200
+       cycles. The reset falls 150 tx cycles before a pilot or header
+       sub-block on A's DAC, because the transmit reader runs about 180 tx
+       cycles ahead of the DAC word, so it finds the reader in its pause. F must
        add 1 to ``FRAME_DROP`` and ``STAT_TX_DROPPED``, G 1 to
        ``CLIENT_FRAME_CUT``, ``TX_FRAME_CUT`` must not move and the first
        frame must reach B intact. The random cases make eight resets at
