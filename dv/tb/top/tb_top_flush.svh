@@ -5,7 +5,9 @@
   int flush_resets = 8;
   int flush_hold_min = 8;
   int flush_hold_max = 200;
-  int flush_offset = -1000;
+  int flush_offset;
+  bit flush_placed;
+  int flush_step = 0;
   real flush_traffic_blocks = 1.0;
 
   initial begin
@@ -13,7 +15,8 @@
     void'($value$plusargs("flush_resets=%d", flush_resets));
     void'($value$plusargs("flush_hold_min=%d", flush_hold_min));
     void'($value$plusargs("flush_hold_max=%d", flush_hold_max));
-    void'($value$plusargs("flush_offset=%d", flush_offset));
+    flush_placed = $value$plusargs("flush_offset=%d", flush_offset);
+    void'($value$plusargs("flush_step=%d", flush_step));
     void'($value$plusargs("flush_traffic_blocks=%f", flush_traffic_blocks));
   end
 
@@ -45,10 +48,8 @@
     longint tx_cut;
     longint stat_dropped;
     int marked;
+    int offset;
+    qph_frame placed[3];
   endclass
 
   flush_point flush_points[$];
-
-  // Frames placed by the case with a client reset in A's line pause
-  qph_frame held_frames[3];
-  realtime held_edge0;

@@ -12,13 +12,6 @@
       return $sformatf("%s sub-block %0d, symbol %0d", sub % 2 ? "header" : "S2", sub, offset);
     endfunction
 
-    // The transmit reader runs about 180 tx cycles ahead of the DAC word, so
-    // its pause starts that much before the pause that the line shows
-    static function automatic bit in_pause(int position);
-      int offset = position % line[0].period_length;
-      return position >= 0 && (offset < SMALL || offset >= line[0].period_length - READER_LEAD);
-    endfunction
-
     // Read the counters of A with its client port idle, which closes one accounting interval
     static task automatic flush_snapshot(flush_point point);
       logic [15:0] words[$];
@@ -111,84 +104,63 @@
       flush_reset(point, hold_cycles, 1'b1);
     endtask
 
-    // Frames of the reported case around a reset that falls in A's line pause.
-    // Client cycles count from the one in which rst_client_n falls: a frame of
-    // 154 bytes from -380 to -227, F of 164 bytes from -219 to -56 and G of 128
-    // bytes from -54 to +73.
-    static task automatic held_reset(flush_point point);
+    // Frames of the reported case around a reset placed at an offset from a
+    // pilot or header sub-block of A's line. Client cycles count from the one
+    // in which rst_client_n falls: a frame of 154 bytes from -380 to -227, F of
+    // 164 bytes from -219 to -56 and G of 128 bytes from -54 to +73.
+    static task automatic held_reset(flush_point point, int index);
       realtime period = 2.0 * client_half[0];
       realtime tx_period = 2.0 * tx_half[0];
-      int offset = flush_offset > -READER_LEAD ? flush_offset : rand_range(-READER_LEAD, SMALL - 40);
+      int offset = flush_placed ? flush_offset + index * flush_step : rand_range(-READER_LEAD, SMALL - 40);
       int hold_cycles = rand_range(flush_hold_min, flush_hold_max);
       int lengths[3] = '{154, 164, 128};
-      int gaps[3];
+      int gaps[3] = '{0, 7, 1};
       int starts[3] = '{-380, -219, -54};
       int ends[3] = '{-227, -56, 73};
       realtime edge_now;
+      realtime edge0;
       realtime target;
       longint position;
       longint edge_count;
-      int idle;
-      int rest;
 
       // Let the generator stop and its last frame end
-      point.where = "placed";
+      point.where = $sformatf("at offset %0d", offset);
+      point.offset = offset;
       traffic_held[0] = 1'b1;
       do begin
         @(posedge clk_client[0]);
         #1;
       end while (driver_pending(0) != 0);
       edge_now = $realtime - 1.0;
-      idle = u_gmii_tx_a.idle_run;
 
-      // First symbol at the offset in a pause of A's line at least 1,800 client cycles ahead
+      // Fall at the offset from a pilot or header sub-block at least 1,800 client cycles ahead
       position = longint'((edge_now + 1800.0 * period - line[0].time0) / tx_period);
       position = (position / line[0].period_length + 1) * line[0].period_length + offset;
       target = line[0].time0 + real'(position) * tx_period + tx_period / 3.0;
       edge_count = longint'($floor((target - edge_now) / period));
-      held_edge0 = edge_now + real'(edge_count) * period;
+      edge0 = edge_now + real'(edge_count) * period;
 
-      // Mixed traffic up to the first frame, which follows a gap of 30 to 89 bytes
-      gaps[0] = rand_range(30, 89);
-      gaps[1] = 7;
-      gaps[2] = 1;
-      rest = int'(edge_count) + starts[0] + idle - gaps[0] - 1;
-      while (rest > 257) begin
-        int length = rand_range(len_min, len_max) + PREAMBLE_LEN;
-        int gap = ($urandom % 3) == 0 ? rand_range(1, 7) : rand_range(30, 89);
-        if (rest - length - gap < 84) continue;
-        push_frame(0, scoreboard[0].add(length - PREAMBLE_LEN, with_fcs, gap));
-        rest -= length + gap;
-      end
-      if (rest < 84) fail($sformatf("no traffic fits the %0d cycles before the placed frames", rest));
-      begin
-        int gap = rest - 168 > 30 ? rest - 168 : 30;
-        push_frame(0, scoreboard[0].add(rest - gap - PREAMBLE_LEN, with_fcs, gap));
-      end
+      // Idle up to the first frame, so the FIFO settles at its set point
+      gaps[0] = int'(edge_count) + starts[0] + u_gmii_tx_a.idle_run - 1;
       for (int k = 0; k < 3; k++) begin
-        held_frames[k] = scoreboard[0].add(lengths[k] - PREAMBLE_LEN, with_fcs, gaps[k]);
-        push_frame(0, held_frames[k]);
+        point.placed[k] = scoreboard[0].add(lengths[k] - PREAMBLE_LEN, with_fcs, gaps[k]);
+        push_frame(0, point.placed[k]);
       end
-      $display("[tb] %0t: frames %0d, %0d and %0d placed for a client reset at %0t, symbol %0d of A's block schedule",
-               $realtime, held_frames[0].id, held_frames[1].id, held_frames[2].id, target,
-               position % line[0].block_length);
+      $display("[tb] %0t: frames %0d, %0d and %0d placed after %0d idle cycles for a client reset at %0t, offset %0d from a pause of A's line",
+               $realtime, point.placed[0].id, point.placed[1].id, point.placed[2].id, gaps[0], target, offset);
 
       #(target - $realtime);
       flush_reset(point, hold_cycles, 1'b0);
 
       // The frames came at the cycles of the report
+      while (u_gmii_tx_a.busy()) @(posedge clk_client[0]);
       for (int k = 0; k < 3; k++) begin
-        int first = int'($floor((held_frames[k].start_time - held_edge0) / period + 0.5));
-        int last = int'($floor((held_frames[k].end_time - held_edge0) / period + 0.5));
-        $display("[tb] frame %0d of %0d bytes from client cycle %0d to %0d", held_frames[k].id,
-                 held_frames[k].bytes.size(), first, last);
+        int first = int'($floor((point.placed[k].start_time - edge0) / period + 0.5));
+        int last = int'($floor((point.placed[k].end_time - edge0) / period + 0.5));
         if (first != starts[k] || last != ends[k])
           fail($sformatf("frame %0d ran from cycle %0d to %0d, the case places it from %0d to %0d",
-                         held_frames[k].id, first, last, starts[k], ends[k]));
+                         point.placed[k].id, first, last, starts[k], ends[k]));
       end
-      if (!in_pause(point.line_position))
-        fail($sformatf("the client reset fell in the %s of A's line, not in or just ahead of a pilot or header sub-block",
-                       schedule_part(point.line_position)));
     endtask
 
     static task automatic flush_case();
@@ -204,11 +176,11 @@
       point.where = "start";
       flush_snapshot(point);
       flush_points.push_back(point);
-      for (int k = 0; k < (flush_plan == "held" ? 1 : flush_resets); k++) begin
+      for (int k = 0; k < flush_resets; k++) begin
         #(flush_traffic_blocks * block_time);
         point = new();
         case (flush_plan)
-          "held": held_reset(point);
+          "held": held_reset(point, k);
           "random": random_flush_reset(point);
           default: begin
             fail($sformatf("unknown flush plan %s", flush_plan));
@@ -362,32 +334,106 @@
                last - 1, intervals_failed, tolerated_total);
     endfunction
 
-    // The placed frames: the first arrives intact, F is lost whole and G cut by the writer
+    // Each reset with its placed frames, counted exactly. A frame that never
+    // reached A's line counts once in FRAME_DROP when it was written whole
+    // before the fall and once in CLIENT_FRAME_CUT when it was still being
+    // written. A frame cut on the line counts in TX_FRAME_CUT, and the writer
+    // counts it too only when the flush came within TOLERATED_SPAN of its start
+    // block, which the line cannot settle to a single count.
     static function automatic void check_held();
-      flush_point reset = flush_points[1];
-      flush_point first_point = flush_points[0];
-      qph_frame first = held_frames[0];
-      qph_frame frame_f = held_frames[1];
-      qph_frame frame_g = held_frames[2];
-      $display("[tb] RESULT held: first frame delivered %0d marked %0d, F delivered %0d on the line %0d, G delivered %0d on the line %0d",
-               first.delivered, first.marked, frame_f.delivered, line[0].line_cut_of.exists(frame_f.id),
-               frame_g.delivered, line[0].line_cut_of.exists(frame_g.id));
-      if (line[0].line_end_of.exists(first.id))
-        $display("[tb] RESULT held: last block of the first frame on A's line %0.0f tx cycles before the fall",
-                 (reset.fall - line[0].line_end_of[first.id]) / (2.0 * tx_half[0]));
-      $display("[tb] RESULT held: FRAME_DROP +%0d, STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d (expected 1, 1, 1, 0)",
-               reset.frame_drop - first_point.frame_drop, reset.stat_dropped - first_point.stat_dropped,
-               reset.client_cut - first_point.client_cut, reset.tx_cut - first_point.tx_cut);
-      if (!first.delivered || first.marked) fail($sformatf("frame %0d before F did not reach B intact", first.id));
-      if (frame_f.delivered || line[0].line_cut_of.exists(frame_f.id))
-        fail($sformatf("F (frame %0d) reached the line, so the reset did not find its start unsent", frame_f.id));
-      if (frame_g.delivered || line[0].line_cut_of.exists(frame_g.id))
-        fail($sformatf("G (frame %0d) reached the line", frame_g.id));
-      if (reset.frame_drop - first_point.frame_drop != 1 || reset.stat_dropped - first_point.stat_dropped != 1)
-        fail($sformatf("FRAME_DROP +%0d and STAT_TX_DROPPED +%0d, F is lost whole and counts once in each",
-                       reset.frame_drop - first_point.frame_drop, reset.stat_dropped - first_point.stat_dropped));
-      if (reset.client_cut - first_point.client_cut != 1)
-        fail($sformatf("CLIENT_FRAME_CUT +%0d, G counts once", reset.client_cut - first_point.client_cut));
-      if (reset.tx_cut - first_point.tx_cut != 0)
-        fail($sformatf("TX_FRAME_CUT +%0d, the transmitter had begun neither F nor G", reset.tx_cut - first_point.tx_cut));
+      realtime tx_period = 2.0 * tx_half[0];
+      int lost_uncounted = 0;
+      int held_failed = 0;
+      string lost_offsets = "";
+      for (int i = 1; i < flush_points.size(); i++) begin
+        flush_point previous = flush_points[i-1];
+        flush_point reset = flush_points[i];
+        longint drop = reset.frame_drop - previous.frame_drop;
+        longint cut = reset.client_cut - previous.client_cut;
+        longint tx_cut = reset.tx_cut - previous.tx_cut;
+        longint stat = reset.stat_dropped - previous.stat_dropped;
+        int drop_low = 0;
+        int cut_low = 0;
+        int drop_window = 0;
+        int cut_window = 0;
+        int tx_expected = 0;
+        int others = 0;
+        int fragments = 0;
+        bit f_begun = 1'b0;
+        bit bad = 1'b0;
+        string text = "";
+
+        // A frame cut before its number reached the line leaves a fragment
+        foreach (line[0].fragment_at[k])
+          if (line[0].fragment_at[k] >= reset.fall && line[0].fragment_at[k] <= reset.fall + 5_000_000.0) fragments++;
+
+        // What became of the three frames, the first one not on the line being the fragment's
+        for (int k = 0; k < 3; k++) begin
+          qph_frame frame = reset.placed[k];
+          string name = k == 0 ? "first" : k == 1 ? "F" : "G";
+          bit on_line = line[0].line_cut_of.exists(frame.id);
+          bit whole = frame.end_time < reset.fall;
+          if (!on_line && fragments > 0) begin
+            fragments--;
+            tx_expected++;
+            if (whole) drop_window++;
+            else cut_window++;
+            f_begun |= k == 1;
+            text = {text, $sformatf(" %s:fragment-on-the-line", name)};
+          end else if (on_line && !line[0].line_cut_of[frame.id]) begin
+            text = {text, $sformatf(" %s:intact", name)};
+            if (!frame.delivered || frame.marked) begin
+              bad = 1'b1;
+              text = {text, "-on-the-line-but-not-at-B"};
+            end
+          end else if (on_line) begin
+            real span = (line[0].line_end_of[frame.id] - line[0].line_start_of[frame.id]) / tx_period;
+            tx_expected++;
+            f_begun |= k == 1;
+            if (span <= TOLERATED_SPAN) begin
+              if (whole) drop_window++;
+              else cut_window++;
+            end
+            text = {text, $sformatf(" %s:cut-on-the-line(%0d bytes, %0.0f tx cycles)", name,
+                                    line[0].line_bytes_of[frame.id], span)};
+          end else begin
+            if (whole) drop_low++;
+            else cut_low++;
+            text = {text, $sformatf(" %s:not-on-the-line", name)};
+            if (frame.delivered) begin
+              bad = 1'b1;
+              text = {text, "-but-at-B"};
+            end
+          end
+        end
+
+        // The light traffic before the frames must arrive intact
+        foreach (scoreboard[0].frames[k]) begin
+          qph_frame frame = scoreboard[0].frames[k];
+          if (!frame.started || frame.start_time < previous.boundary || frame.start_time >= reset.boundary) continue;
+          if (frame == reset.placed[0] || frame == reset.placed[1] || frame == reset.placed[2]) continue;
+          if (!frame.delivered || frame.marked) others++;
+        end
+
+        $display("[tb] RESULT held %0d (offset %0d, fall in the %s, held %0d):%s", i, reset.offset,
+                 schedule_part(reset.line_position), reset.hold_cycles, text);
+        $display("[tb] RESULT held %0d: FRAME_DROP +%0d (%0d to %0d expected), STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d (%0d to %0d expected), TX_FRAME_CUT +%0d (%0d expected)",
+                 i, drop, drop_low, drop_low + drop_window, stat, cut, cut_low, cut_low + cut_window, tx_cut, tx_expected);
+        if (fragments != 0) begin
+          bad = 1'b1;
+          text = {text, $sformatf(" %0d-fragments-left", fragments)};
+        end
+        if (!f_begun && !reset.placed[1].delivered && drop == 0) begin
+          lost_uncounted++;
+          lost_offsets = {lost_offsets, $sformatf(" %0d", reset.offset)};
+        end
+        if (bad || others != 0 || drop < drop_low || drop > drop_low + drop_window || stat != drop ||
+            cut < cut_low || cut > cut_low + cut_window || tx_cut != tx_expected) begin
+          held_failed++;
+          fail($sformatf("client reset %0d at offset %0d: FRAME_DROP +%0d, STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d for%s, %0d other frames lost",
+                         i, reset.offset, drop, stat, cut, tx_cut, text, others));
+        end
+      end
+      $display("[tb] RESULT held: %0d client resets, %0d with a wrong count, F lost with no count at %0d (offsets%s)",
+               flush_points.size() - 1, held_failed, lost_uncounted, lost_offsets == "" ? " none" : lost_offsets);
     endfunction
