@@ -1189,15 +1189,24 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
      - ideal line
      - client resets of A with its client clock at 125 MHz and B idle, under
        frames of 46 to 160 bytes (up to 392 in ``client_reset_random_400``)
-       with one gap in three of 1 to 7 bytes and the others of 30 to 89. In
-       ``client_reset_held`` a frame of 154 bytes, F of 164 and G of 128 are
-       placed at client cycles -380, -219 and -54 of a reset held 8 to 200
-       cycles. The reset falls 150 tx cycles before a pilot or header
-       sub-block on A's DAC, because the transmit reader runs about 180 tx
-       cycles ahead of the DAC word, so it finds the reader in its pause. F must
-       add 1 to ``FRAME_DROP`` and ``STAT_TX_DROPPED``, G 1 to
-       ``CLIENT_FRAME_CUT``, ``TX_FRAME_CUT`` must not move and the first
-       frame must reach B intact. The random cases make eight resets at
+       with one gap in three of 1 to 7 bytes and the others of 30 to 89
+       (300 to 600 in ``client_reset_held``). ``client_reset_held`` makes 32
+       resets, each held 8 to 200 cycles after a long idle that brings the
+       FIFO to its set point. Before each one a lead-in of frames with gaps of
+       1 to 7 bytes raises the fill, because the adapter deletes no idle byte
+       in such gaps. A frame of 154 bytes, F of 164 and G of 128 are then
+       placed at client cycles -380, -219 and -54 of the fall. The fall is
+       moved across the line period in eight steps of 143 tx cycles from 100
+       before a pilot or header sub-block on A's DAC, and the lead-in grows
+       from 200 to 350 client cycles in steps of 50, so some resets find F's
+       start held in the transmitter. Each reset is counted exactly. A placed
+       frame that never reached A's line adds 1 to ``FRAME_DROP`` and
+       ``STAT_TX_DROPPED`` when it was written whole and 1 to
+       ``CLIENT_FRAME_CUT`` when it was still being written, and one cut on
+       the line adds 1 to ``TX_FRAME_CUT``. The writer may count a frame cut
+       within 102 tx cycles of its start block as well. The lead-in frames
+       must arrive intact, and the case reports the resets at which F was lost
+       with no count. The random cases make eight resets at
        random times or in a pilot or header sub-block. Between resets the
        port is held and the counters are read, and every frame taken in the
        interval must reach B intact or count once on the counter that

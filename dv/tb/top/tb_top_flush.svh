@@ -8,6 +8,9 @@
   int flush_offset;
   bit flush_placed;
   int flush_step = 0;
+  int flush_offsets = 1;
+  int flush_lead_first = 0;
+  int flush_lead_step = 0;
   real flush_traffic_blocks = 1.0;
 
   initial begin
@@ -17,6 +20,9 @@
     void'($value$plusargs("flush_hold_max=%d", flush_hold_max));
     flush_placed = $value$plusargs("flush_offset=%d", flush_offset);
     void'($value$plusargs("flush_step=%d", flush_step));
+    void'($value$plusargs("flush_offsets=%d", flush_offsets));
+    void'($value$plusargs("flush_lead_first=%d", flush_lead_first));
+    void'($value$plusargs("flush_lead_step=%d", flush_lead_step));
     void'($value$plusargs("flush_traffic_blocks=%f", flush_traffic_blocks));
   end
 
@@ -49,6 +55,7 @@
     longint stat_dropped;
     int marked;
     int offset;
+    int lead;
     qph_frame placed[3];
   endclass
 

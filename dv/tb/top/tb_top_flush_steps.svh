@@ -111,7 +111,8 @@
     static task automatic held_reset(flush_point point, int index);
       realtime period = 2.0 * client_half[0];
       realtime tx_period = 2.0 * tx_half[0];
-      int offset = flush_placed ? flush_offset + index * flush_step : rand_range(-READER_LEAD, SMALL - 40);
+      int offset = flush_placed ? flush_offset + (index % flush_offsets) * flush_step : rand_range(-READER_LEAD, SMALL - 40);
+      int lead = flush_lead_first + (index / flush_offsets) * flush_lead_step;
       int hold_cycles = rand_range(flush_hold_min, flush_hold_max);
       int lengths[3] = '{154, 164, 128};
       int gaps[3] = '{0, 7, 1};
@@ -124,8 +125,9 @@
       longint edge_count;
 
       // Let the generator stop and its last frame end
-      point.where = $sformatf("at offset %0d", offset);
+      point.where = $sformatf("at offset %0d after %0d lead-in cycles", offset, lead);
       point.offset = offset;
+      point.lead = lead;
       traffic_held[0] = 1'b1;
       do begin
         @(posedge clk_client[0]);
@@ -140,8 +142,23 @@
       edge_count = longint'($floor((target - edge_now) / period));
       edge0 = edge_now + real'(edge_count) * period;
 
-      // Idle up to the first frame, so the FIFO settles at its set point
+      // Idle, so the FIFO settles at its set point, then a lead-in of frames
+      // with gaps of 1 to 7 bytes up to the first frame. The adapter deletes
+      // no idle byte in such gaps, so the lead-in raises the fill by about
+      // 0.12 bytes a client cycle at CW_PER_SB = 1.
       gaps[0] = int'(edge_count) + starts[0] + u_gmii_tx_a.idle_run - 1;
+      if (lead > 0) begin
+        int span = lead - 7;
+        int gap = gaps[0] - lead;
+        while (span > 230) begin
+          int length = rand_range(54, 160);
+          push_frame(0, scoreboard[0].add(length - PREAMBLE_LEN, with_fcs, gap));
+          gap = rand_range(1, 7);
+          span -= length + gap;
+        end
+        push_frame(0, scoreboard[0].add(span - PREAMBLE_LEN, with_fcs, gap));
+        gaps[0] = 7;
+      end
       for (int k = 0; k < 3; k++) begin
         point.placed[k] = scoreboard[0].add(lengths[k] - PREAMBLE_LEN, with_fcs, gaps[k]);
         push_frame(0, point.placed[k]);
@@ -415,8 +432,8 @@
           if (!frame.delivered || frame.marked) others++;
         end
 
-        $display("[tb] RESULT held %0d (offset %0d, fall in the %s, held %0d):%s", i, reset.offset,
-                 schedule_part(reset.line_position), reset.hold_cycles, text);
+        $display("[tb] RESULT held %0d (offset %0d, lead-in %0d, fall in the %s, held %0d):%s", i, reset.offset,
+                 reset.lead, schedule_part(reset.line_position), reset.hold_cycles, text);
         $display("[tb] RESULT held %0d: FRAME_DROP +%0d (%0d to %0d expected), STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d (%0d to %0d expected), TX_FRAME_CUT +%0d (%0d expected)",
                  i, drop, drop_low, drop_low + drop_window, stat, cut, cut_low, cut_low + cut_window, tx_cut, tx_expected);
         if (fragments != 0) begin
@@ -425,7 +442,7 @@
         end
         if (!f_begun && !reset.placed[1].delivered && drop == 0) begin
           lost_uncounted++;
-          lost_offsets = {lost_offsets, $sformatf(" %0d", reset.offset)};
+          lost_offsets = {lost_offsets, $sformatf(" %0d/%0d", reset.offset, reset.lead)};
         end
         if (bad || others != 0 || drop < drop_low || drop > drop_low + drop_window || stat != drop ||
             cut < cut_low || cut > cut_low + cut_window || tx_cut != tx_expected) begin
@@ -434,6 +451,6 @@
                          i, reset.offset, drop, stat, cut, tx_cut, text, others));
         end
       end
-      $display("[tb] RESULT held: %0d client resets, %0d with a wrong count, F lost with no count at %0d (offsets%s)",
+      $display("[tb] RESULT held: %0d client resets, %0d with a wrong count, F lost with no count at %0d (offset/lead-in%s)",
                flush_points.size() - 1, held_failed, lost_uncounted, lost_offsets == "" ? " none" : lost_offsets);
     endfunction

@@ -153,7 +153,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Each domain reset alone in mid-traffic, with a first-cycle access, and every frame taken at the reset end delivered or counted as dropped | `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top_axis/reset_tx`, `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | A tx reset of B falling 30 ps before a rising client edge and in the middle of a client period with a beat offered: `s_axis_tready` changes only at client edges and is low from the third edge, later packets arrive in order, intact or marked | `top_axis/reset_tx_lead_30`, `top_axis/reset_tx_lead_mid` | |
 | A client reset inside a 1,400 to 1,500-byte GMII frame whose `tx_en` runs on across it, and the same after byte 100 of a frame the transmitter has not begun, and a frame whose first byte comes in the reset: `STAT_TX_FRAMES`, `FRAME_DROP`, `STAT_TX_DROPPED`, `TX_FRAME_CUT`, `CLIENT_FRAME_CUT` and `STAT_RX_FRAMES` | `top/client_cut_run`, `top/client_cut_early`, `top/client_cut_start` | |
-| Client resets of A at 125 MHz under short frames with one gap in three below the gap floor, one in a line pause while the transmitter holds a whole frame's start and eight at random points: every frame intact at B or counted once in `FRAME_DROP`, `STAT_TX_DROPPED`, `CLIENT_FRAME_CUT` or `TX_FRAME_CUT` | `top/client_reset_held`, `top/client_reset_random`, `top/client_reset_random_400` | `top/client_reset_random_s01` to `_s16`, `top/client_reset_random_400_s01` to `_s16` |
+| Client resets of A at 125 MHz: 32 resets after the three frames of the held-start report, with the fall swept across the line period and the fill raised by a lead-in, each counted exactly, and eight at random points under short frames with one gap in three below the gap floor, with every frame intact at B or counted once in `FRAME_DROP`, `STAT_TX_DROPPED`, `CLIENT_FRAME_CUT` or `TX_FRAME_CUT` | `top/client_reset_held`, `top/client_reset_random`, `top/client_reset_random_400` | `top/client_reset_random_s01` to `_s16`, `top/client_reset_random_400_s01` to `_s16` |
 | Every register after power-on, writes, each domain reset, the software reset and a management reset, against `sw/qph_regs.csv` | `top/reg_resets`, `top_axis/reg_resets` | |
 | Link down with a frame open at the client | `top/link_down_relink`, `top_axis/link_down_relink` | `top/link_down_mute`, `top_axis/link_down_mute` |
 | SNR drop until every codeword fails, with a frame open at the client, short of a relink and until the relink | `top/snr_drop`, `top_axis/snr_drop` | `top/snr_drop_relink`, `top_axis/snr_drop_relink` |
