@@ -160,6 +160,15 @@ Limits of the design as built
        ``FRAME_DROP`` (``pcs_tx/flush_tx``, ``pcs_tx/flush_client``), and the
        reset cases of both variants compare the count with the scoreboard
        (``top/reset_tx_short`` and the other ``reset_*`` cases).
+   * - Cut at a full FIFO, then a client reset
+     - A frame that the writer cuts because the client FIFO is full counts
+       once in ``CLIENT_FRAME_CUT``, and its abort mark follows in the next
+       word written. When a client reset flushes the FIFO before the
+       transmitter reaches that mark, the transmitter ends the frame at the
+       flush and counts it again in ``TX_FRAME_CUT``.
+       ``top/client_reset_random_400`` shows it in its fifth reset: the
+       frame was cut 80 client cycles before the request with 31 words in
+       the FIFO, and it is listed as failing for that reason.
    * - Two cuts at a client reset request
      - With the client FIFO full in the first cycle of a client reset request
        and a new frame start in the second, two cuts can fall in one cycle of
@@ -368,6 +377,14 @@ the last run of ``make test`` and ``make test-long``.
        and 6 the frequency word reads up to 12 ppm off at a block end and
        averages 1.70 ppm off against 1 ppm. The rms timing error is 0.0060
        symbol.
+   * - ``top/client_reset_random_400``
+     - At its fifth client reset ``CLIENT_FRAME_CUT`` rose by 17 against 16.
+       Frame 510 was cut at a full FIFO 80 client cycles before the request,
+       and the reset flushed the FIFO with 31 words in it before the
+       transmitter reached the abort mark, so the frame was ended at the flush
+       and counted again in ``TX_FRAME_CUT`` (see *Cut at a full FIFO, then a
+       client reset*). The design before the transmitter counted a frame as
+       read once its start is sent fails the same way.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no

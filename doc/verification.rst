@@ -1203,7 +1203,10 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        frame that never reached A's line adds 1 to ``FRAME_DROP`` and
        ``STAT_TX_DROPPED`` when it was written whole and 1 to
        ``CLIENT_FRAME_CUT`` when it was still being written, and one cut on
-       the line adds 1 to ``TX_FRAME_CUT``. The writer may count a frame cut
+       the line adds 1 to ``TX_FRAME_CUT``. A full FIFO can cut a frame
+       written whole without the line showing it, so such a frame may add its
+       1 to ``CLIENT_FRAME_CUT`` instead, and the two counts must then sum to
+       the frames lost. The writer may count a frame cut
        within 102 tx cycles of its start block as well. The lead-in frames
        must arrive intact, and the case reports the resets at which F was lost
        with no count. The random cases make eight resets at
@@ -1213,7 +1216,13 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        *Frame cuts and resets* in :doc:`pcs_tx` names. A frame cut by the
        flush within 102 tx cycles of its start block may also be counted by
        the writer, and such double counts are reported. The ``_s01`` to
-       ``_s16`` cases of ``make test-long`` repeat both with other seeds
+       ``_s16`` cases of ``make test-long`` repeat both with other seeds.
+       On the design before the transmitter counted a frame as read once its
+       start is sent, ``client_reset_held`` lost F with no count at 3 of its
+       32 resets (offsets 43, -100 and 758 tx cycles, lead-ins 200, 350 and
+       350), and it passes on the delivered design.
+       ``client_reset_random_400`` fails on both designs, and
+       ``client_reset_random`` passes on both (see :doc:`known_issues`)
    * - ``reg_resets``
      - 1
      - none

@@ -354,7 +354,8 @@
     // Each reset with its placed frames, counted exactly. A frame that never
     // reached A's line counts once in FRAME_DROP when it was written whole
     // before the fall and once in CLIENT_FRAME_CUT when it was still being
-    // written. A frame cut on the line counts in TX_FRAME_CUT, and the writer
+    // written. A full FIFO can cut a frame written whole, which the line does
+    // not show, so such a frame may count in CLIENT_FRAME_CUT instead. A frame cut on the line counts in TX_FRAME_CUT, and the writer
     // counts it too only when the flush came within TOLERATED_SPAN of its start
     // block, which the line cannot settle to a single count.
     static function automatic void check_held();
@@ -371,6 +372,7 @@
         longint stat = reset.stat_dropped - previous.stat_dropped;
         int drop_low = 0;
         int cut_low = 0;
+        int either = 0;
         int drop_window = 0;
         int cut_window = 0;
         int tx_expected = 0;
@@ -414,7 +416,7 @@
             text = {text, $sformatf(" %s:cut-on-the-line(%0d bytes, %0.0f tx cycles)", name,
                                     line[0].line_bytes_of[frame.id], span)};
           end else begin
-            if (whole) drop_low++;
+            if (whole) either++;
             else cut_low++;
             text = {text, $sformatf(" %s:not-on-the-line", name)};
             if (frame.delivered) begin
@@ -434,18 +436,20 @@
 
         $display("[tb] RESULT held %0d (offset %0d, lead-in %0d, fall in the %s, held %0d):%s", i, reset.offset,
                  reset.lead, schedule_part(reset.line_position), reset.hold_cycles, text);
-        $display("[tb] RESULT held %0d: FRAME_DROP +%0d (%0d to %0d expected), STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d (%0d to %0d expected), TX_FRAME_CUT +%0d (%0d expected)",
-                 i, drop, drop_low, drop_low + drop_window, stat, cut, cut_low, cut_low + cut_window, tx_cut, tx_expected);
+        $display("[tb] RESULT held %0d: FRAME_DROP +%0d (%0d to %0d expected), STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d (%0d to %0d expected), %0d either, TX_FRAME_CUT +%0d (%0d expected)",
+                 i, drop, drop_low, drop_low + either + drop_window, stat, cut, cut_low, cut_low + either + cut_window, either,
+                 tx_cut, tx_expected);
         if (fragments != 0) begin
           bad = 1'b1;
           text = {text, $sformatf(" %0d-fragments-left", fragments)};
         end
-        if (!f_begun && !reset.placed[1].delivered && drop == 0) begin
+        if (!f_begun && !reset.placed[1].delivered && drop + cut < either + cut_low) begin
           lost_uncounted++;
           lost_offsets = {lost_offsets, $sformatf(" %0d/%0d", reset.offset, reset.lead)};
         end
-        if (bad || others != 0 || drop < drop_low || drop > drop_low + drop_window || stat != drop ||
-            cut < cut_low || cut > cut_low + cut_window || tx_cut != tx_expected) begin
+        if (bad || others != 0 || drop < drop_low || drop > drop_low + either + drop_window || stat != drop ||
+            cut < cut_low || cut > cut_low + either + cut_window || drop + cut < drop_low + cut_low + either ||
+            drop + cut > drop_low + cut_low + either + drop_window + cut_window || tx_cut != tx_expected) begin
           held_failed++;
           fail($sformatf("client reset %0d at offset %0d: FRAME_DROP +%0d, STAT_TX_DROPPED +%0d, CLIENT_FRAME_CUT +%0d, TX_FRAME_CUT +%0d for%s, %0d other frames lost",
                          i, reset.offset, drop, stat, cut, tx_cut, text, others));
