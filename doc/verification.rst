@@ -1183,6 +1183,46 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        or ``STAT_TX_DROPPED``. In ``client_cut_start`` the frame's first byte comes in the reset and must
        not be counted in ``STAT_TX_FRAMES``. In both ``STAT_RX_FRAMES`` must
        rise by the number of frame starts on A's receive port
+   * - ``client_reset_held``, ``client_reset_random``,
+       ``client_reset_random_400``
+     - 1
+     - ideal line
+     - client resets of A with its client clock at 125 MHz and B idle, under
+       frames of 46 to 160 bytes (up to 392 in ``client_reset_random_400``)
+       with one gap in three of 1 to 7 bytes and the others of 30 to 89
+       (300 to 600 in ``client_reset_held``). ``client_reset_held`` makes 32
+       resets, each held 8 to 200 cycles after a long idle that brings the
+       FIFO to its set point. Before each one a lead-in of frames with gaps of
+       1 to 7 bytes raises the fill, because the adapter deletes no idle byte
+       in such gaps. A frame of 154 bytes, F of 164 and G of 128 are then
+       placed at client cycles -380, -219 and -54 of the fall. The fall is
+       moved across the line period in eight steps of 143 tx cycles from 100
+       before a pilot or header sub-block on A's DAC, and the lead-in grows
+       from 200 to 350 client cycles in steps of 50, so some resets find F's
+       start held in the transmitter. Each reset is counted exactly. A placed
+       frame that never reached A's line adds 1 to ``FRAME_DROP`` and
+       ``STAT_TX_DROPPED`` when it was written whole and 1 to
+       ``CLIENT_FRAME_CUT`` when it was still being written, and one cut on
+       the line adds 1 to ``TX_FRAME_CUT``. A full FIFO can cut a frame
+       written whole without the line showing it, so such a frame may add its
+       1 to ``CLIENT_FRAME_CUT`` instead, and the two counts must then sum to
+       the frames lost. The writer may count a frame cut
+       within 102 tx cycles of its start block as well. The lead-in frames
+       must arrive intact, and the case reports the resets at which F was lost
+       with no count. The random cases make eight resets at
+       random times or in a pilot or header sub-block. Between resets the
+       port is held and the counters are read, and every frame taken in the
+       interval must reach B intact or count once on the counter that
+       *Frame cuts and resets* in :doc:`pcs_tx` names. A frame cut by the
+       flush within 102 tx cycles of its start block may also be counted by
+       the writer, and such double counts are reported. The ``_s01`` to
+       ``_s16`` cases of ``make test-long`` repeat both with other seeds.
+       On the design before the transmitter counted a frame as read once its
+       start is sent, ``client_reset_held`` lost F with no count at 3 of its
+       32 resets (offsets 43, -100 and 758 tx cycles, lead-ins 200, 350 and
+       350), and it passes on the delivered design.
+       ``client_reset_random_400`` fails on both designs, and
+       ``client_reset_random`` passes on both (see :doc:`known_issues`)
    * - ``reg_resets``
      - 1
      - none
