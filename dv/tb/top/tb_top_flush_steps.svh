@@ -1,5 +1,23 @@
 // Client reset steps, included in the steps class of tb_top
 
+    // Read the GMII source of A. The client reset plans run on variant A only,
+    // whose source counts the bytes left in a frame and the idle cycles.
+    static function automatic int port_remaining();
+`ifndef QPH_VARIANT_B
+      return u_gmii_tx_a.remaining();
+`else
+      return 0;
+`endif
+    endfunction
+
+    static function automatic int port_idle_run();
+`ifndef QPH_VARIANT_B
+      return u_gmii_tx_a.idle_run;
+`else
+      return 0;
+`endif
+    endfunction
+
     // Name the part of A's block schedule at a position of its line
     static function automatic string schedule_part(int position);
       int sub;
@@ -49,7 +67,7 @@
       realtime edges[4];
       int moved = 0;
 
-      while (u_gmii_tx_a.busy() ? u_gmii_tx_a.remaining() <= 7 : u_gmii_tx_a.idle_run < 3) begin
+      while (u_gmii_tx_a.busy() ? port_remaining() <= 7 : port_idle_run() < 3) begin
         #(period);
         moved++;
       end
@@ -146,7 +164,7 @@
       // with gaps of 1 to 7 bytes up to the first frame. The adapter deletes
       // no idle byte in such gaps, so the lead-in raises the fill by about
       // 0.12 bytes a client cycle at CW_PER_SB = 1.
-      gaps[0] = int'(edge_count) + starts[0] + u_gmii_tx_a.idle_run - 1;
+      gaps[0] = int'(edge_count) + starts[0] + port_idle_run() - 1;
       if (lead > 0) begin
         int span = lead - 7;
         int gap = gaps[0] - lead;
