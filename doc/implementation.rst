@@ -995,7 +995,7 @@ contain them.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` synthesized both tops of commit 61e721c, whose logic is the
+``make gates`` synthesized both tops of commit 9fb578b, whose logic is the
 delivered one, with ``CW_PER_SB = 1`` and ran every check on the netlists. The machine was
 shared with layouts and other runs, so the times below are long. The cell
 counts are standard cells without the macros, and the area includes the
@@ -1011,17 +1011,17 @@ macros.
      - Synthesis (min)
      - Yosys memory (GB)
    * - ``qph_gmii_top``
-     - 297,826
+     - 299,771
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``
-     - 44,996.3
-     - 59.7
+     - 45,187.1
+     - 26.8
      - 1.30
    * - ``qph_axis_top``
-     - 304,210
+     - 305,449
      - 6 ``fakeram7_128x64``, 3 ``fakeram7_256x32``, 2 ``fakeregfile_64x64``
-     - 46,322.9
-     - 13.4
-     - 1.35
+     - 46,420.5
+     - 24.8
+     - 1.34
 
 .. list-table:: Gate-level checks, ``make gates``
    :header-rows: 1
@@ -1060,7 +1060,7 @@ macros.
 
 The steps of ``make gates`` after synthesis took the time and memory below,
 each under the default cap of ``QPH_GATE_MEM_KB``. The flattened netlists
-have 672,624 gates and flops (``qph_gmii_top``) and 684,222
+have 679,252 gates and flops (``qph_gmii_top``) and 684,921
 (``qph_axis_top``).
 
 .. list-table:: Steps of ``make gates`` after synthesis
@@ -1072,39 +1072,39 @@ have 672,624 gates and flops (``qph_gmii_top``) and 684,222
      - ``qph_axis_top`` time (s)
      - ``qph_axis_top`` largest process (MB)
    * - Icarus build (``iverilog``)
-     - 22
-     - 3,395
-     - 23
-     - 3,469
+     - 40
+     - 3,414
+     - 38
+     - 3,475
    * - reset run (``vvp``)
-     - 621
-     - 1,271
-     - 704
-     - 1,299
+     - 848
+     - 1,278
+     - 1,540
+     - 1,301
    * - cells reduced and proved (three Yosys runs)
-     - 18
-     - 89
-     - 15
+     - 25
+     - 88
+     - 121
      - 88
    * - netlist flattened (Yosys)
-     - 94
-     - 4,335
-     - 102
-     - 4,419
+     - 191
+     - 4,353
+     - 252
+     - 4,418
    * - verilation with the netlist
-     - 240
-     - 3,631
-     - 226
-     - 3,761
+     - 344
+     - 3,665
+     - 498
+     - 3,764
    * - C++ compile, two jobs
-     - 327
-     - 784
-     - 319
-     - 991
+     - 665
+     - 588
+     - 635
+     - 800
    * - ``b2b_short`` (1.8 ms of simulated time)
-     - 140
+     - 528
      - 21
-     - 171
+     - 481
      - 21
 
 Every step runs under its own cap. In a run on ``qph_gmii_top`` at commit

@@ -262,9 +262,11 @@ Missed targets
        and every other case of ``make test`` is the only one of its kind or
        the only one that checks something. The cases added since raise the
        CPU time of ``make test COVERAGE=1`` to 5,472 s (61e721c), which
-       scales to about 50 minutes on two idle cores. That figure is an
-       estimate, because the run on 61e721c (66.1 minutes) shared the
-       machine with layouts and gate-level checks.
+       scales to about 50 minutes on two idle cores, and the held-start cases
+       of ``pcs_tx``, ``top`` and ``top_axis`` add about 1,600 s, for about
+       65 minutes. Those figures are estimates, because the runs on 61e721c
+       (66.1 minutes) and 277080d (47.1 minutes on eight jobs) shared the
+       machine with layouts, gate-level checks and ``make test-long``.
    * - Equalizer convergence within 4 blocks
      - On 50 m training takes 5 full-size blocks from the restart
        (``eq/converge_50m``), and on 15 m it takes 4. The reset gears that
@@ -286,8 +288,10 @@ Layout and gate-level coverage
        blocks that are laid out unit by unit, with the macros in place (see
        :doc:`implementation`). The layouts were made at different commits,
        which are given there, and ``syn/elab_hash.sh`` shows that the
-       elaborated logic of every one of them at commit 61e721c, whose logic
-       the delivered RTL has, equals that at its layout commit. The hash does not cover the flow
+       elaborated logic of every one of them at commit 9fb578b, whose logic
+       the delivered RTL has, equals that at its layout commit
+       (``syn/elab_equiv.sh`` for ``qph_msd2``, whose hash moves only by the
+       order of its internal names). The hash does not cover the flow
        scripts, so a layout made before a change of ``syn/config.mk`` or
        ``syn/constraints.sdc`` was not repeated under the new files.
    * - Gate-level coverage
@@ -295,7 +299,7 @@ Layout and gate-level coverage
        from unknown state and runs one top-level case on each with instance
        A taken from the netlist (``top/b2b_short`` for ``qph_gmii_top``,
        ``top_axis/b2b_short`` for ``qph_axis_top``). All four checks pass on
-       commit 61e721c, whose logic the delivered RTL has.
+       commit 9fb578b, whose logic the delivered RTL has.
        The full size and the other cases are not simulated at gate level. No
        partner is on the line in the reset check, so the stream data of
        ``qph_axis_top`` is checked at gate level only in its top-level case.

@@ -3183,6 +3183,23 @@ all 17, and ``make mutants`` ended with 25 killed, 3 proved equivalent and
 2 waived. The run is over the aim of 30 minutes and under 60 (see
 :doc:`known_issues`).
 
+The last run was made on a clean clone of commit 277080d with an empty HOME,
+as ``bash .ci/run`` without ``taskset``, so ``make test`` ran eight jobs on a
+machine that also ran ``make test-long`` on five jobs and the gate-level
+checks. It passed in 2,828 s (47.1 minutes): 74 s for ``make lint elab``,
+2,531 s and 10,742 s of CPU time for ``make test COVERAGE=1`` (393 cases and
+19 models, 8,482 s of CPU time in the cases and 2,250 s in the builds, 384
+passed, 0 failed, the eight listed ``acq`` failures and
+``top/client_reset_random_400`` failed as listed), 6 s for ``make coverage``
+(385 data files, 99.4 % of the lines, 98.3 % of the branches, every cover
+point hit), 75 s for ``make formal`` (22 of 22) and 138 s for
+``make mutants`` (25 killed, 3 proved equivalent, 2 waived). The CPU time of
+the cases is inflated by the shared cores and says little about two idle
+cores. The cases added with it (the held-start cases of ``pcs_tx``, ``top``
+and ``top_axis``) take about 890 s without coverage, or about 1,600 s with
+it, which would bring the estimate below to about 65 minutes. That was not
+measured.
+
 The run was repeated on a clean clone of commit 61e721c with an empty HOME,
 started as ``taskset -c 6,7 bash .ci/run`` while layouts, gate-level checks
 and ``make test-long`` ran on the machine. For its first 45 minutes the

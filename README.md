@@ -73,8 +73,9 @@ proofs*). `bash .ci/run` installs galois, NumPy and ccache and runs
 `make mutants`.
 On two cores of its own, `bash .ci/run` with coverage took 41.4 minutes and
 passed at commit a599731 (`make test COVERAGE=1` 37.9 minutes), over the aim
-of 30 minutes. The cases added since bring the estimate to about 50 minutes,
-and the last run, on a loaded machine at commit 61e721c, passed in 66.1
+of 30 minutes. The cases added since bring the estimate to about 65 minutes,
+the held-start cases of the transmit PCS 15 of them. The last
+run, at commit 277080d on eight jobs of a loaded machine, passed in 47.1
 minutes (`doc/verification.rst`, *Run time*, and `doc/known_issues.rst`).
 
 `make test COVERAGE=1` builds every model with counters of the lines and
@@ -121,11 +122,11 @@ The `make test-long` figures come from one run of the whole suite on commit
 | Clock step of B's transmit clock and one client clock from -100 to +100 ppm in mid-frame, loops held, full size | no frame lost or corrupted | 336 and 349 frames intact with B's client clock stepping, 328 and 321 with A's | `make test-long`, `top_full/ppm_step_full`, `top_full/ppm_step_full_a` |
 | Equalizer training at 25.01 dB, full-size blocks | converged within 4 blocks | 15 m 4 blocks, 50 m 5 blocks (missed) | `make test`, `eq/converge_15m`, `eq/converge_50m` |
 | Full tops at the slow corner after synthesis, CW_PER_SB = 8 | no negative slack | `qph_gmii_top` (300,713 cells): tx +1,393 ps, rx +909 ps, client +5,794 ps. `qph_axis_top` (305,898 cells): tx +1,361, rx +924, client +5,963. Commit 9fb578b | `make synth`, `make synth SYNTH_TOP=qph_axis_top` |
-| Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit. The elaborated logic of every unit at the delivered commit 61e721c equals that of its layout (`syn/elab_hash.sh`), and the 14 units that differed from their earlier layouts were laid out again | `make pnr PNR_TOP=<unit>` |
-| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 297,826 cells, commit 61e721c | `make gates` |
-| One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 297,826 cells, 51 and 55 frames intact, commit 61e721c | `make gates` |
-| Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 304,210 cells, commit 61e721c | `make gates` |
-| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 304,210 cells, 44 and 48 frames intact, commit 61e721c | `make gates` |
+| Unit layouts at WC and BC | every net routed, no DRC violation, no negative setup or hold slack | met by every unit and submodule, 34 layouts listed in `doc/implementation.rst`, each with its figures and commit. `qph_pcs_tx` was laid out again at commit 9fb578b (19,709 cells, tightest setup clk_tx +1,417 ps at WC). The elaborated logic of every other unit at 9fb578b equals that of its layout (`syn/elab_hash.sh`, and `syn/elab_equiv.sh` for `qph_msd2`) | `make pnr PNR_TOP=<unit>` |
+| Synthesized `qph_gmii_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 299,771 cells, commit 9fb578b | `make gates` |
+| One top-level case on the synthesized `qph_gmii_top` | passes | `top/b2b_short` passes with instance A from the netlist of 299,771 cells, 51 and 55 frames intact, commit 9fb578b | `make gates` |
+| Synthesized `qph_axis_top` (CW_PER_SB = 1) from unknown state through reset in Icarus | every control output known | passes, 305,449 cells, commit 9fb578b | `make gates` |
+| One top-level case on the synthesized `qph_axis_top` | passes | `top_axis/b2b_short` passes with instance A from the netlist of 305,449 cells, 44 and 48 frames intact, commit 9fb578b | `make gates` |
 
 Missed targets and failing cases are listed in `doc/known_issues.rst` with
 their best figures.
