@@ -151,15 +151,21 @@ Limits of the design as built
        ``2^-EST_SHIFT`` of the main cursor, which on the 50 m channel gives 2
        where the channel table's largest tap is at 3 (see :doc:`equalizer`).
    * - Frames lost in the transmit datapath
-     - A whole frame that the transmit reader is sending when a tx reset
-       comes is lost with the tx datapath and counted by no counter, which no
-       case checks. A frame whose start the transmitter sent from about three client
+     - A whole frame whose start the rate adapter passed on more than about
+       one client cycle before a tx reset is lost with the tx datapath and
+       counted by no counter, also when the line had not yet carried its
+       start. ``pcs_tx/held_sweep_tx`` checks that such a frame is never
+       counted twice, and ``top_axis/hold_tx_whole`` showed one such packet
+       in a trial run with its tx resets 2 to 5 client cycles ahead of the
+       start. A frame whose start the adapter sent from about three client
        cycles before a client reset request until the flush reaches it is
        counted by the writer and also reaches the partner, marked bad and
-       counted in ``TX_FRAME_CUT``, so it is counted twice. The frames wholly inside the FIFO are counted in
-       ``FRAME_DROP`` (``pcs_tx/flush_tx``, ``pcs_tx/flush_client``), and the
-       reset cases of both variants compare the count with the scoreboard
-       (``top/reset_tx_short`` and the other ``reset_*`` cases).
+       counted in ``TX_FRAME_CUT``, so it is counted twice
+       (``pcs_tx/held_sweep_fine``). The frames wholly inside the FIFO are
+       counted in ``FRAME_DROP`` (``pcs_tx/flush_tx``,
+       ``pcs_tx/flush_client``), and the reset cases of both variants compare
+       the count with the scoreboard (``top/reset_tx_short`` and the other
+       ``reset_*`` cases).
    * - Cut at a full FIFO, then a client reset
      - A frame that the writer cuts because the client FIFO is full counts
        once in ``CLIENT_FRAME_CUT``, and its abort mark follows in the next
