@@ -395,6 +395,21 @@ the last run of ``make test`` and ``make test-long``.
        and counted again in ``TX_FRAME_CUT`` (see *Cut at a full FIFO, then a
        client reset*). The design before the transmitter counted a frame as
        read once its start is sent fails the same way.
+   * - ``top/client_reset_random_s11``, ``_s12``,
+       ``top/client_reset_random_400_s03``, ``_s06``, ``_s10``, ``_s12``,
+       ``_s13``, ``_s16``
+     - Under the load of these cases A's client FIFO overflows, and one or
+       two intervals of each count ``FRAME_DROP`` and ``CLIENT_FRAME_CUT``
+       apart from the testbench's classes. In some the sum matches and frames
+       that the bench sees lost whole were counted as cut, because a full
+       FIFO can cut a frame written whole without the line showing it (the
+       bench of ``top/client_reset_held`` allows this, the interval check of
+       the random cases does not). In some ``CLIENT_FRAME_CUT`` is one over,
+       with a frame cut at a full FIFO and then by the flush (*Cut at a full
+       FIFO, then a client reset*), and in some one under, as with *Two cuts
+       at a client reset request*. The intervals were not analysed frame by
+       frame, and these seeds were not run on the design before the release
+       of held start words.
    * - ``top_full/bad_pilot_15m``
      - The bad pilot moves A's block mean to -0.0107 symbol, and 6 codewords
        from B to A fail, so 4 frames arrive marked and 2 are lost, with no

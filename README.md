@@ -100,7 +100,10 @@ these runs in CI.
 ## Measured results
 
 The `make test-long` figures come from one run of the whole suite on commit
-61e721c (70 cases passed, and the two listed failures failed as listed).
+277080d, the long cases of `acq`, `mgmt` and `pcs_tx` in a second run of the
+same commit beside it: 97 and 13 cases passed, the two listed full-size
+failures failed as listed, and eight new seeds of the client reset cases
+failed and are listed (`doc/known_issues.rst`, *Failing tests*).
 `make synth`, `make gates` and the layouts are described in
 `doc/implementation.rst`.
 
