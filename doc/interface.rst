@@ -1956,8 +1956,11 @@ Resets
        frames that the flush of the client FIFO loses whole, in the first of
        the two cycles ahead of the client datapath reset. A frame that the
        client was still writing adds 1 to ``CLIENT_FRAME_CUT`` when the
-       transmitter had not begun it, or to ``TX_FRAME_CUT`` when it had. No
-       other counter or statistic changes.
+       transmitter had not begun it, or to ``TX_FRAME_CUT`` when it had. A
+       frame whose start the transmitter sends in the window that the
+       specification gives (Resets) counts in both ``TX_FRAME_CUT`` and
+       ``FRAME_DROP`` or ``CLIENT_FRAME_CUT``. No other counter or statistic
+       changes.
    * - ``CONTROL.SW_RESET``
      - The tx, rx and client datapaths are reset together for 32 ``clk_tx_i``
        cycles, with the effects of the three rows above. The registers are not

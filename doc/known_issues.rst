@@ -151,17 +151,19 @@ Limits of the design as built
        ``2^-EST_SHIFT`` of the main cursor, which on the 50 m channel gives 2
        where the channel table's largest tap is at 3 (see :doc:`equalizer`).
    * - Frames lost in the transmit datapath
-     - A whole frame whose start the rate adapter passed on more than about
-       one client cycle before a tx reset is lost with the tx datapath and
-       counted by no counter, also when the line had not yet carried its
-       start. ``pcs_tx/held_sweep_tx`` checks that such a frame is never
-       counted twice, and ``top_axis/hold_tx_whole`` showed one such packet
-       in a trial run with its tx resets 2 to 5 client cycles ahead of the
-       start. A frame whose start the adapter sent from about three client
-       cycles before a client reset request until the flush reaches it is
-       counted by the writer and also reaches the partner, marked bad and
-       counted in ``TX_FRAME_CUT``, so it is counted twice
-       (``pcs_tx/held_sweep_fine``). The frames wholly inside the FIFO are
+     - The frames whose start the rate adapter passed on more than about one
+       client cycle before a tx reset, and that did not leave in a whole
+       codeword, are lost with the tx datapath and counted by no counter, also
+       when the line had not yet carried their start. The specification bounds
+       their number (Resets, ``rst_tx_n_i``). With short frames several are
+       lost in one reset. ``pcs_tx/held_sweep_tx`` checks that such a frame
+       is never counted twice, and ``top_axis/hold_tx_whole`` showed such a
+       packet in a trial run with its tx resets 2 to 5 client cycles ahead of
+       the start. A frame whose start the adapter sends in the window of a
+       client reset that the specification gives (Resets,
+       ``rst_client_n_i``) is counted by the writer and also reaches the
+       partner, marked bad and counted in ``TX_FRAME_CUT``, so it is counted
+       twice (``pcs_tx/held_sweep_fine``). The frames wholly inside the FIFO are
        counted in ``FRAME_DROP`` (``pcs_tx/flush_tx``,
        ``pcs_tx/flush_client``), and the reset cases of both variants compare
        the count with the scoreboard (``top/reset_tx_short`` and the other
@@ -175,6 +177,21 @@ Limits of the design as built
        ``top/client_reset_random_400`` shows it in its fifth reset: the
        frame was cut 80 client cycles before the request with 31 words in
        the FIFO, and it is listed as failing for that reason.
+   * - Frame ending in lane 7 at a tx reset
+     - The writer sets a frame's end mark with the word that holds the first
+       byte after the frame. A whole frame whose last byte is in lane 7 and
+       whose start is still unread is lost without a count when the flush of
+       a tx reset reaches the client side before that next word is written,
+       from about 80 to 16 ns before the word's write edge. A client reset
+       counts such a frame. Probes in copies of the ``pcs_tx`` testbench
+       showed it, and no case of the suite covers it (``pcs_tx/flush_tx``
+       allows one frame of difference).
+   * - Frames that share a client FIFO word
+     - Each FIFO entry holds one start mark and one end mark, so frames that
+       start in the same word count as one frame when a flush drops them.
+       Only frames shorter than 8 bytes with gaps that bring two starts into
+       one word do this. A probe in a copy of the ``pcs_tx`` testbench counted
+       four such frames in one word as one. No case covers it.
    * - Two cuts at a client reset request
      - With the client FIFO full in the first cycle of a client reset request
        and a new frame start in the second, two cuts can fall in one cycle of

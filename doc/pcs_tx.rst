@@ -246,9 +246,15 @@ up to 34 words can be unread, and the writer keeps the frame marks of the last
 A frame whose bytes were still in the FIFO is lost, and the writer counts it
 as dropped when both its first word and its end had been written and its first
 word had not been read. The writer marks the entry of each frame's first word
-and sets a second mark on it when the frame's end is written. The count of
-marked entries among the unread ones is kept one cycle late. A flush seen by
-the write side (a tx reset) adds that count to ``client_frame_drop_o``. A
+and sets a second mark on it when it writes the word in which it sees the
+frame's end, the first byte after the frame. An entry holds one mark of each
+kind, so frames that start in the same word, which only frames shorter than
+8 bytes with short gaps can do, count as one. The count of marked entries
+among the unread ones is kept one cycle late. A flush seen by the write side
+(a tx reset) adds that count to ``client_frame_drop_o``. A frame whose last
+byte is in lane 7 gets its second mark only with the next word, so a tx reset
+whose flush the writer sees before that word is written loses the frame
+without a count. A
 client reset is announced on ``client_stop_i`` two cycles before it arrives.
 Counts made in the second cycle are cleared with the reset, so the writer
 settles every frame in the first cycle of the request. It adds the count, a
@@ -261,13 +267,19 @@ or, when refused, as dropped.
 
 The release count reaches the writer through a synchronizer, about three
 client cycles late. A frame whose start the adapter sends from three client
-cycles before a client reset request until the flush reaches the adapter,
-three tx cycles after the reset, is therefore counted by the writer and also
-reaches the line, ended bad and counted on ``tx_frame_cut_o``. The writer
+cycles before a client reset request until one tx cycle before the flush
+reaches the adapter, two to three tx cycles after the reset, is therefore
+counted by the writer and also reaches the line, ended bad and counted on
+``tx_frame_cut_o``. For a frame still being written the window opens two
+client cycles before the request, because the writer decides the cut from
+the release count of the request's first cycle, while its count of whole
+frames is kept one cycle late. The specification gives the same window from
+the fall of ``rst_client_n_i`` (Resets). The writer
 learns of a tx reset through a synchronizer too, so there it counts a frame
 whose start was sent less than one client cycle before the reset as dropped,
-depending on the clock phase. A whole frame whose start was sent earlier is
-lost with the tx datapath without a count.
+depending on the clock phase. The frames whose start was sent earlier and
+that had not left in a whole codeword are lost with the tx datapath without a
+count. The specification gives their bound (Resets, ``rst_tx_n_i``).
 
 Ports
 -----

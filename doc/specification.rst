@@ -1492,12 +1492,28 @@ undefined before that edge.
        start the transmitter sent less than one client cycle before the reset
        can be counted too. A frame that
        the client was still writing is counted in ``CLIENT_FRAME_CUT`` instead,
-       and a whole frame that the transmitter had begun to send earlier is lost
-       with the tx datapath without a count. At the top level, for each
-       reset, the frames taken at the client transmit port up to the end of
-       the reset and not received by the partner, intact or marked bad, differ
-       from the increase of ``FRAME_DROP`` and ``CLIENT_FRAME_CUT`` by at most
-       two. The link goes down within three rx cycles of the reset and comes
+       also when its start has already reached the partner, which then
+       receives it marked bad. The frames whose start the transmitter had sent
+       earlier and that did not leave in a whole codeword are lost with the tx
+       datapath without a count. Their starts lie in the bytes from the 65-bit
+       block in which the cut codeword begins up to the rate adapter, which
+       are at most 430 byte positions (423 at ``CW_PER_SB`` = 1): the codeword's
+       3,150 payload bits, the bits of the next codeword already taken, and
+       the gearbox, the 64B/65B encoder and the adapter's output and assembly
+       registers. A frame whose last byte is in lane 7 of a client FIFO word
+       and whose start is unread is lost without a count as well when the
+       flush reaches the client side before the next word is written. At the
+       top level, for each reset, the frames taken at the client transmit
+       port up to the end of the reset and not received by the partner, intact
+       or marked bad, differ from the increase of ``FRAME_DROP`` and
+       ``CLIENT_FRAME_CUT`` by at most 7 for frames of 64 bytes or more (72
+       bytes on the port with preamble and SFD). Frames start at least
+       ``L`` + 8 bytes apart on the line, where ``L`` is the shortest frame on
+       the port, preamble and SFD included, so for ``L`` of 8 or more the bound
+       is ``floor(429 / (L + 8)) + 2``. Frames shorter than 8 bytes whose gaps
+       put two starts in one client FIFO word are counted once per word (see
+       known issues), and the difference can then exceed this bound. The link
+       goes down within three rx cycles of the reset and comes
        back only after the partner has found the new block schedule (see Link
        up), so the frames taken in that time are discarded and counted as well,
        and none is sent on a line that the partner cannot decode. Registers
@@ -1520,10 +1536,23 @@ undefined before that edge.
        of the configuration are sent again when the domain leaves reset, so the
        link returns with the loaded taps without any MDIO write.
    * - ``rst_client_n_i``
-     - Both client buffers are flushed. Frames lost whole with the client FIFO
-       are counted as for a tx reset. A frame that the client was still
-       writing counts once as cut, in ``TX_FRAME_CUT`` when the transmitter had
-       begun to send it and in ``CLIENT_FRAME_CUT`` otherwise. A frame in flight on the line ends with an
+     - Both client buffers are flushed. Every frame whose first word and end
+       were in the client FIFO, with the first word unread, is lost and
+       counted in ``FRAME_DROP`` and ``STAT_TX_DROPPED``. A frame that the
+       client was still writing is cut and counted in ``CLIENT_FRAME_CUT``
+       when the transmitter had not sent its start. A frame that the
+       transmitter was sending ends bad on the line and is counted in
+       ``TX_FRAME_CUT``. The client side learns of the sent starts through a
+       synchronizer, and the flush reaches the transmitter two to three tx
+       cycles after the client datapath reset. A frame whose start the
+       transmitter sends from one client cycle before ``rst_client_n_i``
+       falls to 4.8 client cycles after it is therefore counted twice, on the
+       client side (``FRAME_DROP`` when written whole, ``CLIENT_FRAME_CUT``
+       when still being written) and again in ``TX_FRAME_CUT``. The window
+       opens at the last rising edge of ``clk_client_i`` before the fall, or
+       at the first one after it for a frame still being written, and closes
+       one tx cycle before the flush reaches the transmitter, at most 38.2 ns
+       after the fall. A frame in flight on the line ends with an
        error code, and the client ports stay idle (``tready`` low in the AXI4-Stream
        variant) until both sides of each buffer are out of reset. The receive
        path is down from the reset until the elastic buffer has refilled (see

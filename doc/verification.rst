@@ -1592,9 +1592,11 @@ At the end of every case with one domain reset (``reset_tx``, ``reset_rx``,
 took at its client port over the whole case and that never reached the
 partner, intact or marked bad, is counted and compared with
 ``STAT_TX_DROPPED`` of the last statistics snapshot plus
-``CLIENT_FRAME_CUT``. They may differ by at most two, the specification's
-allowance for a frame lost with the tx datapath and one counted after the
-transmitter began to read it. Frames taken after the reset count too, because
+``CLIENT_FRAME_CUT``. They may differ by at most two. This is tighter than
+the bound of the specification for a tx reset (Resets), which allows more
+frames lost with the tx datapath when the frames are short. These cases pass
+with two at their reset times, and a case with short frames and a tx reset
+late in a codeword could exceed it while meeting the specification. Frames taken after the reset count too, because
 an end whose link is down discards and counts the frames it takes, and its
 link must not be up before the partner receives its schedule again. In
 ``reset_client`` a GMII frame that starts while the client reset is asserted,
@@ -2686,10 +2688,12 @@ asserts the client reset 10.34 ns after that edge.
      - Specification
      - Measured
    * - client reset, start before the request and counted twice
-     - 3 client cycles (24 ns)
+     - 3 client cycles (24 ns) for a whole frame, 2 (16 ns) for a frame
+       still being written
      - up to 23.64 ns, and a start 27.90 ns before it counted once
    * - client reset, start after the reset and counted twice
-     - until the flush reaches the adapter, 3 tx cycles (9.23 ns)
+     - until one tx cycle before the flush reaches the adapter, which is 2
+       to 3 tx cycles (6.15 to 9.23 ns) after the reset
      - up to 6.11 ns, with the flush at the adapter 6.19 to 9.19 ns after
        the reset
    * - tx reset, start before the reset and counted as dropped

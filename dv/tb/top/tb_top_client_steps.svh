@@ -369,9 +369,9 @@
 
     // Every frame that the client port of the reset end took over the whole
     // case must reach the partner intact or marked bad, or be counted as
-    // dropped or cut at this end. The count may differ by two, for a frame
-    // lost with the tx datapath and one counted after the transmitter had
-    // begun to read it (specification, Resets).
+    // dropped or cut at this end. The count may differ by two, which is
+    // tighter than the specification's bound for a tx reset with short
+    // frames. The reset times of these cases keep within it.
     static task automatic check_drop_count(int inst, longint dropped);
       int lost = 0;
       int lost_later = 0;

@@ -23,8 +23,8 @@ module tb_top_axis_hold;
   localparam int WHOLE_CYCLES = 48;
 
   // The writer counts from the read position three client cycles old, and
-  // the flush reaches the adapter three tx cycles after the client reset,
-  // which takes hold four client edges after the fall. A start on the line
+  // the flush reaches the adapter at most three tx cycles after the client
+  // reset, which takes hold four client edges after the fall. A start on the line
   // in this span around the fall may be counted twice. A start sent just
   // before a pause reaches the DAC only after it, hence the 260 tx cycles.
   localparam real WINDOW_BEFORE_CLIENT = 3.0;
