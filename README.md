@@ -154,7 +154,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | Back-to-back 64 and 1,522-byte frames | `top/b2b_short`, `top_axis/b2b_short` | `top_full/throughput_*`, `top_axis_full/throughput_*` |
 | 15 m and 50 m channels, counters read as zero | `top/ch50_snr` | `top/ch15_clean`, `top/ch15_snr`, `top/ch50_clean`, `top/hdr_crc_50m` |
 | Frames straddling pilots, headers and block boundaries | `top/straddle`, `top_axis/straddle` | |
-| Each domain reset alone in mid-traffic, with a first-cycle access, and every frame taken at the reset end delivered or counted as dropped | `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top_axis/reset_tx`, `top/reset_rx_a`, `top_axis/reset_rx_a` |
+| Each domain reset alone in mid-traffic, with a first-cycle access, and the frames taken at the reset end and not delivered equal to those counted as dropped or cut, within two | `reset_rx`, `reset_client`, `reset_mgmt` and `reset_sw` of `top` and `top_axis`, `top/reset_tx`, `top/reset_tx_short`, `top_axis/reset_tx_first`, `top_axis/reset_tx_last` | `top_axis/reset_tx`, `top/reset_rx_a`, `top_axis/reset_rx_a` |
 | A tx reset of B falling 30 ps before a rising client edge and in the middle of a client period with a beat offered: `s_axis_tready` changes only at client edges and is low from the third edge, later packets arrive in order, intact or marked | `top_axis/reset_tx_lead_30`, `top_axis/reset_tx_lead_mid` | |
 | A client reset inside a 1,400 to 1,500-byte GMII frame whose `tx_en` runs on across it, and the same after byte 100 of a frame the transmitter has not begun, and a frame whose first byte comes in the reset: `STAT_TX_FRAMES`, `FRAME_DROP`, `STAT_TX_DROPPED`, `TX_FRAME_CUT`, `CLIENT_FRAME_CUT` and `STAT_RX_FRAMES` | `top/client_cut_run`, `top/client_cut_early`, `top/client_cut_start` | |
 | Unit cases of the transmit PCS: a client or tx reset while the rate adapter holds a frame's start through a small sub-block, gap padding, an idle insertion or a runt's extra block, with the frame written whole or still being written, and sweeps of the reset around a held start: each frame counted once, or twice only in the window of the specification | `pcs_tx/held_*` | `pcs_tx/held_sweep_fine` |
