@@ -1596,8 +1596,9 @@ partner, intact or marked bad, is counted and compared with
 the bound of the specification for a tx reset (Resets), which allows more
 frames lost with the tx datapath when the frames are short. These cases pass
 with two at their reset times, and a case with short frames and a tx reset
-late in a codeword could exceed it while meeting the specification. Frames taken after the reset count too, because
-an end whose link is down discards and counts the frames it takes, and its
+late in a codeword could exceed it while meeting the specification. Frames
+taken after the reset count too, because an end whose link is down discards
+and counts the frames it takes, and its
 link must not be up before the partner receives its schedule again. In
 ``reset_client`` a GMII frame that starts while the client reset is asserted,
 or within four client cycles of its release, is left out, because no port

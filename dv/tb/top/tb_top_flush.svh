@@ -29,9 +29,9 @@
   // A frame cut by the flush whose start block went on the line this many tx
   // cycles or fewer before its last block may also be counted by the writer.
   // The window runs from three client cycles before the request to at most
-  // three tx cycles after the reset, about 16 tx cycles, and the start and the cut can
-  // each sit up to one block of the parity part (43 tx cycles) from the block
-  // edges that the line shows.
+  // three tx cycles after the reset, about 16 tx cycles, and the start and
+  // the cut can each sit up to one block of the parity part (43 tx cycles)
+  // from the block edges that the line shows.
   localparam real TOLERATED_SPAN = 102.0;
 
   // Lead of the transmit reader over A's DAC word, from the cut that the

@@ -24,8 +24,8 @@ module tb_top_axis_hold;
 
   // The writer counts from the read position three client cycles old, and
   // the flush reaches the adapter at most three tx cycles after the client
-  // reset, which takes hold four client edges after the fall. A start on the line
-  // in this span around the fall may be counted twice. A start sent just
+  // reset, which takes hold four client edges after the fall. A start on the
+  // line in this span around the fall may be counted twice. A start sent just
   // before a pause reaches the DAC only after it, hence the 260 tx cycles.
   localparam real WINDOW_BEFORE_CLIENT = 3.0;
   localparam real WINDOW_AFTER_CLIENT = 6.0;
