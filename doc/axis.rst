@@ -292,19 +292,28 @@ drives ``tready`` at random and adds long stalls. The checks are:
 
 * the transmit checker: seven bytes of 0x55 and the SFD, at least 12 idle bytes
   between frames (exactly 12 where the source keeps up), every byte equal to the
-  packet, ``tx_er`` exactly on the beats with ``tuser``, and for a dry end an
-  error byte after a whole number of beats that equals the bytes accepted when
-  the adapter had to decide. A paused packet must end dry, and with gaps of at
-  most 7 cycles no other packet may,
+  packet, ``tx_er`` exactly on the beats with ``tuser``, and for a dry end the
+  error byte 0x00 with ``tx_er`` after a whole number of beats that equals the
+  bytes accepted when the adapter had to decide. A paused packet must end dry,
+  and with gaps of at most 7 cycles no other packet may. The error byte of a
+  line cut is checked for its place and ``tx_er`` only, because its value is
+  not specified,
 * the byte loop: optional ``rx_er`` and preamble errors, false carrier, frames
   without packet bytes, and gaps down to one byte,
 * the sink: the stream rules, every packet in order, intact or with ``tuser``
   exactly when the frame had an error or was cut, a cut packet a whole-beat
-  prefix of the frame, and each status pulse tied to its frame,
+  prefix of the frame, and each status pulse tied to its frame. A packet that
+  ended dry, in a frame that the loop left alone and the buffer did not cut,
+  must be the bytes that the source sent before the dry end and then 0x00,
+  with ``tuser``,
 * the buffer: the beats held, counted from the frames and the deliveries, at
   most 68, and from 63 to 66 at every cut or drop. The adapter holds at most 66,
   but a frame of 9 to 16 packet bytes is counted with both its beats until its
   drop pulse arrives.
+
+Each case ends with the number of dry ends whose error byte was checked by the
+transmit checker and at the sink. A case with a minimum of dry ends
+(``dry_source``) fails if either number is below the dry ends it saw.
 
 The testbench resets the adapters as ``qph_axis_top`` does. The adapter reset
 falls on the fourth edge after the client reset request and rises four edges

@@ -8,6 +8,7 @@ module tb_axis;
   localparam int RX_BEATS = 64;
   localparam int GAP_BYTES = 12;
   localparam int PREAMBLE_BYTES = 8;
+  localparam logic [7:0] DRY_BYTE = 8'h00;
   localparam int DRY_PAUSE_MIN = 64;
   localparam int PROGRESS_CYCLES = 50000;
 
@@ -86,6 +87,8 @@ module tb_axis;
   int packets_made;
   int dry_frames;
   int dry_pulses;
+  int dry_bytes_checked;
+  int dry_packets_checked;
   int cut_pulses;
   int drop_pulses;
   int empty_pulses;
@@ -315,6 +318,7 @@ module tb_axis;
     axis_packet packet;
     int len;
     int count;
+    byte unsigned closing;
     if (tx_id >= sent.size()) begin
       fail($sformatf("frame %0d on the byte path has no packet", tx_id));
       tx_id++;
@@ -323,6 +327,8 @@ module tb_axis;
     packet = sent[tx_id];
     len = packet.data.size();
     count = tx_body.size();
+    // The closing byte of a line cut has no specified value, so only its place
+    // and tx_er are checked
     if (tx_line_cut) begin
       count = tx_dry_at - PREAMBLE_BYTES;
       if (tx_dry_at != tx_pos - 1)
@@ -331,6 +337,7 @@ module tb_axis;
         fail($sformatf("packet %0d: closed by a line cut after %0d of %0d bytes", tx_id, count, len));
       packet.dry = 1'b1;
       packet.dry_len = count;
+      packet.line_cut = 1'b1;
       dry_frames++;
       line_cut_frames++;
     end else if (tx_dry_at >= 0) begin
@@ -340,8 +347,14 @@ module tb_axis;
       if (count <= 0 || count % 8 != 0 || count >= len) begin
         fail($sformatf("packet %0d: ended dry after %0d of %0d bytes", tx_id, count, len));
       end
-      if (count < tx_body.size() && !tx_body_er[count]) begin
-        fail($sformatf("packet %0d: dry end without tx_er", tx_id));
+      // Check the closing byte, which tx_body holds only with tx_en
+      if (count >= 0 && count < tx_body.size()) begin
+        closing = tx_body[count];
+        if (closing != DRY_BYTE || !tx_body_er[count]) begin
+          fail($sformatf("packet %0d: dry end closed by 0x%02x er %0d, 0x%02x with tx_er expected", tx_id,
+                         closing, tx_body_er[count], DRY_BYTE));
+        end
+        dry_bytes_checked++;
       end
       if (tx_dry_acc_id != tx_id || tx_dry_acc_bytes != count || tx_dry_acc_done) begin
         fail($sformatf(
@@ -450,6 +463,7 @@ module tb_axis;
     if (pos == inject_pos) begin
       if (inject_corrupt) data = 8'h00;
       else er = 1'b1;
+      loop_cur.injected = 1'b1;
       injected++;
     end
     loop_cur.bytes.push_back(data);
@@ -510,6 +524,7 @@ module tb_axis;
     loop_frame frame;
     axis_packet packet;
     byte unsigned body[$];
+    byte unsigned expected[$];
     bit want_user;
     skip_silent_frames();
     if (match_ptr >= rx_frames.size() || rx_frames[match_ptr].tag < 0) begin
@@ -565,6 +580,28 @@ module tb_axis;
       intact++;
     end else begin
       flagged++;
+    end
+
+    // Compare a dry end with the source's own bytes, unless the loop or the
+    // buffer changed the frame
+    if (packet.dry && !packet.line_cut && !frame.injected && !frame.cut) begin
+      for (int i = 0; i < packet.dry_len && i < packet.data.size(); i++) begin
+        expected.push_back(packet.data[i]);
+      end
+      expected.push_back(DRY_BYTE);
+      if (!user || sink_bytes.size() != expected.size() ||
+          !same_bytes(sink_bytes, expected, expected.size())) begin
+        fail($sformatf(
+             "packet %0d: dry end delivered as %0d bytes ending 0x%02x tuser %0d, %0d sent bytes, 0x%02x, tuser expected",
+             packet.id,
+             sink_bytes.size(),
+             sink_bytes.size() > 0 ? sink_bytes[$] : 8'h00,
+             user,
+             packet.dry_len,
+             DRY_BYTE
+             ));
+      end
+      dry_packets_checked++;
     end
     packet.delivered = 1'b1;
   endfunction
@@ -970,6 +1007,11 @@ module tb_axis;
     end
     if (dry_frames < min_dry)
       fail($sformatf("%0d dry frames, at least %0d expected", dry_frames, min_dry));
+    if (min_dry > 0 && (dry_bytes_checked < dry_frames - line_cut_frames ||
+                        dry_packets_checked < dry_frames - line_cut_frames)) begin
+      fail($sformatf("%0d dry ends, %0d closing bytes and %0d delivered packets checked",
+                     dry_frames - line_cut_frames, dry_bytes_checked, dry_packets_checked));
+    end
     if (cut_pulses < min_cut)
       fail($sformatf("%0d cuts, at least %0d expected", cut_pulses, min_cut));
     if (drop_pulses < min_drop)
@@ -985,6 +1027,8 @@ module tb_axis;
         "[tb] dry %0d, cut %0d, empty %0d of %0d runts, %0d loop errors, %0d false carrier bytes",
         dry_frames, cut_pulses, empty_pulses, runts_made, injected, false_carrier);
     $display("[tb] most beats held in the receive buffer: %0d", occupancy_max);
+    $display("[tb] %0d dry ends and %0d line cuts, dry ends checked: %0d closing bytes, %0d delivered packets",
+             dry_frames - line_cut_frames, line_cut_frames, dry_bytes_checked, dry_packets_checked);
   endfunction
 
 endmodule
