@@ -34,6 +34,12 @@ module qph_axis_tx_bfm (
   int gap_pct = 10;
   int gap_max = 7;
 
+  // A pause of 64 cycles or more inside a packet always ends it dry
+  localparam int DRY_PAUSE = 64;
+  int pause_pct = 0;
+  int pause_len = 80;
+  int pause_at = -1;
+
   initial begin
     tdata_o  = '0;
     tkeep_o  = '0;
@@ -42,6 +48,10 @@ module qph_axis_tx_bfm (
     tvalid_o = 1'b0;
     void'($value$plusargs("axis_gap_pct=%d", gap_pct));
     void'($value$plusargs("axis_gap_max=%d", gap_max));
+    void'($value$plusargs("axis_pause_pct=%d", pause_pct));
+    void'($value$plusargs("axis_pause_len=%d", pause_len));
+    if (pause_pct > 0 && pause_len < DRY_PAUSE)
+      $fatal(1, "+axis_pause_len=%0d is shorter than the %0d cycles that end a packet dry", pause_len, DRY_PAUSE);
   end
 
   function automatic void push(qph_frame frame);
@@ -115,8 +125,19 @@ module qph_axis_tx_bfm (
         current.started = 1'b1;
         current.start_time = $realtime;
         start_at_next_edge = 1'b0;
+
+        // Draw a pause before a beat other than the first, only when pauses are asked for
+        pause_at = -1;
+        if (pause_pct > 0 && current.length() > LANES && int'($urandom % 100) < pause_pct)
+          pause_at = LANES * (1 + int'($urandom % ((current.length() - 1) / LANES)));
       end else if (taken && current != null && gap_max > 0 && int'($urandom % 100) < gap_pct) begin
         pause_left = 1 + int'($urandom % gap_max);
+      end
+
+      // Start the pause once the beats before it are taken
+      if (taken && current != null && index == PREAMBLE_LEN + pause_at) begin
+        pause_left = pause_len;
+        current.pause_bytes = pause_at;
       end
 
       // Offer a beat, lane 0 first, with tuser on the beat that holds the error byte

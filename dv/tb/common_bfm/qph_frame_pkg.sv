@@ -24,6 +24,8 @@ package qph_frame_pkg;
     byte unsigned bytes[$];
     int gap;
     int er_index = -1;
+    // Packet bytes offered before a pause that must end the packet dry, -1 without a pause
+    int pause_bytes = -1;
     bit started;
     bit accepted;
     bit delivered;
@@ -59,6 +61,13 @@ package qph_frame_pkg;
 
     function int length();
       return bytes.size() - PREAMBLE_LEN;
+    endfunction
+
+    // Build the dry end of a paused packet, its beats before the pause and one error byte 0x00
+    function void dry_bytes(output byte unsigned data[$]);
+      data = {};
+      for (int i = 0; i < PREAMBLE_LEN + pause_bytes; i++) data.push_back(bytes[i]);
+      data.push_back(8'h00);
     endfunction
   endclass
 
@@ -105,6 +114,8 @@ package qph_frame_pkg;
     int unsigned expected_marks;
     int unsigned intact_after_windows;
     int unsigned er_frames_sent;
+    int unsigned dry_ends;
+    int unsigned dry_faults;
 
     realtime window_from[$];
     realtime window_to[$];
@@ -167,6 +178,31 @@ package qph_frame_pkg;
       end
     endfunction
 
+    function string byte_text(const ref byte unsigned data[$], input int index);
+      return index < data.size() ? $sformatf("0x%02h", data[index]) : "no byte";
+    endfunction
+
+    // Compare a paused packet with its dry end, which must arrive marked
+    function void check_dry(int unsigned id, qph_frame frame, const ref byte unsigned data[$], input bit bad);
+      byte unsigned expected[$];
+      int first = -1;
+      string where = "every byte as expected";
+      frame.dry_bytes(expected);
+      for (int i = 0; i < data.size() || i < expected.size(); i++)
+        if (first < 0 && (i >= data.size() || i >= expected.size() || data[i] != expected[i])) first = i;
+      if (bad && first < 0) begin
+        dry_ends++;
+        return;
+      end
+      dry_faults++;
+      if (first >= 0)
+        where = $sformatf("first difference at byte %0d (expected %s, observed %s)", first,
+                          byte_text(expected, first), byte_text(data, first));
+      error($sformatf("frame %0d paused after %0d packet bytes: expected %0d bytes marked bad, observed %0d bytes %s, %s",
+                      id, frame.pause_bytes, expected.size(), data.size(), bad ? "marked bad" : "not marked",
+                      where));
+    endfunction
+
     function void received(byte unsigned data[$], bit bad, realtime first_time);
       byte unsigned tag;
       int unsigned id;
@@ -192,10 +228,13 @@ package qph_frame_pkg;
         end
       end
 
+      // Hold a paused packet to its dry end outside the reset windows
+      if (known && frame.pause_bytes >= 0 && !in_window(frame.start_time)) check_dry(id, frame, data, bad);
+
       // Frames with rx_er are allowed, but not outside a reset window in a run without tx_er
       if (bad) begin
         marked++;
-        if (known && frame.er_index >= 0) expected_marks++;
+        if (known && (frame.er_index >= 0 || frame.pause_bytes >= 0)) expected_marks++;
         if (known && id >= next_id && id < next_id + 64 && !frame.delivered) begin
           skip_to(id, first_time);
           frame.delivered = 1'b1;
@@ -207,7 +246,8 @@ package qph_frame_pkg;
           $display("%0t: %s: marked frame of %0d bytes matches no frame, next expected %0d", $realtime, name,
                    data.size(), next_id);
         end
-        if (bad_is_error && !(known && frame.er_index >= 0) && !in_window(known ? frame.start_time : first_time))
+        if (bad_is_error && !(known && (frame.er_index >= 0 || frame.pause_bytes >= 0)) &&
+            !in_window(known ? frame.start_time : first_time))
           error($sformatf("frame %s arrived with rx_er (%0d bytes)", known ? $sformatf("%0d", id) : "?",
                           data.size()));
         return;
@@ -275,13 +315,15 @@ package qph_frame_pkg;
     endfunction
 
     function void report();
-      $display("%s: %0d sent, %0d intact, %0d with rx_er (%0d expected from tx_er, %0d unmatched), %0d lost",
+      $display("%s: %0d sent, %0d intact, %0d with rx_er (%0d expected from tx_er or dry ends, %0d unmatched), %0d lost",
                name, started_count(), intact, marked, expected_marks, marked_unmatched, lost);
       if (window_from.size() > 0)
         $display("%s: %0d lost or cut inside reset windows, %0d intact after the last window", name,
                  lost_in_window, intact_after_windows);
       $display("%s: %0d duplicates, %0d out of order, %0d corrupted, %0d false carriers, %0d errors", name,
                duplicates, reordered, corrupted, false_carriers, errors);
+      if (dry_ends + dry_faults > 0)
+        $display("%s: %0d paused packets ended dry as expected, %0d did not", name, dry_ends, dry_faults);
     endfunction
   endclass
 

@@ -60,6 +60,7 @@ module tb_top;
   int min_frames = 10;
   int min_after = 10;
   int min_cross = 0;
+  int min_dry = 0;
   int latency_limit = 0;
   longint max_cycles = 64'd4_000_000;
   int mdc_ns = 80;
@@ -1454,6 +1455,7 @@ module tb_top;
       void'($value$plusargs("min_frames=%d", min_frames));
       void'($value$plusargs("min_after=%d", min_after));
       void'($value$plusargs("min_cross=%d", min_cross));
+      void'($value$plusargs("min_dry=%d", min_dry));
       void'($value$plusargs("latency_limit=%d", latency_limit));
       void'($value$plusargs("max_cycles=%d", max_cycles));
       void'($value$plusargs("mdc_ns=%d", mdc_ns));
@@ -1720,6 +1722,9 @@ module tb_top;
         if (drop_snr > 0.0 && d == 1 - event_inst && scoreboard[d].marked != 1)
           fail($sformatf("%s: %0d frames marked bad across the SNR drop, only the cut one expected", scoreboard[d].name,
                          scoreboard[d].marked));
+        if (min_dry > 0 && ((directions >> d) & 1) && scoreboard[d].dry_ends < min_dry)
+          fail($sformatf("%s: only %0d paused packets ended dry as expected, at least %0d needed", scoreboard[d].name,
+                         scoreboard[d].dry_ends, min_dry));
         measure_latency(d);
         if (latency_count[d] > 0)
           $display("[tb] latency %s, ADC sample to first GMII byte: %0d frames, min %0.1f, mean %0.1f, max %0.1f rx cycles",

@@ -132,15 +132,28 @@
       if (quiet) begin
         longint bytes = 0;
         int marked_sent = 0;
+        int paused = 0;
         int total = received.intact + received.marked + received.corrupted + received.duplicates + received.reordered;
+
+        // A paused packet counts its preamble, the beats before the pause and the error byte
         foreach (sent.frames[k]) begin
           if (!sent.frames[k].started) continue;
-          bytes += sent.frames[k].bytes.size();
-          marked_sent += sent.frames[k].er_index >= 0;
+          if (sent.frames[k].pause_bytes >= 0) begin
+            bytes += PREAMBLE_LEN + sent.frames[k].pause_bytes + 1;
+            paused++;
+          end else begin
+            bytes += sent.frames[k].bytes.size();
+          end
+          marked_sent += sent.frames[k].er_index >= 0 || sent.frames[k].pause_bytes >= 0;
         end
         stat_expect(inst, "STAT_TX_FRAMES against the scoreboard", stat[0], sent.started_count(), sent.started_count());
         stat_expect(inst, "STAT_TX_BYTES against the scoreboard", stat[1], bytes, bytes);
         stat_expect(inst, "STAT_TX_BAD_FRAMES against the scoreboard", stat[2], marked_sent, marked_sent);
+        if (inst >= FIRST_STREAM) begin
+          stat_expect(inst, "tx_packet_dry pulses against the paused packets", stat_pulse[inst][STAT_DRY].size(), paused,
+                      paused);
+          stat_expect(inst, "STAT_TX_PACKET_DRY against the paused packets", stat[8], paused, paused);
+        end
         stat_expect(inst, "STAT_TX_DROPPED without a reset", stat[3], 0, 0);
         stat_expect(inst, "frames on the line", line[inst].line_frames, stat[0], stat[0]);
         stat_expect(inst, "STAT_RX_FRAMES against the scoreboard", stat[4] - stat[7] - stat[10], total, total);
