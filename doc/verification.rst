@@ -234,12 +234,18 @@ the last beat and ``tuser`` on the beat that holds the byte that the GMII
 driver would send with ``tx_er``. After a beat it leaves ``tvalid`` low for 1
 to 7 cycles with a probability of ``+axis_gap_pct`` percent (10 by default,
 ``+axis_gap_max`` sets the longest gap), which never lets the transmit adapter
-run dry. The wait before a packet is the frame's gap less the adapter's own
-12 bytes. The source shares the client reset of its instance. In reset it
-drops an open packet and keeps ``tvalid`` low, and it may raise ``tvalid`` at
-the first edge after the release. A packet that the port has not taken for 64
-cycles does not count as busy, so a reset scenario that waits for the end of a
-frame goes on while the beat stays offered.
+run dry. With ``+axis_pause_pct`` it also holds ``tvalid`` low for
+``+axis_pause_len`` cycles (80 by default, at least 64) before a random beat
+other than the first in that share of the packets of two beats or more, which
+must end each of them dry, and records in the frame the packet bytes offered
+before the pause. Without these plusargs the source makes no extra random
+draws, so the traffic of the other cases does not change. The wait before a
+packet is the frame's gap less the adapter's own 12 bytes. The source shares
+the client reset of its instance. In reset it drops an open packet and keeps
+``tvalid`` low, and it may raise ``tvalid`` at the first edge after the
+release. A packet that the port has not taken for 64 cycles does not count as
+busy, so a reset scenario that waits for the end of a frame goes on while the
+beat stays offered.
 
 The sink drives ``tready`` high in ``+axis_ready_pct`` percent of the cycles (60
 by default). It checks the stream rules of the source port (``tvalid`` held and
@@ -427,9 +433,13 @@ loss window of the scoreboard takes the place of the reset. In a case without a
 reset the statistics must also equal the scoreboards' own counts: the frames,
 bytes and frames sent with an error by the driver, the frames that the line
 checker decoded from the DAC words, and the frames and bad frames that reached
-the scoreboard of the other direction. A frame received with ``rx_er`` that
-was not sent with an error requires a failed codeword or an elastic-buffer
-fault in the counters.
+the scoreboard of the other direction. A packet that the source paused counts
+as a bad frame of ``k + 9`` bytes, ``k`` being the bytes offered before the
+pause, and at a stream end the pulses of ``tx_packet_dry`` and
+``STAT_TX_PACKET_DRY`` must both equal the paused packets, which is none
+unless the case asks for pauses. A frame received with ``rx_er`` that
+was not sent with an error or paused requires a failed codeword or an
+elastic-buffer fault in the counters.
 
 Decoder counts and link quality
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1482,6 +1492,15 @@ words, and after a tx reset from B, because the block in flight is lost. ``throu
        30 % of the beats and sinks ready in 30 % of the cycles
    * - ``b2b_short``
      - back-to-back 64 and 1,522-byte packets at the shortened size
+   * - ``dry_source``
+     - random packets of 64 to 1,522 bytes both ways, ``tuser`` on 10 % of
+       them, beat gaps after 30 % of the beats and a pause of 64 cycles in
+       30 % of the packets. Every paused packet must arrive with ``tuser``
+       and hold exactly the preamble, the beats offered before the pause and
+       one byte 0x00, without counting as an unexpected mark, and at least
+       ``+min_dry`` (8) paused packets must end so in each direction. The
+       dry ends and the bytes of paused packets are also checked in the
+       statistics (see Client statistics)
    * - ``reset_tx``, ``reset_rx``, ``reset_rx_a``, ``reset_client``,
        ``reset_mgmt``, ``reset_sw``, ``partner_reset``
      - the resets of the variant A cases in the middle of a packet, with a beat
