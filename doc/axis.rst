@@ -130,9 +130,9 @@ supplied therefore gets frames back to back with 12-byte gaps, which is the full
 line rate.
 
 Every byte of a beat that has ``tuser`` set is sent with ``gmii_tx_er``. The
-core turns the 8-byte groups that hold these bytes into error blocks, or sets
-``bad`` on a start or terminate block, so the frame reaches the far end with
-``rx_er``.
+core sends the frame with its data unchanged and sets ``bad`` on the block that
+ends it, and on its start block when such a byte lies in the start's group, so
+the frame reaches the far end with ``rx_er``.
 
 Dry source
 ~~~~~~~~~~

@@ -151,6 +151,7 @@ line's byte rate. The cases of `dv/tb/top_full` and `dv/tb/top_axis_full` use
 | 64-byte frames at 125 MHz client clocks | `top/short_frames` | `top_axis/short_frames` |
 | Packets of 6 to 72 bytes with backpressure, `tuser` on 20% of the packets | `top_axis/small_packets`, `top_axis/tuser_random` | |
 | Frames with `tx_er` followed back to back by a frame in the same group | `top/er_pairs` | |
+| AXI4-Stream sources pausing inside packets: each paused packet delivered with `tuser`, holding the beats before the pause and one byte 0x00, and counted once in `STAT_TX_PACKET_DRY` | `top_axis/dry_source` | |
 | Back-to-back 64 and 1,522-byte frames | `top/b2b_short`, `top_axis/b2b_short` | `top_full/throughput_*`, `top_axis_full/throughput_*` |
 | 15 m and 50 m channels, counters read as zero | `top/ch50_snr` | `top/ch15_clean`, `top/ch15_snr`, `top/ch50_clean`, `top/hdr_crc_50m` |
 | Frames straddling pilots, headers and block boundaries | `top/straddle`, `top_axis/straddle` | |
