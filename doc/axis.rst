@@ -294,8 +294,8 @@ drives ``tready`` at random and adds long stalls. The checks are:
   between frames (exactly 12 where the source keeps up), every byte equal to the
   packet, ``tx_er`` exactly on the beats with ``tuser``, and for a dry end the
   error byte 0x00 with ``tx_er`` after a whole number of beats that equals the
-  bytes accepted when the adapter had to decide. A paused packet must end dry,
-  and with gaps of at most 7 cycles no other packet may. The error byte of a
+  bytes accepted when the adapter had to decide. A paused packet must end dry
+  exactly at its pause, and with gaps of at most 7 cycles no other packet may. The error byte of a
   line cut is checked for its place and ``tx_er`` only, because its value is
   not specified,
 * the byte loop: optional ``rx_er`` and preamble errors, false carrier, frames
@@ -303,9 +303,9 @@ drives ``tready`` at random and adds long stalls. The checks are:
 * the sink: the stream rules, every packet in order, intact or with ``tuser``
   exactly when the frame had an error or was cut, a cut packet a whole-beat
   prefix of the frame, and each status pulse tied to its frame. A packet that
-  ended dry, in a frame that the loop left alone and the buffer did not cut,
-  must be the bytes that the source sent before the dry end and then 0x00,
-  with ``tuser``,
+  ended dry at a pause, in a frame that the loop left alone and the buffer did
+  not cut, must be the bytes that the source sent before the pause and then
+  0x00, with ``tuser``,
 * the buffer: the beats held, counted from the frames and the deliveries, at
   most 68, and from 63 to 66 at every cut or drop. The adapter holds at most 66,
   but a frame of 9 to 16 packet bytes is counted with both its beats until its

@@ -1099,10 +1099,12 @@ keeps the nominal 125 MHz clocks with 64-byte frames at half load.
        blocks after traffic starts
    * - ``+step_at=N``, ``+tx_ppm_step_b``, ``+client_ppm_step_b``
      - clock step of B in blocks after traffic starts, and the offsets after it
-   * - ``+min_frames``, ``+min_after``, ``+min_cross``, ``+latency_limit``
+   * - ``+min_frames``, ``+min_after``, ``+min_cross``, ``+min_dry``,
+       ``+latency_limit``
      - least intact frames per direction, least intact frames after a reset
-       window, least frames crossing each kind of small sub-block, latency
-       bound in rx cycles
+       window, least frames crossing each kind of small sub-block, least
+       paused packets per direction that end dry as expected, latency bound
+       in rx cycles
    * - ``+countdown=N``
      - ``MODE.COUNTDOWN_LEN`` of the register load, 4 unless the case says
        otherwise
@@ -1496,8 +1498,8 @@ words, and after a tx reset from B, because the block in flight is lost. ``throu
      - random packets of 64 to 1,522 bytes both ways, ``tuser`` on 10 % of
        them, beat gaps after 30 % of the beats and a pause of 64 cycles in
        30 % of the packets. Every paused packet must arrive with ``tuser``
-       and hold exactly the preamble, the beats offered before the pause and
-       one byte 0x00, without counting as an unexpected mark, and at least
+       and hold exactly the beats offered before the pause and then one byte
+       0x00, without counting as an unexpected mark, and at least
        ``+min_dry`` (8) paused packets must end so in each direction. The
        dry ends and the bytes of paused packets are also checked in the
        statistics (see Client statistics)

@@ -370,6 +370,12 @@ module tb_axis;
         fail($sformatf(
              "packet %0d: ended dry with tvalid gaps of at most %0d cycles", tx_id, gap_max));
       end
+
+      // A pause of DRY_PAUSE_MIN cycles or more ends the packet after the beats before it
+      if (packet.pause_beat >= 0 && count != 8 * packet.pause_beat) begin
+        fail($sformatf("packet %0d: ended dry after %0d bytes, the pause came after %0d", tx_id, count,
+                       8 * packet.pause_beat));
+      end
       packet.dry = 1'b1;
       packet.dry_len = count;
       dry_frames++;
@@ -525,6 +531,8 @@ module tb_axis;
     axis_packet packet;
     byte unsigned body[$];
     byte unsigned expected[$];
+    int kept;
+    int first = -1;
     bit want_user;
     skip_silent_frames();
     if (match_ptr >= rx_frames.size() || rx_frames[match_ptr].tag < 0) begin
@@ -585,20 +593,25 @@ module tb_axis;
     // Compare a dry end with the source's own bytes, unless the loop or the
     // buffer changed the frame
     if (packet.dry && !packet.line_cut && !frame.injected && !frame.cut) begin
-      for (int i = 0; i < packet.dry_len && i < packet.data.size(); i++) begin
+      kept = packet.pause_beat >= 0 ? 8 * packet.pause_beat : packet.dry_len;
+      for (int i = 0; i < kept && i < packet.data.size(); i++) begin
         expected.push_back(packet.data[i]);
       end
       expected.push_back(DRY_BYTE);
-      if (!user || sink_bytes.size() != expected.size() ||
-          !same_bytes(sink_bytes, expected, expected.size())) begin
+      for (int i = 0; i < sink_bytes.size() || i < expected.size(); i++) begin
+        if (first < 0 && (i >= sink_bytes.size() || i >= expected.size() || sink_bytes[i] != expected[i])) first = i;
+      end
+      if (!user || first >= 0) begin
         fail($sformatf(
-             "packet %0d: dry end delivered as %0d bytes ending 0x%02x tuser %0d, %0d sent bytes, 0x%02x, tuser expected",
+             "packet %0d: dry end delivered as %0d bytes with tuser %0d, expected %0d sent bytes and 0x%02x with tuser%s",
              packet.id,
              sink_bytes.size(),
-             sink_bytes.size() > 0 ? sink_bytes[$] : 8'h00,
              user,
-             packet.dry_len,
-             DRY_BYTE
+             kept,
+             DRY_BYTE,
+             first < 0 ? "" : $sformatf(", first difference at byte %0d (expected %s, delivered %s)", first,
+                                        first < expected.size() ? $sformatf("0x%02x", expected[first]) : "none",
+                                        first < sink_bytes.size() ? $sformatf("0x%02x", sink_bytes[first]) : "none")
              ));
       end
       dry_packets_checked++;
@@ -1009,8 +1022,8 @@ module tb_axis;
       fail($sformatf("%0d dry frames, at least %0d expected", dry_frames, min_dry));
     if (min_dry > 0 && (dry_bytes_checked < dry_frames - line_cut_frames ||
                         dry_packets_checked < dry_frames - line_cut_frames)) begin
-      fail($sformatf("%0d dry ends, %0d closing bytes and %0d delivered packets checked",
-                     dry_frames - line_cut_frames, dry_bytes_checked, dry_packets_checked));
+      fail($sformatf("only %0d closing bytes and %0d delivered packets checked of %0d dry ends",
+                     dry_bytes_checked, dry_packets_checked, dry_frames - line_cut_frames));
     end
     if (cut_pulses < min_cut)
       fail($sformatf("%0d cuts, at least %0d expected", cut_pulses, min_cut));

@@ -229,7 +229,8 @@ package qph_frame_pkg;
       end
 
       // Hold a paused packet to its dry end outside the reset windows
-      if (known && frame.pause_bytes >= 0 && !in_window(frame.start_time)) check_dry(id, frame, data, bad);
+      if (known && frame.pause_bytes >= 0 && !frame.delivered && !in_window(frame.start_time))
+        check_dry(id, frame, data, bad);
 
       // Frames with rx_er are allowed, but not outside a reset window in a run without tx_er
       if (bad) begin
