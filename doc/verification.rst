@@ -331,7 +331,10 @@ Loss, duplication, reordering and a changed frame without ``rx_er`` are errors.
 Outside the loss window of a reset, ``rx_er`` on a frame sent without
 ``tx_er`` and any false carrier after the link came up are errors too. Every
 case has a least number of intact frames per direction, so a run that delivers
-nothing fails.
+nothing fails. The bytes of a frame that arrives with ``rx_er`` are compared
+only for a packet that the variant B source paused, which must hold the beats
+offered before the pause and the dry end's byte 0x00. Other marked frames are
+checked for their place in the order and their mark, not their bytes.
 
 The transmit line checker takes every DAC word of its instance. It finds S1
 with its guards in the stream and then checks each block as a whole:
@@ -377,6 +380,12 @@ also prints the timing error and the gain word of each receiver for every
 sixteenth of a block at its end. Up to four registers can be written on both
 ends at the start with ``+reg1=ADDR +val1=VALUE`` to ``+reg4``, in hex, which
 you can use to try loop settings in a failing case.
+
+A plusarg that the testbench does not read is ignored without a message, so a
+case line with a misspelt plusarg, or a model built before the plusarg was
+added, runs with the default. Cases that depend on a new plusarg should
+therefore also have a count that fails without it (``+min_dry`` in
+``top_axis/dry_source``).
 
 Client statistics
 ~~~~~~~~~~~~~~~~~
