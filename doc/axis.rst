@@ -295,9 +295,9 @@ drives ``tready`` at random and adds long stalls. The checks are:
   packet, ``tx_er`` exactly on the beats with ``tuser``, and for a dry end the
   error byte 0x00 with ``tx_er`` after a whole number of beats that equals the
   bytes accepted when the adapter had to decide. A paused packet must end dry
-  exactly at its pause, and with gaps of at most 7 cycles no other packet may. The error byte of a
-  line cut is checked for its place and ``tx_er`` only, because its value is
-  not specified,
+  exactly at its pause, and with gaps of at most 7 cycles no other packet may.
+  The error byte of a line cut is checked for its place and ``tx_er`` only,
+  because its value is not specified,
 * the byte loop: optional ``rx_er`` and preamble errors, false carrier, frames
   without packet bytes, and gaps down to one byte,
 * the sink: the stream rules, every packet in order, intact or with ``tuser``
